@@ -1,0 +1,1040 @@
+// VC buffer bank unit test
+
+module tb_vc;
+  import gsl_pkg::*;
+
+  localparam int unsigned PACKETS_PER_VC = 160;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
+  localparam int unsigned PROGRESS_CYCLES = 20000;
+  localparam int unsigned LINK_QUEUE_FRAMES = 3;
+  localparam int unsigned LOOKAHEAD_WORDS = 16;
+  localparam int unsigned WAIT_LIMIT = 150;
+  localparam int unsigned MASK_CYCLES = 3;
+  localparam int unsigned VIOLATION_VC = 3;
+  localparam int unsigned VIOLATION_CYCLE = 30000;
+  localparam int unsigned TX_DOUBLES = 6;
+  localparam int unsigned RX_DOUBLES = 6;
+  localparam int unsigned DOUBLE_LAST_CYCLE = 25000;
+  localparam int unsigned RESTART_CYCLE = 50000;
+
+  // Packet and its expected delivery
+  class packet_c;
+    int          id;
+    byte unsigned data[$];
+    bit          user;
+    int          error_kind;
+    int          error_word;
+  endclass
+
+  localparam int ERROR_NONE = 0;
+  localparam int ERROR_TX_DOUBLE = 1;
+  localparam int ERROR_RX_DOUBLE = 2;
+  localparam int ERROR_CUT = 3;
+
+  // Frame on the behavioral link
+  class frame_c;
+    int        vc;
+    gsl_word_t words[$];
+    bit        rogue;
+    bit        sent_once;
+  endclass
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Transmit bank ports
+  logic [NUM_VC-1:0]                     tx_tvalid;
+  logic [NUM_VC-1:0]                     tx_tready;
+  logic [NUM_VC-1:0][DATA_W-1:0]         tx_tdata;
+  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] tx_tkeep;
+  logic [NUM_VC-1:0]                     tx_tlast;
+  logic [NUM_VC-1:0]                     tx_tuser;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0]     vc_words;
+  logic [NUM_VC-1:0]                     vc_has_end;
+  logic                                  grant_valid;
+  logic                                  grant_bcast;
+  logic [VC_W-1:0]                       grant_vc;
+  logic [FRAME_LEN_W-1:0]                grant_len;
+  logic                                  fill_valid;
+  gsl_word_t                             fill_word;
+  logic                                  fill_last;
+  logic                                  sdf_sent;
+  logic                                  sdf_first;
+  logic                                  sdf_bcast;
+  logic [VC_W-1:0]                       sdf_vc;
+  logic [NUM_VC-1:0]                     tx_packet;
+  logic [NUM_VC-1:0]                     tx_ecc_single;
+  logic [NUM_VC-1:0]                     tx_ecc_double;
+
+  // Receive bank ports
+  logic                                  link_up;
+  logic                                  restart;
+  logic                                  resync;
+  logic                                  wr_valid;
+  logic [VC_W-1:0]                       wr_vc;
+  gsl_word_t                             wr_word;
+  logic                                  frame_start;
+  logic [VC_W-1:0]                       frame_vc;
+  logic                                  frame_bcast;
+  logic                                  frame_end;
+  logic                                  frame_abort;
+  logic                                  frame_accept;
+  logic                                  frame_violation;
+  logic [NUM_VC-1:0]                     rx_tvalid;
+  logic [NUM_VC-1:0]                     rx_tready;
+  logic [NUM_VC-1:0][DATA_W-1:0]         rx_tdata;
+  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] rx_tkeep;
+  logic [NUM_VC-1:0]                     rx_tlast;
+  logic [NUM_VC-1:0]                     rx_tuser;
+  logic                                  fct_req;
+  logic [VC_W-1:0]                       fct_vc;
+  logic [FCT_COUNT_W-1:0]                fct_count;
+  logic                                  fct_sent;
+  logic [NUM_VC-1:0]                     rx_frame;
+  logic [NUM_VC-1:0]                     rx_packet;
+  logic [NUM_VC-1:0]                     credit_violation;
+  logic [NUM_VC-1:0]                     rx_ecc_single;
+  logic [NUM_VC-1:0]                     rx_ecc_double;
+
+  gsl_vc_tx_bank u_tx (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_restart     (restart),
+    .i_tvalid      (tx_tvalid),
+    .o_tready      (tx_tready),
+    .i_tdata       (tx_tdata),
+    .i_tkeep       (tx_tkeep),
+    .i_tlast       (tx_tlast),
+    .i_tuser       (tx_tuser),
+    .o_vc_words    (vc_words),
+    .o_vc_has_end  (vc_has_end),
+    .i_grant_valid (grant_valid),
+    .i_grant_bcast (grant_bcast),
+    .i_grant_vc    (grant_vc),
+    .i_grant_len   (grant_len),
+    .o_fill_valid  (fill_valid),
+    .o_fill_word   (fill_word),
+    .o_fill_last   (fill_last),
+    .i_sdf_sent    (sdf_sent),
+    .i_sdf_first   (sdf_first),
+    .i_sdf_bcast   (sdf_bcast),
+    .i_sdf_vc      (sdf_vc),
+    .o_packet      (tx_packet),
+    .o_ecc_single  (tx_ecc_single),
+    .o_ecc_double  (tx_ecc_double)
+  );
+
+  gsl_vc_rx_bank u_rx (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_link_up          (link_up),
+    .i_restart          (restart),
+    .i_resync           (resync),
+    .i_wr_valid         (wr_valid),
+    .i_wr_vc            (wr_vc),
+    .i_wr_word          (wr_word),
+    .i_frame_start      (frame_start),
+    .i_frame_vc         (frame_vc),
+    .i_frame_bcast      (frame_bcast),
+    .i_frame_end        (frame_end),
+    .i_frame_abort      (frame_abort),
+    .i_frame_accept     (frame_accept),
+    .o_frame_violation  (frame_violation),
+    .o_tvalid           (rx_tvalid),
+    .i_tready           (rx_tready),
+    .o_tdata            (rx_tdata),
+    .o_tkeep            (rx_tkeep),
+    .o_tlast            (rx_tlast),
+    .o_tuser            (rx_tuser),
+    .o_fct_req          (fct_req),
+    .o_fct_vc           (fct_vc),
+    .o_fct_count        (fct_count),
+    .i_fct_sent         (fct_sent),
+    .o_frame            (rx_frame),
+    .o_packet           (rx_packet),
+    .o_credit_violation (credit_violation),
+    .o_ecc_single       (rx_ecc_single),
+    .o_ecc_double       (rx_ecc_double)
+  );
+
+  // Scoreboard state
+  packet_c     packets[NUM_VC][$];
+  packet_c     expected[NUM_VC][$];
+  int          word_packet[NUM_VC][$];
+  int          word_index[NUM_VC][$];
+  bit          word_end[NUM_VC][$];
+  int          packet_first[NUM_VC][$];
+  int          packet_last[NUM_VC][$];
+  int          accepted_words[NUM_VC];
+  int          released_words[NUM_VC];
+  bit          restart_request;
+  bit          restart_done;
+  int          delivered;
+  int          total_packets;
+  int          single_events;
+  int          double_events;
+  int          violation_events;
+  int          tx_doubles_done;
+  int          rx_doubles_done;
+  bit          violation_done;
+  bit          violation_phase;
+  bit [NUM_VC-1:0] stall;
+
+  // Make a packet and its link words
+  task automatic make_packet(input int vc, input int id);
+    packet_c     packet;
+    int          length;
+    int          words;
+    int unsigned pick;
+    packet    = new();
+    packet.id = id;
+    pick      = $urandom_range(0, 99);
+    if (pick < 40) begin
+      case ($urandom_range(
+        0, 5
+      ))
+        0: length = 1;
+        1: length = 3;
+        2: length = 4;
+        3: length = 5;
+        4: length = 256;
+        default: length = 257;
+      endcase
+    end else if (pick < 95) begin
+      length = $urandom_range(1, 700);
+    end else begin
+      length = $urandom_range(1000, 2100);
+    end
+    for (int i = 0; i < length; i++) packet.data.push_back(8'($urandom()));
+    packet.user       = ($urandom_range(0, 9) == 0);
+    packet.error_kind = ERROR_NONE;
+    packets[vc].push_back(packet);
+    expected[vc].push_back(packet);
+    words = (length + 3) / 4 + ((length % 4 == 0) ? 1 : 0);
+    packet_first[vc].push_back(word_packet[vc].size());
+    packet_last[vc].push_back(word_packet[vc].size() + words - 1);
+    for (int w = 0; w < words; w++) begin
+      word_packet[vc].push_back(id);
+      word_index[vc].push_back(w);
+      word_end[vc].push_back(w == words - 1);
+    end
+    total_packets++;
+  endtask
+
+  // Link word that the packet mapping gives for one word of a packet
+  function automatic gsl_word_t packet_word(input packet_c packet, input int index);
+    gsl_word_t   word;
+    int          remaining;
+    logic [7:0]  code;
+    remaining = packet.data.size() - 4 * index;
+    code      = packet.user ? CODE_EEP : CODE_EOP;
+    word.k    = '0;
+    word.d    = '0;
+    if (remaining <= 0) begin
+      word.k = 4'b1111;
+      word.d = {CODE_FILL, CODE_FILL, CODE_FILL, code};
+    end else begin
+      for (int b = 0; b < BYTES_PER_WORD; b++) begin
+        if (b < remaining) begin
+          word.d[8*b+:8] = packet.data[4*index+b];
+        end else begin
+          word.k[b]      = 1'b1;
+          word.d[8*b+:8] = (b == remaining) ? code : CODE_FILL;
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  // Transmit stream drivers
+  int tx_packet_index[NUM_VC];
+  int tx_byte_index[NUM_VC];
+  int tx_gap_percent[NUM_VC];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_tvalid <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        automatic logic    valid_now = tx_tvalid[vc];
+        automatic packet_c packet;
+        if (tx_tvalid[vc] && tx_tready[vc]) begin
+          tx_byte_index[vc] += 4;
+          packet = packets[vc][tx_packet_index[vc]];
+          if (tx_byte_index[vc] >= packet.data.size()) begin
+            tx_packet_index[vc]++;
+            tx_byte_index[vc] = 0;
+          end
+          valid_now = 1'b0;
+        end
+        if (!valid_now && (tx_packet_index[vc] < packets[vc].size()) && ($urandom_range(
+            0, 99
+          ) >= tx_gap_percent[vc])) begin
+          automatic int remaining;
+          packet    = packets[vc][tx_packet_index[vc]];
+          remaining = packet.data.size() - tx_byte_index[vc];
+          tx_tvalid[vc] <= 1'b1;
+          for (int b = 0; b < BYTES_PER_WORD; b++) begin
+            tx_tdata[vc][8*b+:8] <= (b < remaining) ? packet.data[tx_byte_index[vc] + b] :
+                                                      8'($urandom());
+          end
+          tx_tlast[vc] <= (remaining <= 4);
+          tx_tuser[vc] <= (remaining <= 4) ? packet.user : 1'($urandom());
+          if (remaining >= 4) tx_tkeep[vc] <= 4'b1111;
+          else tx_tkeep[vc] <= 4'((1 << remaining) - 1);
+        end else if (!valid_now) begin
+          tx_tvalid[vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Receive stream monitors
+  byte unsigned rx_bytes[NUM_VC][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_tready <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (rx_tvalid[vc] && rx_tready[vc]) begin
+          if (!rx_tlast[vc] && (rx_tkeep[vc] != 4'b1111)) begin
+            errors++;
+            $display("FAIL: VC %0d beat without TLAST has TKEEP %b", vc, rx_tkeep[vc]);
+          end
+          for (int b = 0; b < BYTES_PER_WORD; b++) begin
+            if (rx_tkeep[vc][b]) rx_bytes[vc].push_back(rx_tdata[vc][8*b+:8]);
+          end
+          if (rx_tlast[vc]) check_packet(vc, rx_tuser[vc]);
+        end
+        rx_tready[vc] <= !stall[vc] && ($urandom_range(0, 99) >= 30);
+      end
+    end
+  end
+
+  task automatic check_packet(input int vc, input logic user);
+    packet_c packet;
+    int      length;
+    int      compare;
+    if (expected[vc].size() == 0) begin
+      errors++;
+      $display("FAIL: VC %0d delivered a packet that was never sent", vc);
+      rx_bytes[vc].delete();
+      return;
+    end
+    packet  = expected[vc].pop_front();
+    length  = packet.data.size();
+    compare = length;
+    if (packet.error_kind == ERROR_TX_DOUBLE) begin
+      length  = 4 * packet.error_word + 3;
+      compare = 4 * packet.error_word;
+    end else if (packet.error_kind == ERROR_RX_DOUBLE) begin
+      length  = 4 * packet.error_word + 4;
+      compare = 4 * packet.error_word;
+    end else if (packet.error_kind == ERROR_CUT) begin
+      length  = 4 * packet.error_word;
+      compare = length;
+    end
+    if (rx_bytes[vc].size() != length) begin
+      errors++;
+      $display("FAIL: VC %0d packet %0d has %0d bytes, expected %0d (error kind %0d)", vc,
+               packet.id, rx_bytes[vc].size(), length, packet.error_kind);
+    end else begin
+      for (int i = 0; i < compare; i++) begin
+        if (rx_bytes[vc][i] != packet.data[i]) begin
+          errors++;
+          $display("FAIL: VC %0d packet %0d byte %0d is %h, expected %h", vc, packet.id, i,
+                   rx_bytes[vc][i], packet.data[i]);
+          break;
+        end
+      end
+    end
+    if (user != ((packet.error_kind != ERROR_NONE) || packet.user)) begin
+      errors++;
+      $display("FAIL: VC %0d packet %0d TUSER %b, expected %b", vc, packet.id, user,
+               (packet.error_kind != ERROR_NONE) || packet.user);
+    end
+    rx_bytes[vc].delete();
+    delivered++;
+  endtask
+
+  // FCT words go out at random and some are lost on the link
+  localparam int unsigned FCT_REFRESH_SLACK = 64;
+
+  logic fct_take_r;
+  int   fct_seen[NUM_VC];
+  int   fct_gap[NUM_VC];
+  int   fct_lost;
+  int   fct_longest_gap;
+
+  assign fct_sent = fct_req && fct_take_r && !resync;
+
+  always @(posedge clk) begin
+    fct_take_r <= ($urandom_range(0, 2) == 0);
+    if (rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) fct_gap[vc]++;
+      if (fct_sent) begin
+        if (fct_gap[fct_vc] > fct_longest_gap) fct_longest_gap = fct_gap[fct_vc];
+        if (fct_gap[fct_vc] > FCT_REFRESH_CYCLES + FCT_REFRESH_SLACK) begin
+          errors++;
+          $display("FAIL: no FCT for VC %0d for %0d cycles", fct_vc, fct_gap[fct_vc]);
+        end
+        fct_gap[fct_vc] = 0;
+        if ($urandom_range(0, 19) == 0) fct_lost++;
+        else fct_seen[fct_vc] = int'(fct_count);
+      end
+    end
+  end
+
+  // Behavioral MAC, retry sender and deframer
+  typedef struct {
+    int vc;
+    int len;
+    int grant_cycle;
+  } grant_t;
+
+  grant_t      grants[$];
+  frame_c      link_queue[$];
+  frame_c      filling;
+  int          granted[NUM_VC];
+  int          max_frame[NUM_VC];
+  int          waited[NUM_VC];
+  int          masked[NUM_VC];
+  int          fill_words_pending;
+  int          fill_position[NUM_VC];
+  int          words_checked;
+  int          fill_last_cycle;
+  int          fill_max_latency;
+  int          round_robin;
+  int          frames_sent;
+  int          frames_rejected;
+  int          frames_aborted;
+
+  frame_c      sending;
+  int          send_index;
+  int          send_state;
+  bit          rogue_request;
+  bit          resync_request;
+  bit          violation_seen_in_frame;
+  bit          sdf_driven;
+
+  localparam int SEND_IDLE = 0;
+  localparam int SEND_DATA = 1;
+  localparam int SEND_END = 2;
+  localparam int SEND_GAP = 3;
+
+  logic accept_choice;
+
+  assign frame_accept = frame_end && accept_choice && !frame_violation;
+
+  function automatic int credit(input int vc);
+    return (fct_seen[vc] - granted[vc]) & 8'hFF;
+  endfunction
+
+  // Frames granted before a resynchronization wait until the new credit covers them
+  function automatic bit credit_ok(input int vc);
+    return ((fct_seen[vc] - granted[vc]) & 8'hFF) < 128;
+  endfunction
+
+  function automatic int in_flight(input int vc);
+    int count;
+    count = 0;
+    foreach (grants[i]) if (grants[i].vc == vc) count++;
+    foreach (link_queue[i]) if ((link_queue[i].vc == vc) && !link_queue[i].rogue) count++;
+    if ((sending != null) && (sending.vc == vc) && !sending.rogue) count++;
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_valid <= 1'b0;
+      grant_bcast <= 1'b0;
+      sdf_sent    <= 1'b0;
+      frame_start <= 1'b0;
+      frame_end   <= 1'b0;
+      frame_abort <= 1'b0;
+      wr_valid    <= 1'b0;
+      resync      <= 1'b0;
+      restart     <= 1'b0;
+    end else begin
+      grant_valid <= 1'b0;
+      grant_bcast <= 1'b0;
+      sdf_sent    <= 1'b0;
+      frame_start <= 1'b0;
+      frame_end   <= 1'b0;
+      frame_abort <= 1'b0;
+      wr_valid    <= 1'b0;
+      resync      <= 1'b0;
+      restart     <= 1'b0;
+
+      // Prefer a moment when a rejected frame waits, so released words are lost
+      if (restart_request && (send_state == SEND_IDLE) && (sending == null) &&
+          (((link_queue.size() != 0) && link_queue[0].sent_once) ||
+           (cycle > RESTART_CYCLE + 5000))) begin
+        restart_request = 1'b0;
+        restart_done    = 1'b1;
+        restart <= 1'b1;
+        apply_restart();
+      end else if (restart) begin
+        // Fill output of the restart cycle is dropped by the retry transmitter
+      end else begin
+        sdf_driven = 1'b0;
+        link_step();
+        // Pulse a resend or broadcast start now and then, which must release nothing
+        if (!sdf_driven && ($urandom_range(0, 199) == 0)) begin
+          sdf_sent  <= 1'b1;
+          sdf_first <= 1'b0;
+          sdf_bcast <= 1'($urandom());
+          sdf_vc    <= VC_W'($urandom());
+        end
+      end
+    end
+  end
+
+  // Work out what a link restart loses and cuts
+  task automatic apply_restart();
+    int lost;
+    lost = 0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      automatic int accepted = accepted_words[vc];
+      automatic int released = released_words[vc];
+      automatic packet_c keep[$];
+      foreach (expected[vc][i]) begin
+        automatic packet_c packet = expected[vc][i];
+        automatic int first = packet_first[vc][packet.id];
+        automatic int last = packet_last[vc][packet.id];
+        if (packet.error_kind != ERROR_NONE) begin
+          errors++;
+          $display("FAIL: restart reached a packet with an injected error");
+        end
+        if ((first < accepted) && (last >= accepted)) begin
+          packet.error_kind = ERROR_CUT;
+          packet.error_word = accepted - first;
+          keep.push_back(packet);
+          $display("[%0d] VC %0d packet %0d is cut after %0d words", cycle, vc, packet.id,
+                   accepted - first);
+        end else if ((first >= accepted) && (first < released)) begin
+          lost++;
+        end else begin
+          keep.push_back(packet);
+        end
+      end
+      expected[vc] = keep;
+      fill_position[vc] = released;
+      if ((released < word_packet[vc].size()) && (word_index[vc][released] != 0)) begin
+        fill_position[vc] = packet_last[vc][word_packet[vc][released]] + 1;
+      end
+      fct_seen[vc] = 0;
+      granted[vc]  = 0;
+      masked[vc]   = MASK_CYCLES;
+    end
+    total_packets -= lost;
+    grants.delete();
+    link_queue.delete();
+    filling            = null;
+    fill_words_pending = 0;
+    $display("[%0d] link restart, %0d packets lost in flight", cycle, lost);
+  endtask
+
+  // Compare a fill word with the packet mapping, except inside a packet hit by a double error
+  task automatic check_fill_word(input int vc, input gsl_word_t word);
+    int      position;
+    packet_c packet;
+    position = fill_position[vc]++;
+    if (position >= word_packet[vc].size()) begin
+      errors++;
+      $display("FAIL: VC %0d fill word beyond the packets written", vc);
+      return;
+    end
+    packet = packets[vc][word_packet[vc][position]];
+    if (packet.error_kind == ERROR_TX_DOUBLE) return;
+    words_checked++;
+    if (word !== packet_word(packet, word_index[vc][position])) begin
+      errors++;
+      $display("FAIL: VC %0d fill word %h, expected %h (packet %0d word %0d)", vc, word,
+               packet_word(packet, word_index[vc][position]), packet.id, word_index[vc][position]);
+    end
+  endtask
+
+  task automatic link_step();
+    // Collect fill words in grant order
+    if (fill_valid) begin
+      if (grants.size() == 0) begin
+        errors++;
+        $display("FAIL: fill word without a grant");
+      end else begin
+        if (filling == null) begin
+          automatic int start_after;
+          filling    = new();
+          filling.vc = grants[0].vc;
+          start_after = (grants[0].grant_cycle > fill_last_cycle) ?
+                          grants[0].grant_cycle : fill_last_cycle;
+          if ((cycle - 1 - start_after) > fill_max_latency) begin
+            fill_max_latency = cycle - 1 - start_after;
+          end
+          if (((cycle - 1 - grants[0].grant_cycle) < 2) ||
+                (((cycle - 1 - grants[0].grant_cycle) > 6) &&
+                 ((cycle - 1) != (fill_last_cycle + 1)))) begin
+            errors++;
+            $display("FAIL: fill started %0d cycles after its grant or the previous fill",
+                     cycle - 1 - start_after);
+          end
+        end
+        filling.words.push_back(fill_word);
+        check_fill_word(filling.vc, fill_word);
+        fill_words_pending--;
+        if (fill_last != (filling.words.size() == grants[0].len)) begin
+          errors++;
+          $display("FAIL: fill_last %b at word %0d of %0d", fill_last, filling.words.size(),
+                   grants[0].len);
+        end
+        if (filling.words.size() == grants[0].len) begin
+          void'(grants.pop_front());
+          link_queue.push_back(filling);
+          filling         = null;
+          fill_last_cycle = cycle - 1;
+        end
+      end
+    end else if (filling != null) begin
+      errors++;
+      $display("FAIL: gap inside a fill stream");
+    end
+
+    // Grant a frame when the link side is close to needing one
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (masked[vc] > 0) masked[vc]--;
+      if ((vc_words[vc] != 0) && (masked[vc] == 0)) waited[vc]++;
+    end
+    if ((fill_words_pending <= LOOKAHEAD_WORDS) && (link_queue.size() < LINK_QUEUE_FRAMES) &&
+          (grants.size() < 2) && ($urandom_range(
+        0, 3
+      ) != 0)) begin
+      for (int offset = 1; offset <= NUM_VC; offset++) begin
+        automatic int vc = (round_robin + offset) % NUM_VC;
+        automatic int words = int'(vc_words[vc]);
+        if ((masked[vc] == 0) && (words > 0) && (credit(
+            vc
+          ) >= 1) && (credit(
+            vc
+          ) <= 127) &&
+            ((words >= max_frame[vc]) || vc_has_end[vc] || (waited[vc] > WAIT_LIMIT))) begin
+          automatic grant_t grant;
+          grant.vc          = vc;
+          grant.len         = (words < max_frame[vc]) ? words : max_frame[vc];
+          grant.grant_cycle = cycle;
+          grants.push_back(grant);
+          grant_valid <= 1'b1;
+          grant_vc    <= VC_W'(vc);
+          grant_len   <= FRAME_LEN_W'(grant.len);
+          granted[vc]++;
+          masked[vc]  = MASK_CYCLES;
+          waited[vc]  = 0;
+          fill_words_pending += grant.len;
+          round_robin = vc;
+          break;
+        end
+      end
+    end else if ($urandom_range(0, 49) == 0) begin
+      // Broadcast grants belong to another unit and must be ignored
+      grant_valid <= 1'b1;
+      grant_bcast <= 1'b1;
+      grant_vc    <= VC_W'($urandom());
+      grant_len   <= FRAME_LEN_W'($urandom_range(1, 64));
+    end
+
+    // Send frames to the receive bank, one at a time
+    case (send_state)
+      SEND_IDLE: begin
+        if (rogue_request) begin
+          rogue_request = 1'b0;
+          sending       = new();
+          sending.vc    = VIOLATION_VC;
+          sending.rogue = 1'b1;
+          for (int i = 0; i < 5; i++) sending.words.push_back({4'b0000, $urandom()});
+        end else if (resync_request) begin
+          resync_request = 1'b0;
+          resync <= 1'b1;
+          for (int vc = 0; vc < NUM_VC; vc++) begin
+            fct_seen[vc] = 0;
+            granted[vc]  = in_flight(vc);
+          end
+          $display("[%0d] credit resynchronization", cycle);
+        end else if ((link_queue.size() != 0) && credit_ok(
+            link_queue[0].vc
+          ) && ($urandom_range(
+            0, 3
+          ) != 0)) begin
+          sending = link_queue.pop_front();
+        end else if ($urandom_range(0, 99) == 0) begin
+          // Broadcast frame, ignored by the VC buffers
+          frame_start <= 1'b1;
+          frame_bcast <= 1'b1;
+          frame_vc    <= VC_W'($urandom());
+          send_state = SEND_END;
+        end
+        if (sending != null) begin
+          frame_start <= 1'b1;
+          frame_bcast <= 1'b0;
+          frame_vc    <= VC_W'(sending.vc);
+          if (!sending.rogue) begin
+            sdf_driven = 1'b1;
+            sdf_sent  <= 1'b1;
+            sdf_first <= !sending.sent_once;
+            sdf_bcast <= 1'b0;
+            sdf_vc    <= VC_W'(sending.vc);
+          end
+          if (!sending.rogue && !sending.sent_once) begin
+            released_words[sending.vc] += sending.words.size();
+          end
+          sending.sent_once       = 1'b1;
+          send_index              = 0;
+          violation_seen_in_frame = 1'b0;
+          send_state              = SEND_DATA;
+        end
+      end
+      SEND_DATA: begin
+        if (frame_violation) violation_seen_in_frame = 1'b1;
+        if (!sending.rogue && ($urandom_range(0, 999) == 0)) begin
+          frame_abort <= 1'b1;
+          frames_aborted++;
+          link_queue.push_front(sending);
+          sending    = null;
+          send_state = SEND_GAP;
+        end else if (send_index < sending.words.size()) begin
+          if ($urandom_range(0, 4) != 0) begin
+            wr_valid <= 1'b1;
+            wr_vc    <= VC_W'(sending.vc);
+            wr_word  <= sending.words[send_index];
+            send_index++;
+          end
+        end else begin
+          frame_end     <= 1'b1;
+          accept_choice <= sending.rogue || ($urandom_range(0, 9) != 0);
+          send_state = SEND_END;
+        end
+      end
+      SEND_END: begin
+        send_state = SEND_GAP;
+        if (sending != null) begin
+          if (frame_violation) violation_seen_in_frame = 1'b1;
+          if (sending.rogue) begin
+            if (!violation_seen_in_frame || frame_accept) begin
+              errors++;
+              $display("FAIL: frame without credit was not flagged");
+            end
+            resync_request = 1'b1;
+          end else begin
+            if (violation_seen_in_frame) begin
+              errors++;
+              $display("FAIL: credited frame on VC %0d flagged as a violation", sending.vc);
+            end
+            if (frame_accept) begin
+              frames_sent++;
+              accepted_words[sending.vc] += sending.words.size();
+            end else begin
+              frames_rejected++;
+              link_queue.push_front(sending);
+            end
+          end
+          sending = null;
+        end
+      end
+      default: begin
+        send_state = SEND_IDLE;
+      end
+    endcase
+  endtask
+
+  // Bit-error injection straight into the RAM arrays
+  logic                  inject_valid;
+  logic                  inject_rx;
+  int                    inject_vc;
+  int                    inject_address;
+  logic [63:0]           inject_mask;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_stream_ptr;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_write_ptr;
+  logic [NUM_VC-1:0]                 tx_write;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0] rx_read_ptr;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0] rx_commit_ptr;
+  logic [NUM_VC-1:0]                 rx_read_issue;
+  logic [NUM_VC-1:0]                 rx_credit_zero;
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_inject
+    assign tx_stream_ptr[vc]  = u_tx.g_vc[vc].u_vc.stream_ptr_r;
+    assign tx_write_ptr[vc]   = u_tx.g_vc[vc].u_vc.wr_ptr_r;
+    assign tx_write[vc]       = u_tx.g_vc[vc].u_vc.wr_valid;
+    assign rx_read_ptr[vc]    = u_rx.g_vc[vc].u_vc.read_ptr_r;
+    assign rx_commit_ptr[vc]  = u_rx.g_vc[vc].u_vc.commit_ptr_r;
+    assign rx_read_issue[vc]  = u_rx.g_vc[vc].u_vc.read_issue;
+    assign rx_credit_zero[vc] = (u_rx.g_vc[vc].u_vc.credit_r == '0);
+
+    always @(negedge clk) begin
+      if (inject_valid && (inject_vc == vc)) begin
+        if (inject_rx) begin
+          if (inject_address >= 128) begin
+            u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[inject_address - 128]
+              ^= inject_mask;
+          end else begin
+            u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[inject_address]
+              ^= inject_mask;
+          end
+        end else begin
+          if (inject_address >= 128) begin
+            u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[inject_address - 128]
+              ^= inject_mask;
+          end else begin
+            u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[inject_address]
+              ^= inject_mask;
+          end
+        end
+      end
+    end
+  end
+
+  int tx_write_abs[NUM_VC];
+  int rx_read_abs[NUM_VC];
+  int tx_flip_abs[NUM_VC];
+  int rx_flip_abs[NUM_VC];
+  int single_flips;
+
+  function automatic packet_c find_packet(input int vc, input int id);
+    foreach (expected[vc][i]) if (expected[vc][i].id == id) return expected[vc][i];
+    return null;
+  endfunction
+
+  always @(posedge clk) begin
+    inject_valid <= 1'b0;
+    if (rst_n) begin
+      if ($urandom_range(0, 39) == 0) begin
+        automatic int      vc = $urandom_range(0, NUM_VC - 1);
+        automatic bit      on_rx = 1'($urandom());
+        automatic int      region;
+        automatic int      offset;
+        automatic int      position;
+        automatic bit      make_double;
+        automatic packet_c packet;
+        if (on_rx) region = int'(rx_commit_ptr[vc] - rx_read_ptr[vc]) & 9'h1FF;
+        else region = int'(tx_write_ptr[vc] - tx_stream_ptr[vc]) & 9'h1FF;
+        make_double = ($urandom_range(0, 9) == 0) && (cycle < DOUBLE_LAST_CYCLE) &&
+          (on_rx ? (rx_doubles_done < RX_DOUBLES) : (tx_doubles_done < TX_DOUBLES));
+        if (region > 3) begin
+          offset   = $urandom_range(2, region - 1);
+          position = on_rx ? (rx_read_abs[vc] + offset) : (tx_write_abs[vc] - region + offset);
+          if (position > (on_rx ? rx_flip_abs[vc] : tx_flip_abs[vc])) begin
+            packet = find_packet(vc, word_packet[vc][position]);
+            if (!make_double) begin
+              inject_valid   <= 1'b1;
+              inject_rx      <= on_rx;
+              inject_vc      <= vc;
+              inject_address <= position % VC_BUF_DEPTH;
+              inject_mask    <= 64'(1) << $urandom_range(0, CODEWORD_W - 1);
+              single_flips++;
+              if (on_rx) rx_flip_abs[vc] = position;
+              else tx_flip_abs[vc] = position;
+            end else if ((packet != null) && (packet.error_kind == ERROR_NONE) &&
+                         !word_end[vc][position]) begin
+              automatic int first = $urandom_range(0, 23);
+              automatic int second = $urandom_range(0, 22);
+              if (second >= first) second++;
+              inject_valid   <= 1'b1;
+              inject_rx      <= on_rx;
+              inject_vc      <= vc;
+              inject_address <= position % VC_BUF_DEPTH;
+              inject_mask    <= (64'(1) << first) | (64'(1) << second);
+              packet.error_kind = on_rx ? ERROR_RX_DOUBLE : ERROR_TX_DOUBLE;
+              packet.error_word = word_index[vc][position];
+              if (on_rx) begin
+                rx_flip_abs[vc] = position;
+                rx_doubles_done++;
+              end else begin
+                tx_flip_abs[vc] = position;
+                tx_doubles_done++;
+              end
+              $display("[%0d] double error in %s word %0d of VC %0d packet %0d", cycle,
+                       on_rx ? "receive" : "transmit", packet.error_word, vc, packet.id);
+            end
+          end
+        end
+      end
+      // Count positions after the choice, so they match the pointers sampled with them
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (tx_write[vc]) tx_write_abs[vc]++;
+        if (rx_read_issue[vc]) rx_read_abs[vc]++;
+      end
+    end
+  end
+
+  // Event counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      single_events += $countones(tx_ecc_single) + $countones(rx_ecc_single);
+      double_events += $countones(tx_ecc_double) + $countones(rx_ecc_double);
+      violation_events += $countones(credit_violation);
+      if ((credit_violation & ~(NUM_VC'(1) << VIOLATION_VC)) != '0) begin
+        errors++;
+        $display("FAIL: credit violation on VC mask %b", credit_violation);
+      end
+    end
+  end
+
+  // Starve one VC of credits, then send it a frame anyway
+  int stable_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && !violation_done) begin
+      if (cycle == VIOLATION_CYCLE) begin
+        violation_phase = 1'b1;
+        stall[VIOLATION_VC] = 1'b1;
+        $display("[%0d] stalling VC %0d to use up its credits", cycle, VIOLATION_VC);
+      end
+      if (violation_phase) begin
+        if ((credit(
+            VIOLATION_VC
+          ) == 0) && (in_flight(
+            VIOLATION_VC
+          ) == 0) && rx_credit_zero[VIOLATION_VC] && !(fct_req && (fct_vc == VIOLATION_VC))) begin
+          stable_cycles++;
+        end else begin
+          stable_cycles = 0;
+        end
+        if (stable_cycles == 50) begin
+          $display("[%0d] sending a frame without credit on VC %0d", cycle, VIOLATION_VC);
+          rogue_request = 1'b1;
+        end
+        if (violation_events != 0) begin
+          violation_done = 1'b1;
+          violation_phase = 1'b0;
+          stall[VIOLATION_VC] = 1'b0;
+          $display("[%0d] credit violation flagged, stall released", cycle);
+        end
+        if (cycle > VIOLATION_CYCLE + 100000) begin
+          $fatal(1, "FAIL: credit violation phase did not complete");
+        end
+      end
+    end
+  end
+
+  // Restart the link once, when no injected error is still on its way
+  always @(posedge clk) begin
+    if (rst_n && !restart_done && !restart_request && (cycle >= RESTART_CYCLE)) begin
+      automatic bit clean = 1'b1;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        foreach (expected[vc][i]) if (expected[vc][i].error_kind != ERROR_NONE) clean = 1'b0;
+      end
+      if (clean) restart_request = 1'b1;
+      if (cycle > RESTART_CYCLE + 100000) $fatal(1, "FAIL: restart phase did not start");
+    end
+  end
+
+  // Watchdog and progress
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $fatal(1, "FAIL: watchdog expired at cycle %0d with %0d of %0d packets delivered", cycle,
+             delivered, total_packets);
+    end
+    if ((cycle % PROGRESS_CYCLES) == 0) begin
+      $display("[%0d] %0d of %0d packets delivered, %0d frames accepted, %0d rejected", cycle,
+               delivered, total_packets, frames_sent, frames_rejected);
+    end
+  end
+
+  initial begin
+    errors            = 0;
+    fct_lost          = 0;
+    fct_longest_gap   = 0;
+    words_checked     = 0;
+    cycle             = 0;
+    delivered         = 0;
+    total_packets     = 0;
+    single_events     = 0;
+    double_events     = 0;
+    violation_events  = 0;
+    single_flips      = 0;
+    tx_doubles_done   = 0;
+    rx_doubles_done   = 0;
+    violation_done    = 1'b0;
+    violation_phase   = 1'b0;
+    stall             = '0;
+    rogue_request     = 1'b0;
+    resync_request    = 1'b0;
+    send_state        = SEND_IDLE;
+    fill_words_pending = 0;
+    fill_last_cycle   = 0;
+    fill_max_latency  = 0;
+    round_robin       = 0;
+    frames_sent       = 0;
+    frames_rejected   = 0;
+    frames_aborted    = 0;
+    stable_cycles     = 0;
+    restart_request   = 1'b0;
+    restart_done      = 1'b0;
+    link_up           = 1'b1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      tx_packet_index[vc] = 0;
+      tx_byte_index[vc]   = 0;
+      tx_gap_percent[vc]  = (vc % 3) * 20;
+      granted[vc]         = 0;
+      fct_seen[vc]        = 0;
+      waited[vc]          = 0;
+      masked[vc]          = 0;
+      tx_write_abs[vc]    = 0;
+      rx_read_abs[vc]     = 0;
+      tx_flip_abs[vc]     = -1;
+      rx_flip_abs[vc]     = -1;
+      accepted_words[vc]  = 0;
+      fill_position[vc]   = 0;
+      fct_gap[vc]         = 0;
+      released_words[vc]  = 0;
+      max_frame[vc]       = (vc == 5) ? 8 : ((vc == 6) ? 32 : 64);
+      for (int p = 0; p < PACKETS_PER_VC; p++) make_packet(vc, p);
+    end
+    $display("Generated %0d packets on %0d VCs", total_packets, NUM_VC);
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait ((delivered == total_packets) && violation_done && restart_done);
+    repeat (20) @(posedge clk);
+
+    $display("Frames accepted %0d, rejected %0d, aborted %0d", frames_sent, frames_rejected,
+             frames_aborted);
+    $display("Single-bit flips %0d, corrected events %0d", single_flips, single_events);
+    $display("Double-bit errors %0d transmit and %0d receive, events %0d", tx_doubles_done,
+             rx_doubles_done, double_events);
+    $display("Fill words checked against the packet mapping %0d", words_checked);
+    $display("FCTs lost %0d, longest gap between FCTs of one VC %0d cycles", fct_lost,
+             fct_longest_gap);
+    $display("Longest fill start %0d cycles, credit violations %0d", fill_max_latency,
+             violation_events);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (expected[vc].size() != 0) begin
+        errors++;
+        $display("FAIL: VC %0d still expects %0d packets", vc, expected[vc].size());
+      end
+    end
+    if (single_events < single_flips / 2) begin
+      errors++;
+      $display("FAIL: too few corrected errors reported");
+    end
+    if ((tx_doubles_done == 0) || (rx_doubles_done == 0) ||
+        (double_events != tx_doubles_done + rx_doubles_done)) begin
+      errors++;
+      $display("FAIL: double-bit error events do not match the injections");
+    end
+    if (violation_events != 1) begin
+      errors++;
+      $display("FAIL: expected exactly one credit violation");
+    end
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
