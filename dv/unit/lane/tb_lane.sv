@@ -1,0 +1,563 @@
+// Lane unit testbench
+
+module tb_lane;
+  import gsl_pkg::*;
+
+  localparam int unsigned MAX_DELAY = 15;
+  localparam int unsigned WAKE_CYCLES = 12;
+  localparam int unsigned QUIET_CYCLES = 64;
+  localparam int unsigned INIT_TIMEOUT = 3000;
+  localparam longint unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned NUM_UNITS = 3;
+  localparam int unsigned UNIT_A = 0;
+  localparam int unsigned UNIT_B = 1;
+  localparam int unsigned UNIT_C = 2;
+  localparam int unsigned LANE_AB = 2;
+  localparam int unsigned LANE_C = 3;
+
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog expired at cycle %0d", cycle);
+  end
+
+  // Unit signals, A talks to B, or to C when the lanes are crossed
+  logic      [NUM_UNITS-1:0]               enable;
+  logic      [          7:0]               threshold;
+  logic      [          7:0]               leak;
+  logic      [NUM_UNITS-1:0][SYMBOL_W-1:0] tx_symbol;
+  logic      [NUM_UNITS-1:0]               tx_k;
+  logic      [NUM_UNITS-1:0][SYMBOL_W-1:0] rx_symbol;
+  logic      [NUM_UNITS-1:0]               rx_k;
+  logic      [NUM_UNITS-1:0]               rx_code_error;
+  logic      [NUM_UNITS-1:0]               rx_valid;
+  logic      [NUM_UNITS-1:0]               tx_req;
+  logic      [NUM_UNITS-1:0]               tx_ack;
+  logic      [NUM_UNITS-1:0]               rx_req;
+  logic      [NUM_UNITS-1:0]               rx_ack;
+  logic      [NUM_UNITS-1:0]               signal_detect;
+  logic      [NUM_UNITS-1:0]               tx_sleep;
+  logic      [NUM_UNITS-1:0]               strobe;
+  gsl_word_t [NUM_UNITS-1:0]               tx_word;
+  logic      [NUM_UNITS-1:0]               tx_word_valid;
+  gsl_word_t [NUM_UNITS-1:0]               rx_word;
+  logic      [NUM_UNITS-1:0]               rx_word_valid;
+  logic      [NUM_UNITS-1:0]               rx_error;
+  logic      [NUM_UNITS-1:0]               rx_align;
+  logic      [NUM_UNITS-1:0]               active;
+  logic      [NUM_UNITS-1:0]               healthy;
+  logic      [NUM_UNITS-1:0][         2:0] state;
+  logic      [NUM_UNITS-1:0]               nack_valid;
+  logic      [NUM_UNITS-1:0][         7:0] nack_field;
+  logic      [NUM_UNITS-1:0]               code_error;
+  logic      [NUM_UNITS-1:0]               align_error;
+  logic      [NUM_UNITS-1:0]               crc_error;
+  logic      [          1:0]               strobe_phase  [NUM_UNITS];
+
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
+    gsl_lane #(
+      .LANE_INDEX((unit == UNIT_C) ? LANE_C : LANE_AB)
+    ) u_lane (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_enable            (enable[unit]),
+      .i_error_threshold   (threshold),
+      .i_error_leak        (leak),
+      .o_phy_tx_symbol     (tx_symbol[unit]),
+      .o_phy_tx_k          (tx_k[unit]),
+      .i_phy_rx_symbol     (rx_symbol[unit]),
+      .i_phy_rx_k          (rx_k[unit]),
+      .i_phy_rx_code_error (rx_code_error[unit]),
+      .i_phy_rx_valid      (rx_valid[unit]),
+      .o_phy_tx_standby_req(tx_req[unit]),
+      .i_phy_tx_standby_ack(tx_ack[unit]),
+      .o_phy_rx_standby_req(rx_req[unit]),
+      .i_phy_rx_standby_ack(rx_ack[unit]),
+      .i_phy_signal_detect (signal_detect[unit]),
+      .i_tx_sleep          (tx_sleep[unit]),
+      .i_rx_sleep          (1'b0),
+      .i_row_strobe        (strobe[unit]),
+      .i_tx_word           (tx_word[unit]),
+      .i_tx_word_valid     (tx_word_valid[unit]),
+      .o_rx_word           (rx_word[unit]),
+      .o_rx_valid          (rx_word_valid[unit]),
+      .o_rx_error          (rx_error[unit]),
+      .o_rx_align          (rx_align[unit]),
+      .o_active            (active[unit]),
+      .o_rx_healthy        (healthy[unit]),
+      .o_state             (state[unit]),
+      .o_nack_valid        (nack_valid[unit]),
+      .o_nack_field        (nack_field[unit]),
+      .o_code_error        (code_error[unit]),
+      .o_align_error       (align_error[unit]),
+      .o_word_crc_error    (crc_error[unit])
+    );
+
+    // PHY standby model, waking takes a while
+    int unsigned tx_wake_count;
+    int unsigned rx_wake_count;
+
+    always @(posedge clk) begin
+      if (tx_req[unit]) begin
+        tx_ack[unit]  <= 1'b1;
+        tx_wake_count <= 0;
+      end else if (tx_wake_count < WAKE_CYCLES) begin
+        tx_wake_count <= tx_wake_count + 1;
+      end else begin
+        tx_ack[unit] <= 1'b0;
+      end
+      if (rx_req[unit]) begin
+        rx_ack[unit]  <= 1'b1;
+        rx_wake_count <= 0;
+      end else if (rx_wake_count < WAKE_CYCLES) begin
+        rx_wake_count <= rx_wake_count + 1;
+      end else begin
+        rx_ack[unit] <= 1'b0;
+      end
+    end
+
+    // Row strobes with a per-unit phase
+    always_comb strobe[unit] = ((cycle % 4) == longint'(strobe_phase[unit]));
+  end
+
+  // Symbol channels, each delayed by its own number of cycles
+  int unsigned delay_fwd;
+  int unsigned delay_back;
+  logic        crossed;
+  logic        cut_back;
+  logic        inject_error;
+  typedef struct packed {
+    logic                awake;
+    logic                k;
+    logic [SYMBOL_W-1:0] symbol;
+  } wire_t;
+  wire_t fwd_line  [MAX_DELAY+1];
+  wire_t back_line [MAX_DELAY+1];
+  wire_t cross_line[MAX_DELAY+1];
+  wire_t fwd_out;
+  wire_t back_out;
+
+  always_comb begin
+    fwd_line[0]   = '{awake: !tx_ack[UNIT_A], k: tx_k[UNIT_A], symbol: tx_symbol[UNIT_A]};
+    back_line[0]  = '{awake: !tx_ack[UNIT_B], k: tx_k[UNIT_B], symbol: tx_symbol[UNIT_B]};
+    cross_line[0] = '{awake: !tx_ack[UNIT_C], k: tx_k[UNIT_C], symbol: tx_symbol[UNIT_C]};
+    fwd_out       = fwd_line[delay_fwd];
+    back_out      = crossed ? cross_line[delay_back] : back_line[delay_back];
+  end
+
+  always @(posedge clk) begin
+    for (int i = MAX_DELAY; i > 0; i--) begin
+      fwd_line[i]   <= fwd_line[i-1];
+      back_line[i]  <= back_line[i-1];
+      cross_line[i] <= cross_line[i-1];
+    end
+  end
+
+  always_comb begin
+    for (int unit = UNIT_B; unit <= UNIT_C; unit++) begin
+      rx_symbol[unit]     = fwd_out.symbol;
+      rx_k[unit]          = fwd_out.k;
+      signal_detect[unit] = fwd_out.awake;
+      rx_valid[unit]      = fwd_out.awake && !rx_ack[unit];
+      rx_code_error[unit] = 1'b0;
+    end
+    rx_symbol[UNIT_A]     = back_out.symbol;
+    rx_k[UNIT_A]          = back_out.k;
+    signal_detect[UNIT_A] = back_out.awake && !cut_back;
+    rx_valid[UNIT_A]      = back_out.awake && !cut_back && !rx_ack[UNIT_A];
+    rx_code_error[UNIT_A] = inject_error;
+  end
+
+  // Word sources, a counted data stream unless a special word is queued
+  logic            [31:0] next_data           [NUM_UNITS];
+  gsl_word_t              special_word        [NUM_UNITS];
+  logic                   special_pending     [NUM_UNITS];
+  int unsigned            special_repeat      [NUM_UNITS];
+  longint unsigned        special_strobe_cycle[NUM_UNITS];
+
+  always_comb begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      tx_word_valid[unit] = 1'b1;
+      tx_word[unit] = special_pending[unit] ? special_word[unit] : '{
+        k: 4'b0000,
+        d: next_data[unit]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (strobe[unit] && active[unit]) begin
+        if (special_pending[unit]) begin
+          special_pending[unit]      <= (special_repeat[unit] > 1);
+          special_repeat[unit]       <= special_repeat[unit] - 1;
+          special_strobe_cycle[unit] <= cycle;
+        end else begin
+          next_data[unit] <= next_data[unit] + 1;
+        end
+      end
+    end
+  end
+
+  // Disturbances end the quiet time after which the streams must be exact
+  int unsigned quiet;
+
+  always @(posedge clk) begin
+    if (!rst_n || !active[UNIT_A] || !active[UNIT_B] || !healthy[UNIT_A] || !healthy[UNIT_B] ||
+        inject_error || cut_back || crossed)
+      quiet <= 0;
+    else if (quiet < QUIET_CYCLES) quiet <= quiet + 1;
+  end
+
+  // Check the received data streams on A and B
+  logic            [31:0] expect_data  [NUM_UNITS];
+  logic                   synced       [NUM_UNITS];
+  longint unsigned        words_checked[NUM_UNITS];
+  longint unsigned        resyncs      [NUM_UNITS];
+
+  always @(posedge clk) begin
+    for (int unit = UNIT_A; unit <= UNIT_B; unit++) begin
+      if (!rst_n) begin
+        synced[unit] <= 1'b0;
+      end else if (rx_word_valid[unit] && rx_word[unit].k == 4'b0000) begin
+        if (synced[unit] && quiet == QUIET_CYCLES) begin
+          if (rx_word[unit].d != expect_data[unit] || rx_error[unit])
+            $fatal(
+              1,
+              "FAIL: unit %0d received %h, expected %h at cycle %0d",
+              unit,
+              rx_word[unit].d,
+              expect_data[unit],
+              cycle
+            );
+          words_checked[unit] <= words_checked[unit] + 1;
+        end else if (rx_word[unit].d != expect_data[unit]) begin
+          resyncs[unit] <= resyncs[unit] + 1;
+        end
+        expect_data[unit] <= rx_word[unit].d + 1;
+        synced[unit]      <= 1'b1;
+      end
+    end
+  end
+
+  // Event counters
+  int unsigned       code_errors     [NUM_UNITS];
+  int unsigned       align_errors    [NUM_UNITS];
+  int unsigned       crc_errors      [NUM_UNITS];
+  int unsigned       nacks           [NUM_UNITS];
+  int unsigned       aligns          [NUM_UNITS];
+  int unsigned       restarts        [NUM_UNITS];
+  int unsigned       max_bucket;
+  int unsigned       standby_words;
+  int unsigned       realigned;
+  int unsigned       nack_latency;
+  logic        [7:0] nack_seen_field;
+
+  always @(posedge clk) begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (code_error[unit]) code_errors[unit] <= code_errors[unit] + 1;
+      if (align_error[unit]) align_errors[unit] <= align_errors[unit] + 1;
+      if (crc_error[unit]) crc_errors[unit] <= crc_errors[unit] + 1;
+      if (nack_valid[unit]) nacks[unit] <= nacks[unit] + 1;
+      if (rx_word_valid[unit] && rx_align[unit]) aligns[unit] <= aligns[unit] + 1;
+      if (g_unit[0].u_lane.realign_r && unit == UNIT_A) restarts[unit] <= restarts[unit] + 1;
+    end
+    if (int'(g_unit[0].u_lane.bucket_r) > max_bucket) max_bucket <= int'(g_unit[0].u_lane.bucket_r);
+    if (g_unit[1].u_lane.rx_standby_word) standby_words <= standby_words + 1;
+    if ($fell(g_unit[0].u_lane.aligned)) realigned <= realigned + 1;
+    if (nack_valid[UNIT_A]) begin
+      // Last NACK symbol left B four cycles after its strobe and took delay_back to reach A
+      nack_latency    <= int'(cycle - special_strobe_cycle[UNIT_B]) - 4 - int'(delay_back);
+      nack_seen_field <= nack_field[UNIT_A];
+    end
+  end
+
+  // Clear counters
+  task automatic clear_counts();
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      code_errors[unit]   = 0;
+      align_errors[unit]  = 0;
+      crc_errors[unit]    = 0;
+      nacks[unit]         = 0;
+      aligns[unit]        = 0;
+      restarts[unit]      = 0;
+      words_checked[unit] = 0;
+      resyncs[unit]       = 0;
+    end
+    max_bucket    = 0;
+    standby_words = 0;
+    realigned     = 0;
+  endtask
+
+  // Apply reset and set up a case
+  task automatic start_case(input int unsigned fwd, input int unsigned back,
+                            input logic [1:0] phase_a, input logic [1:0] phase_b);
+    rst_n                = 1'b0;
+    enable               = '0;
+    delay_fwd            = fwd;
+    delay_back           = back;
+    strobe_phase[UNIT_A] = phase_a;
+    strobe_phase[UNIT_B] = phase_b;
+    strobe_phase[UNIT_C] = phase_b;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    clear_counts();
+  endtask
+
+  // Wait until A and its partner are active
+  task automatic wait_active(input int unsigned partner, output int unsigned took);
+    took = 0;
+    while (!(active[UNIT_A] && active[partner])) begin
+      @(negedge clk);
+      took++;
+      if (took > INIT_TIMEOUT) $fatal(1, "FAIL: lanes not active after %0d cycles", took);
+    end
+  endtask
+
+  // Run traffic and require the data to be checked
+  task automatic run_traffic(input int unsigned cycles);
+    longint unsigned before_a;
+    longint unsigned before_b;
+    before_a = words_checked[UNIT_A];
+    before_b = words_checked[UNIT_B];
+    repeat (cycles) @(negedge clk);
+    if (words_checked[UNIT_A] == before_a || words_checked[UNIT_B] == before_b)
+      $fatal(1, "FAIL: no data words checked in %0d cycles", cycles);
+  endtask
+
+  // Send one word from B instead of its data
+  task automatic send_from_b(input gsl_word_t word, input int unsigned times = 1);
+    special_word[UNIT_B]    = word;
+    special_repeat[UNIT_B]  = times;
+    special_pending[UNIT_B] = 1'b1;
+    while (special_pending[UNIT_B]) @(negedge clk);
+    repeat (24) @(negedge clk);
+  endtask
+
+  int unsigned took;
+  int unsigned seed;
+  int unsigned max_latency;
+  gsl_word_t   word;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    enable       = '0;
+    threshold    = 8'd8;
+    leak         = 8'd16;
+    tx_sleep     = '0;
+    crossed      = 1'b0;
+    cut_back     = 1'b0;
+    inject_error = 1'b0;
+    delay_fwd    = 0;
+    delay_back   = 0;
+    max_latency  = 0;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      next_data[unit]       = 32'h1000_0000 * (unit + 1);
+      special_pending[unit] = 1'b0;
+      special_repeat[unit]  = 0;
+      strobe_phase[unit]    = 2'd0;
+    end
+    clear_counts();
+
+    // Initialize at every symbol offset, then check data and the NACK fast path
+    $display("tb_lane: alignment at every offset");
+    for (int unsigned offset = 0; offset < 8; offset++) begin
+      int unsigned fwd;
+      int unsigned back;
+      fwd  = offset;
+      back = $urandom_range(MAX_DELAY);
+      start_case(fwd, back, 2'(offset), 2'($urandom_range(3)));
+      enable[UNIT_A] = 1'b1;
+      enable[UNIT_B] = 1'b1;
+      wait_active(UNIT_B, took);
+      $display("  case %0d: delays %0d/%0d, strobe phases %0d/%0d, active after %0d cycles",
+               offset, fwd, back, strobe_phase[UNIT_A], strobe_phase[UNIT_B], took);
+      if (state[UNIT_A] != 3'(LS_ACTIVE)) $fatal(1, "FAIL: state %0d not ACTIVE", state[UNIT_A]);
+      run_traffic(400);
+
+      // Fast NACK with a good CRC-8
+      nack_latency = 0;
+      send_from_b(gsl_ctrl_word(CW_NACK, 12'(8'h80 | offset)));
+      if (nacks[UNIT_A] != 1 || nack_seen_field != 8'(8'h80 | offset))
+        $fatal(1, "FAIL: fast NACK not seen (%0d, field %h)", nacks[UNIT_A], nack_seen_field);
+      $display("  fast NACK latency %0d cycles from its last symbol at the PHY", nack_latency);
+      if (nack_latency > 3) $fatal(1, "FAIL: fast NACK latency %0d above 3", nack_latency);
+      if (nack_latency > max_latency) max_latency = nack_latency;
+
+      // NACK with a bad CRC-8 is passed on but not taken
+      word          = gsl_ctrl_word(CW_NACK, 12'h012);
+      word.d[31:24] = ~word.d[31:24];
+      send_from_b(word);
+      if (nacks[UNIT_A] != 1) $fatal(1, "FAIL: NACK with bad CRC-8 taken");
+
+      // NACK with a code error on its symbols is passed on but not taken
+      special_word[UNIT_B]    = gsl_ctrl_word(CW_NACK, 12'h034);
+      special_repeat[UNIT_B]  = 1;
+      special_pending[UNIT_B] = 1'b1;
+      while (special_pending[UNIT_B]) @(negedge clk);
+      repeat (delay_back) @(negedge clk);
+      inject_error = 1'b1;
+      repeat (4) @(negedge clk);
+      inject_error = 1'b0;
+      repeat (24) @(negedge clk);
+      if (nacks[UNIT_A] != 1 || code_errors[UNIT_A] != 1)
+        $fatal(1, "FAIL: NACK with a code error taken or not counted (%0d)", code_errors[UNIT_A]);
+
+      // ALIGN words, one good and one with a bad CRC-4
+      send_from_b(gsl_align_word(gsl_align_t'(20'h1_2345)));
+      word          = gsl_align_word(gsl_align_t'(20'h5_4321));
+      word.d[31:28] = ~word.d[31:28];
+      send_from_b(word);
+      if (crc_errors[UNIT_A] != 1 || aligns[UNIT_A] != 1)
+        $fatal(
+          1, "FAIL: ALIGN checks, %0d CRC-4 errors and %0d good", crc_errors[UNIT_A], aligns[UNIT_A]
+        );
+      run_traffic(200);
+      if (resyncs[UNIT_A] > 1 || resyncs[UNIT_B] > 1)
+        $fatal(
+          1, "FAIL: data lost after initialization (%0d, %0d)", resyncs[UNIT_A], resyncs[UNIT_B]
+        );
+    end
+    $display("  worst fast NACK latency %0d cycles", max_latency);
+
+    // Misplaced commas are counted as alignment errors and keep the alignment
+    $display("tb_lane: misplaced commas");
+    clear_counts();
+    word = '{k: 4'b0100, d: {8'h11, COMMA_CTRL, 8'h22, 8'h33}};
+    send_from_b(word, 3);
+    if (align_errors[UNIT_A] != 3 || realigned != 0 || !active[UNIT_A] || !healthy[UNIT_A])
+      $fatal(
+        1, "FAIL: misplaced commas, %0d errors, %0d realigns", align_errors[UNIT_A], realigned
+      );
+    $display("  %0d alignment errors counted, lane still aligned and active", align_errors[UNIT_A]);
+    run_traffic(400);
+
+    // Crossed lanes never become active
+    $display("tb_lane: crossed lanes");
+    start_case(3, 5, 2'd1, 2'd2);
+    crossed        = 1'b1;
+    enable[UNIT_A] = 1'b1;
+    enable[UNIT_C] = 1'b1;
+    repeat (3000) @(negedge clk);
+    if (active[UNIT_A] || active[UNIT_C]) $fatal(1, "FAIL: crossed lane became active");
+    if (align_errors[UNIT_A] == 0 || align_errors[UNIT_C] == 0)
+      $fatal(
+        1, "FAIL: crossed lane not counted (%0d, %0d)", align_errors[UNIT_A], align_errors[UNIT_C]
+      );
+    $display("  lanes %0d and %0d stay in state %0d/%0d, errors counted %0d/%0d", LANE_AB, LANE_C,
+             state[UNIT_A], state[UNIT_C], align_errors[UNIT_A], align_errors[UNIT_C]);
+    enable[UNIT_C] = 1'b0;
+    crossed        = 1'b0;
+    enable[UNIT_B] = 1'b1;
+    wait_active(UNIT_B, took);
+    $display("  straight connection active after %0d cycles", took);
+    run_traffic(400);
+
+    // Sparse code errors leak away, dense ones reach the threshold
+    $display("tb_lane: leaky bucket, threshold %0d, leak every %0d words", threshold, leak);
+    clear_counts();
+    for (int i = 0; i < 40; i++) begin
+      repeat (100) @(negedge clk);
+      inject_error = 1'b1;
+      @(negedge clk);
+      inject_error = 1'b0;
+    end
+    repeat (100) @(negedge clk);
+    $display("  sparse errors: %0d code errors, bucket peak %0d, %0d realigns",
+             code_errors[UNIT_A], max_bucket, restarts[UNIT_A]);
+    if (code_errors[UNIT_A] < 30 || restarts[UNIT_A] != 0 || !active[UNIT_A])
+      $fatal(1, "FAIL: sparse errors handled wrongly");
+    clear_counts();
+    for (int i = 0; i < 40; i++) begin
+      repeat (7) @(negedge clk);
+      inject_error = 1'b1;
+      @(negedge clk);
+      inject_error = 1'b0;
+    end
+    $display("  dense errors: %0d code errors, bucket peak %0d, %0d realigns", code_errors[UNIT_A],
+             max_bucket, restarts[UNIT_A]);
+    if (restarts[UNIT_A] == 0 || max_bucket < threshold) $fatal(1, "FAIL: threshold not reached");
+    wait_active(UNIT_B, took);
+    $display("  recovered, active after %0d cycles", took);
+    run_traffic(400);
+
+    // Loss of signal takes the lane down until the signal returns
+    $display("tb_lane: loss of signal");
+    cut_back = 1'b1;
+    repeat (100) @(negedge clk);
+    if (active[UNIT_A]) $fatal(1, "FAIL: lane active without signal");
+    cut_back = 1'b0;
+    wait_active(UNIT_B, took);
+    $display("  recovered, active after %0d cycles", took);
+    run_traffic(400);
+
+    // Partner restart through disable
+    $display("tb_lane: partner restart");
+    enable[UNIT_B] = 1'b0;
+    repeat (40) @(negedge clk);
+    if (active[UNIT_A]) $fatal(1, "FAIL: lane A stayed active after partner disable");
+    enable[UNIT_B] = 1'b1;
+    wait_active(UNIT_B, took);
+    $display("  recovered, active after %0d cycles", took);
+    run_traffic(400);
+
+    // Transmit standby sends STANDBY, the partner's receiver sleeps and both stay active
+    $display("tb_lane: transmitter standby");
+    tx_sleep[UNIT_A] = 1'b1;
+    took             = 0;
+    while (!tx_req[UNIT_A]) begin
+      @(negedge clk);
+      took++;
+      if (took > 20) $fatal(1, "FAIL: no standby request");
+    end
+    repeat (40) @(negedge clk);
+    if (!active[UNIT_A] || !active[UNIT_B] || !rx_req[UNIT_B] || healthy[UNIT_B] ||
+        standby_words != 1 || tx_symbol[UNIT_A] != '0)
+      $fatal(
+        1,
+        "FAIL: standby, active %b, receive request %b, %0d STANDBY words",
+        active,
+        rx_req[UNIT_B],
+        standby_words
+      );
+    $display("  standby requested %0d cycles after the sleep request, partner receiver asleep",
+             took);
+    tx_sleep[UNIT_A]        = 1'b0;
+    special_word[UNIT_A]    = gsl_ctrl_word(CW_IDLE, '0);
+    special_repeat[UNIT_A]  = 16;
+    special_pending[UNIT_A] = 1'b1;
+    took                    = 0;
+    while (!healthy[UNIT_B]) begin
+      @(negedge clk);
+      took++;
+      if (took > INIT_TIMEOUT) $fatal(1, "FAIL: receiver did not wake");
+    end
+    $display("  woken and aligned after %0d cycles", took);
+    if (!active[UNIT_A] || !active[UNIT_B]) $fatal(1, "FAIL: lanes left ACTIVE during standby");
+    run_traffic(400);
+
+    // Reset in the middle of traffic
+    $display("tb_lane: reset under traffic");
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (active[UNIT_A] || !tx_req[UNIT_A] || !rx_req[UNIT_A] || tx_symbol[UNIT_A] != '0 ||
+        tx_k[UNIT_A])
+      $fatal(1, "FAIL: lane active, awake or sending in reset");
+    rst_n = 1'b1;
+    wait_active(UNIT_B, took);
+    $display("  active after %0d cycles", took);
+    run_traffic(400);
+
+    $display("tb_lane: %0d and %0d words checked", words_checked[UNIT_A], words_checked[UNIT_B]);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

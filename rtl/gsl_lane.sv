@@ -1,0 +1,387 @@
+// Lane unit
+
+module gsl_lane
+  import gsl_pkg::*;
+#(
+  parameter int unsigned LANE_INDEX = 0
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Configuration
+  input logic       i_enable,
+  input logic [7:0] i_error_threshold,
+  input logic [7:0] i_error_leak,
+
+  // PHY
+  output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
+  output logic                o_phy_tx_k,
+  input  logic [SYMBOL_W-1:0] i_phy_rx_symbol,
+  input  logic                i_phy_rx_k,
+  input  logic                i_phy_rx_code_error,
+  input  logic                i_phy_rx_valid,
+  output logic                o_phy_tx_standby_req,
+  input  logic                i_phy_tx_standby_ack,
+  output logic                o_phy_rx_standby_req,
+  input  logic                i_phy_rx_standby_ack,
+  input  logic                i_phy_signal_detect,
+
+  // Power requests from the multi-lane unit
+  input logic i_tx_sleep,
+  input logic i_rx_sleep,
+
+  // Multi-lane transmit
+  input logic      i_row_strobe,
+  input gsl_word_t i_tx_word,
+  input logic      i_tx_word_valid,
+
+  // Multi-lane receive
+  output gsl_word_t o_rx_word,
+  output logic      o_rx_valid,
+  output logic      o_rx_error,
+  output logic      o_rx_align,
+
+  // Status
+  output logic       o_active,
+  output logic       o_rx_healthy,
+  output logic [2:0] o_state,
+
+  // NACK fast path
+  output logic                   o_nack_valid,
+  output logic [SEQ_FIELD_W-1:0] o_nack_field,
+
+  // Events
+  output logic o_code_error,
+  output logic o_align_error,
+  output logic o_word_crc_error
+);
+
+  localparam int unsigned BUCKET_W = 8;
+  localparam int unsigned STARTED_WORDS = 3;
+  localparam logic [LANE_W-1:0] OWN_LANE = LANE_W'(LANE_INDEX);
+
+  gsl_lane_state_e state_r;
+  logic            signal;
+  logic            aligned;
+
+  // PHY standby handshake, a request changes only while its acknowledge equals it
+  logic            tx_req_r;
+  logic            rx_req_r;
+  logic            tx_ack_r;
+  logic            rx_ack_r;
+  logic            tx_awake_r;
+  logic            rx_awake_r;
+  logic            tx_want;
+  logic            rx_want;
+  logic            standby_pending_r;
+  logic            standby_sent_r;
+  logic            standby_done;
+  logic            rx_standby_r;
+  logic            rx_signal_gone_r;
+  logic            rx_standby_word;
+
+  assign tx_want = (state_r == LS_DISABLED) || ((state_r == LS_ACTIVE) && standby_sent_r);
+  assign rx_want = (state_r == LS_DISABLED) ||
+                   ((state_r == LS_ACTIVE) && (i_rx_sleep || rx_standby_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_req_r   <= 1'b1;
+      rx_req_r   <= 1'b1;
+      tx_ack_r   <= 1'b1;
+      rx_ack_r   <= 1'b1;
+      tx_awake_r <= 1'b0;
+      rx_awake_r <= 1'b0;
+    end else begin
+      tx_ack_r   <= i_phy_tx_standby_ack;
+      rx_ack_r   <= i_phy_rx_standby_ack;
+      tx_awake_r <= !tx_req_r && !tx_ack_r;
+      rx_awake_r <= !rx_req_r && !rx_ack_r;
+      if (tx_ack_r == tx_req_r) tx_req_r <= tx_want;
+      if (rx_ack_r == rx_req_r) rx_req_r <= rx_want;
+    end
+  end
+
+  assign o_phy_tx_standby_req = tx_req_r;
+  assign o_phy_rx_standby_req = rx_req_r;
+
+  // Send STANDBY as the last word before the transmitter sleeps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      standby_pending_r <= 1'b0;
+      standby_sent_r    <= 1'b0;
+    end else if ((state_r != LS_ACTIVE) || !i_tx_sleep) begin
+      standby_pending_r <= 1'b0;
+      standby_sent_r    <= 1'b0;
+    end else if (standby_pending_r) begin
+      if (standby_done) begin
+        standby_pending_r <= 1'b0;
+        standby_sent_r    <= 1'b1;
+      end
+    end else if (!standby_sent_r && tx_awake_r) begin
+      standby_pending_r <= 1'b1;
+    end
+  end
+
+  // Sleep the receiver on STANDBY, wake it once the partner's signal has gone and come back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_standby_r     <= 1'b0;
+      rx_signal_gone_r <= 1'b0;
+    end else if (state_r != LS_ACTIVE) begin
+      rx_standby_r     <= 1'b0;
+      rx_signal_gone_r <= 1'b0;
+    end else if (rx_standby_word) begin
+      rx_standby_r     <= 1'b1;
+      rx_signal_gone_r <= 1'b0;
+    end else if (rx_standby_r) begin
+      if (!signal) rx_signal_gone_r <= 1'b1;
+      if (rx_signal_gone_r && signal) rx_standby_r <= 1'b0;
+    end
+  end
+
+  // Receive path
+  logic              rx_checked;
+  logic              rx_code_error;
+  logic              rx_align_error;
+  logic              rx_crc_error;
+  logic              rx_lane_state_valid;
+  logic [LANE_W-1:0] rx_lane_state_lane;
+  logic [       2:0] rx_lane_state;
+  logic              rx_align_valid;
+  logic              realign_r;
+  logic              pass;
+
+  // Pass words in the same cycles as o_active
+  assign pass = (state_r == LS_ACTIVE);
+
+  gsl_lane_rx u_rx (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_phy_rx_symbol    (i_phy_rx_symbol),
+    .i_phy_rx_k         (i_phy_rx_k),
+    .i_phy_rx_code_error(i_phy_rx_code_error),
+    .i_phy_rx_valid     (i_phy_rx_valid),
+    .i_phy_signal_detect(i_phy_signal_detect),
+    .i_rx_awake         (rx_awake_r && !rx_standby_r),
+    .i_realign          (realign_r),
+    .i_pass             (pass),
+    .o_aligned          (aligned),
+    .o_signal           (signal),
+    .o_word_checked     (rx_checked),
+    .o_code_error       (rx_code_error),
+    .o_align_error      (rx_align_error),
+    .o_crc_error        (rx_crc_error),
+    .o_lane_state_valid (rx_lane_state_valid),
+    .o_lane_state_lane  (rx_lane_state_lane),
+    .o_lane_state       (rx_lane_state),
+    .o_standby_valid    (rx_standby_word),
+    .o_align_valid      (rx_align_valid),
+    .o_rx_word          (o_rx_word),
+    .o_rx_valid         (o_rx_valid),
+    .o_rx_error         (o_rx_error),
+    .o_rx_align         (o_rx_align),
+    .o_nack_valid       (o_nack_valid),
+    .o_nack_field       (o_nack_field)
+  );
+
+  // Decode partner lane words
+  logic partner_ok;
+  logic partner_crossed;
+  logic partner_started;
+  logic partner_restarted;
+  logic crossed_r;
+
+  assign partner_ok        = rx_lane_state_valid && (rx_lane_state_lane == OWN_LANE) &&
+                             (rx_lane_state >= 3'(LS_ALIGNING));
+  assign partner_crossed = rx_lane_state_valid && (rx_lane_state_lane != OWN_LANE);
+  assign partner_started = partner_ok && (rx_lane_state >= 3'(LS_STARTED));
+  assign partner_restarted = rx_lane_state_valid && (rx_lane_state <= 3'(LS_ALIGNING));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crossed_r <= 1'b0;
+    end else if (!aligned || partner_ok) begin
+      crossed_r <= 1'b0;
+    end else if (partner_crossed) begin
+      crossed_r <= 1'b1;
+    end
+  end
+
+  // Leaky bucket, one unit per bad word, one leaked every i_error_leak received words
+  logic [         7:0] leak_count_r;
+  logic [BUCKET_W-1:0] bucket_r;
+  logic                leak;
+  logic                error_word;
+  logic                over;
+
+  assign leak       = rx_checked && (i_error_leak != '0) && (leak_count_r >= i_error_leak - 1'b1);
+  assign error_word = rx_code_error || rx_align_error || rx_crc_error || partner_crossed;
+  assign over       = (i_error_threshold != '0) && (bucket_r >= i_error_threshold);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_count_r <= '0;
+      bucket_r     <= '0;
+      realign_r    <= 1'b0;
+    end else begin
+      if (leak || !aligned) leak_count_r <= '0;
+      else if (rx_checked) leak_count_r <= leak_count_r + 1'b1;
+
+      // Empty the bucket when the lane realigns
+      realign_r <= over;
+      if (over || (state_r == LS_DISABLED)) begin
+        bucket_r <= '0;
+      end else if (error_word && !leak) begin
+        if (bucket_r != '1) bucket_r <= bucket_r + 1'b1;
+      end else if (leak && !error_word) begin
+        if (bucket_r != '0) bucket_r <= bucket_r - 1'b1;
+      end
+    end
+  end
+
+  // Count LANE_STATE(STARTED) words sent, so the partner sees at least two
+  logic [1:0] started_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != LS_STARTED)) started_sent_r <= '0;
+    else if (i_row_strobe && (started_sent_r != 2'(STARTED_WORDS)))
+      started_sent_r <= started_sent_r + 1'b1;
+  end
+
+  // Lane state machine
+  logic lost;
+
+  assign lost = aligned && (!signal || over);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= LS_DISABLED;
+    end else if (!i_enable) begin
+      state_r <= LS_DISABLED;
+    end else begin
+      unique case (state_r)
+        LS_DISABLED: state_r <= LS_WAKING;
+        LS_WAKING: begin
+          if (!tx_req_r && !rx_req_r && !tx_ack_r && !rx_ack_r) state_r <= LS_ALIGNING;
+        end
+        LS_ALIGNING: begin
+          if (aligned && !lost && partner_ok && !crossed_r) state_r <= LS_STARTED;
+        end
+        LS_STARTED: begin
+          if (lost || partner_crossed) begin
+            state_r <= LS_ALIGNING;
+          end else if ((partner_started || rx_align_valid) &&
+                       (started_sent_r == 2'(STARTED_WORDS))) begin
+            state_r <= LS_ACTIVE;
+          end
+        end
+        LS_ACTIVE: begin
+          if (lost || partner_restarted) state_r <= LS_ALIGNING;
+        end
+        default:     state_r <= LS_DISABLED;
+      endcase
+    end
+  end
+
+  // Status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_active     <= 1'b0;
+      o_rx_healthy <= 1'b0;
+    end else begin
+      o_active     <= (state_r == LS_ACTIVE);
+      o_rx_healthy <= (state_r == LS_ACTIVE) && aligned && !over;
+    end
+  end
+
+  assign o_state = state_r;
+
+  // Events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_code_error     <= 1'b0;
+      o_align_error    <= 1'b0;
+      o_word_crc_error <= 1'b0;
+    end else begin
+      o_code_error     <= rx_code_error;
+      o_align_error    <= rx_align_error || partner_crossed;
+      o_word_crc_error <= rx_crc_error;
+    end
+  end
+
+  // Own words, LANE_STATE until active and IDLE afterwards
+  gsl_word_t own_word_r;
+  logic      tx_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == LS_ACTIVE) begin
+      own_word_r <= gsl_ctrl_word(CW_IDLE, '0);
+    end else begin
+      own_word_r <= gsl_ctrl_word(CW_LANE_STATE, CTRL_FIELD_W'({state_r, 1'b0, OWN_LANE}));
+    end
+  end
+
+  // Send only while the transmitter is awake and the lane initializes or is active
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tx_on_r <= 1'b0;
+    else tx_on_r <= tx_awake_r && (state_r >= LS_ALIGNING);
+  end
+
+  // Transmit path
+  gsl_lane_tx u_tx (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_row_strobe   (i_row_strobe),
+    .i_tx_word      (i_tx_word),
+    .i_tx_word_valid(i_tx_word_valid),
+    .i_tx_on        (tx_on_r),
+    .i_use_row      (o_active),
+    .i_own_word     (own_word_r),
+    .i_standby      (standby_pending_r),
+    .o_standby_done (standby_done),
+    .o_phy_tx_symbol(o_phy_tx_symbol),
+    .o_phy_tx_k     (o_phy_tx_k)
+  );
+
+`ifndef SYNTHESIS
+  // Standby requested through reset and while disabled
+  a_standby_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_DISABLED && $past(
+    state_r
+  ) == LS_DISABLED && $past(
+    tx_ack_r == tx_req_r
+  ) |-> tx_req_r);
+  // Requests change only while the acknowledge equals them
+  a_tx_four_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_req_r != $past(
+    tx_req_r
+  ) |-> $past(
+    tx_ack_r
+  ) == $past(
+    tx_req_r
+  ));
+  a_rx_four_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_req_r != $past(
+    rx_req_r
+  ) |-> $past(
+    rx_ack_r
+  ) == $past(
+    rx_req_r
+  ));
+  // Active is reached through STARTED
+  a_active_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_ACTIVE && $past(
+    state_r
+  ) != LS_ACTIVE |-> $past(
+    state_r
+  ) == LS_STARTED);
+  // Words go to the multi-lane unit only from an active lane
+  a_rx_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_valid |-> o_active);
+  // Bucket empty after a realign request
+  a_bucket_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) realign_r |-> bucket_r == '0);
+`endif
+
+endmodule
