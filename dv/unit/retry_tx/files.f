@@ -1,0 +1,7 @@
+rtl/gsl_pkg.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/gsl_ram_1r1w.sv
+rtl/gsl_secded_enc.sv
+rtl/gsl_secded_dec.sv
+rtl/gsl_retry_tx_send.sv
+rtl/gsl_retry_tx.sv

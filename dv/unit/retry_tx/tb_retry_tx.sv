@@ -1,0 +1,1150 @@
+// Retry transmitter unit testbench
+
+module tb_retry_tx;
+  import gsl_pkg::*;
+
+  timeunit 1ns;
+  timeprecision 100ps;
+
+  localparam int unsigned MAX_CYCLES = 600_000;
+  localparam int unsigned MAX_FRAMES = 1 << 16;
+  localparam int unsigned SOURCES = NUM_LANES + 1;
+  localparam int unsigned REPEAT_CYCLES = 300;
+
+  // Clock, reset and cycle count
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic                                  link_up;
+  logic                                  restart;
+  logic                                  resume_valid;
+  logic [SEQ_FIELD_W-1:0]                resume_field;
+  logic                                  resync;
+  logic [NUM_VC-1:0]                     vc_credit_ok;
+  logic                                  grant_valid;
+  logic                                  grant_bcast;
+  logic [VC_W-1:0]                       grant_vc;
+  logic [FRAME_LEN_W-1:0]                grant_len;
+  logic                                  fill_valid;
+  gsl_word_t                             fill_word;
+  logic                                  fill_last;
+  logic                                  ack_valid;
+  logic [SEQ_FIELD_W-1:0]                ack_seq;
+  logic                                  nack_valid;
+  logic [SEQ_FIELD_W-1:0]                nack_field;
+  logic [NUM_LANES-1:0]                  fast_nack_valid;
+  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] fast_nack_field;
+  logic                                  frame_valid;
+  gsl_frame_item_e                       frame_kind;
+  gsl_word_t                             frame_word;
+  logic [SEQ_FIELD_W-1:0]                frame_seq;
+  logic                                  frame_ready;
+  logic                                  retry_req;
+  logic                                  retry_pol;
+  logic                                  retry_sent;
+  logic [SEQ_FIELD_W-1:0]                last_sent;
+  logic                                  grant_open;
+  logic                                  release_valid;
+  logic [SLOT_W:0]                       release_count;
+  logic [NUM_VC-1:0][SLOT_W:0]           vc_outstanding;
+  logic                                  sdf_sent;
+  logic                                  sdf_first;
+  logic                                  sdf_bcast;
+  logic [VC_W-1:0]                       sdf_vc;
+  logic [FRAME_LEN_W-1:0]                sdf_len;
+  logic                                  polarity;
+  logic [SLOT_W:0]                       outstanding;
+  logic                                  nack_received;
+  logic                                  nack_ignored;
+  logic                                  frame_resent;
+  logic                                  ecc_single;
+  logic                                  ecc_double;
+
+  gsl_retry_tx u_dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_link_up         (link_up),
+    .i_restart         (restart),
+    .i_resume_valid    (resume_valid),
+    .i_resume_field    (resume_field),
+    .i_resync          (resync),
+    .i_vc_credit_ok    (vc_credit_ok),
+    .i_grant_valid     (grant_valid),
+    .i_grant_bcast     (grant_bcast),
+    .i_grant_vc        (grant_vc),
+    .i_grant_len       (grant_len),
+    .i_fill_valid      (fill_valid),
+    .i_fill_word       (fill_word),
+    .i_fill_last       (fill_last),
+    .i_ack_valid       (ack_valid),
+    .i_ack_seq         (ack_seq),
+    .i_nack_valid      (nack_valid),
+    .i_nack_field      (nack_field),
+    .i_fast_nack_valid (fast_nack_valid),
+    .i_fast_nack_field (fast_nack_field),
+    .o_frame_valid     (frame_valid),
+    .o_frame_kind      (frame_kind),
+    .o_frame_word      (frame_word),
+    .o_frame_seq       (frame_seq),
+    .i_frame_ready     (frame_ready),
+    .o_retry_req       (retry_req),
+    .o_retry_pol       (retry_pol),
+    .i_retry_sent      (retry_sent),
+    .o_last_sent       (last_sent),
+    .o_grant_open      (grant_open),
+    .o_release_valid   (release_valid),
+    .o_release_count   (release_count),
+    .o_vc_outstanding  (vc_outstanding),
+    .o_sdf_sent        (sdf_sent),
+    .o_sdf_first       (sdf_first),
+    .o_sdf_bcast       (sdf_bcast),
+    .o_sdf_vc          (sdf_vc),
+    .o_sdf_len         (sdf_len),
+    .o_polarity        (polarity),
+    .o_outstanding     (outstanding),
+    .o_nack_received   (nack_received),
+    .o_nack_ignored    (nack_ignored),
+    .o_frame_resent    (frame_resent),
+    .o_ecc_single      (ecc_single),
+    .o_ecc_double      (ecc_double)
+  );
+
+  // Failures
+  int errors;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("[%0d] FAIL %s", cycle, what);
+    if (errors > 10) $fatal(1, "too many failures");
+  endtask
+
+  task automatic expect_true(input bit cond, input string what);
+    if (!cond) fail(what);
+    else $display("[%0d]   ok: %s", cycle, what);
+  endtask
+
+  function automatic int seq_span(input bit [SEQ_W-1:0] from_seq, input bit [SEQ_W-1:0] to_seq);
+    return int'(7'(to_seq - from_seq));
+  endfunction
+
+  // Frames granted since the last restart
+  int             frame_vc[MAX_FRAMES];
+  int             frame_len[MAX_FRAMES];
+  bit             frame_bcast[MAX_FRAMES];
+  bit [11:0]      frame_field[MAX_FRAMES];
+  gsl_word_t      frame_data[MAX_FRAMES][MAX_FRAME_WORDS];
+  int             seq_frame[128];
+  int             next_id;
+  int             epoch_base;
+
+  // MAC model
+  int             mac_free;
+  bit             mac_enable;
+  bit             mac_bcast;
+  int             mac_len_mode;
+  bit [NUM_VC-1:0] mac_vc_mask;
+  int             grants;
+  int             grant_queue[$];
+
+  // VC bank model
+  int             bank_id;
+  int             bank_index;
+  int             bank_header;
+  int             bank_wait;
+
+  // Framer model
+  int             lanes;
+  bit             pull;
+  bit             in_frame;
+  bit             after_retry;
+  bit             idle_open;
+  int             idle_count;
+  int             bubbles;
+  int             retries_sent;
+  int             sif_count;
+  bit [SEQ_W-1:0] tb_high;
+  bit             tb_high_valid;
+  bit [SEQ_W-1:0] tb_last_start;
+  bit             pending_sdf_check;
+  bit [SEQ_W-1:0] pending_sdf_seq;
+  bit             pending_sdf_first;
+
+  assign frame_ready = pull && frame_valid && !retry_req && link_up;
+  assign retry_sent  = pull && retry_req && link_up;
+
+  // Partner receiver model
+  bit             p_q;
+  bit [SEQ_W-1:0] p_g;
+  int             p_state;
+  bit             p_in_frame;
+  bit             p_bad;
+  gsl_word_t      p_start;
+  gsl_word_t      p_words[$];
+  int             p_unacked;
+  int             p_timer_due;
+  bit             p_nack_pending;
+  bit [7:0]       p_nack_field;
+  int             p_repeat_due;
+  bit             p_sent_pol;
+  int             p_sent_cycle;
+  int             p_expected_id;
+  int             p_delivered;
+  int             p_episodes;
+  bit             p_ack_hold;
+  int             corrupt_per_mille;
+  bit             corrupt_next_resent;
+
+  // Reverse channel: deframer path in order, fast path copies of NACKs
+  typedef struct {
+    int       due;
+    bit       is_nack;
+    bit [7:0] field;
+    int       lane;
+  } rev_t;
+
+  rev_t           rev_slow[$];
+  rev_t           rev_fast[$];
+  int             rev_latency;
+  int             rev_spread;
+  int             loss_per_mille;
+  int             stale_acks;
+  int             nacks_delivered;
+
+  // Sender-side bookkeeping
+  bit [SEQ_W-1:0] tb_acked;
+  int             released;
+  int             nack_ignored_count;
+  int             nack_received_count;
+  int             resent_count;
+  int             ecc_errors;
+
+  // NACK acceptance to RETRY request over the whole run
+  int             take_cycle;
+  int             accept_to_retry_max;
+  int             accept_to_retry_count;
+  int             ecc_single_count;
+  int             ecc_double_count;
+
+  // Timing measurement
+  int             t_nack_in;
+  int             t_retry_req;
+  int             t_resent_start;
+  bit             measuring;
+
+  // Reset every model for a restart of the link
+  task automatic models_restart();
+    next_id        = 0;
+    mac_free       = RETRY_SLOTS;
+    grant_queue    = {};
+    bank_id        = -1;
+    bank_wait      = 0;
+    in_frame       = 1'b0;
+    after_retry    = 1'b0;
+    idle_open      = 1'b0;
+    idle_count     = 0;
+    tb_high_valid  = 1'b0;
+    tb_last_start  = 7'h7F;
+    p_q            = 1'b0;
+    p_g            = 7'h7F;
+    p_state        = 0;
+    p_in_frame     = 1'b0;
+    p_unacked      = 0;
+    p_timer_due    = 0;
+    p_nack_pending = 1'b0;
+    p_sent_cycle   = -1000;
+    p_sent_pol     = 1'b0;
+    p_expected_id  = 0;
+    rev_slow       = {};
+    rev_fast       = {};
+    tb_acked       = 7'h7F;
+    pending_sdf_check = 1'b0;
+    for (int s = 0; s < 128; s++) seq_frame[s] = -1;
+  endtask
+
+  // Reverse words
+  task automatic partner_send_nack(input bit [7:0] field);
+    rev_t word;
+    int   fast_due;
+    word.due     = cycle + rev_latency + rev_spread;
+    word.is_nack = 1'b1;
+    word.field   = field;
+    word.lane    = SOURCES - 1;
+    if (rev_slow.size() != 0 && rev_slow[$].due >= word.due) word.due = rev_slow[$].due + 1;
+    if (int'($urandom_range(0, 999)) >= loss_per_mille) rev_slow.push_back(word);
+    fast_due  = cycle + rev_latency + int'($urandom_range(0, rev_spread));
+    word.due  = fast_due;
+    word.lane = int'($urandom_range(0, NUM_LANES - 1));
+    if (int'($urandom_range(0, 999)) >= loss_per_mille) rev_fast.push_back(word);
+    p_sent_pol   = field[7];
+    p_sent_cycle = cycle;
+    p_repeat_due = cycle + REPEAT_CYCLES;
+  endtask
+
+  task automatic partner_send_ack();
+    rev_t word;
+    word.due     = cycle + rev_latency + rev_spread;
+    word.is_nack = 1'b0;
+    word.field   = {1'b0, p_g};
+    word.lane    = SOURCES - 1;
+    if (rev_slow.size() != 0 && rev_slow[$].due >= word.due) word.due = rev_slow[$].due + 1;
+    if (int'($urandom_range(0, 999)) >= loss_per_mille) rev_slow.push_back(word);
+    p_unacked = 0;
+  endtask
+
+  // Error action of the partner receiver
+  task automatic partner_error();
+    p_episodes++;
+    p_nack_field   = {p_q, p_g};
+    p_nack_pending = 1'b1;
+    p_q            = !p_q;
+    p_state        = 1;
+    p_unacked      = 0;
+    p_in_frame     = 1'b0;
+  endtask
+
+  // Check a frame the partner accepts against the grant record
+  task automatic partner_deliver(input bit [SEQ_W-1:0] seq);
+    int id;
+    id = seq_frame[seq];
+    if (id != p_expected_id) begin
+      fail($sformatf("delivered frame %0d with sequence %0d, expected frame %0d", id, seq,
+                     p_expected_id));
+      return;
+    end
+    if (p_start !== gsl_ctrl_word(frame_bcast[id] ? CW_SBF : CW_SDF, frame_field[id]))
+      fail($sformatf("frame %0d start word %h", id, p_start));
+    if (p_words.size() != frame_len[id])
+      fail($sformatf("frame %0d has %0d words, expected %0d", id, p_words.size(), frame_len[id]));
+    else
+      for (int i = 0; i < frame_len[id]; i++)
+        if (p_words[i] !== frame_data[id][i]) fail($sformatf("frame %0d word %0d", id, i));
+    p_expected_id++;
+    p_delivered++;
+  endtask
+
+  // Partner frame end, SIF and RETRY events per the receiver table
+  task automatic partner_frame_end(input bit ok, input bit [7:0] field);
+    bit accept;
+    accept = ok && (field[7] == p_q) && (field[6:0] == 7'(p_g + 1));
+    if (p_state == 0) begin
+      if (accept) begin
+        p_g = p_g + 1;
+        partner_deliver(p_g);
+        if (p_unacked == 0) p_timer_due = cycle + ACK_TIMER_DEFAULT;
+        p_unacked++;
+      end else begin
+        partner_error();
+      end
+    end else if (ok && (field[7] == p_q)) begin
+      if (accept) begin
+        p_g = p_g + 1;
+        partner_deliver(p_g);
+        p_state = 0;
+        p_nack_pending = 1'b0;
+        p_unacked = 1;
+        p_timer_due = cycle + ACK_TIMER_DEFAULT;
+      end else begin
+        partner_error();
+      end
+    end else if (!ok && (p_state == 2)) begin
+      partner_error();
+    end
+  endtask
+
+  task automatic partner_sif(input bit [7:0] field);
+    bit good;
+    good = (field[7] == p_q) && (field[6:0] == p_g);
+    if (p_state == 0) begin
+      if (!good) partner_error();
+      else if (!p_ack_hold) partner_send_ack();
+    end else if (field[7] == p_q) begin
+      p_nack_pending = 1'b0;
+      if (good) begin
+        p_state = 0;
+        if (!p_ack_hold) partner_send_ack();
+      end else begin
+        partner_error();
+      end
+    end
+  endtask
+
+  task automatic partner_retry(input bit pol);
+    p_in_frame = 1'b0;
+    if (p_state == 0) begin
+      if (pol != p_q) partner_error();
+    end else if (pol == p_q) begin
+      p_state = 2;
+      p_nack_pending = 1'b0;
+    end
+  endtask
+
+  task automatic partner_bad_word();
+    if (p_state != 1) partner_error();
+  endtask
+
+  // Partner receives one word of the stream
+  task automatic partner_word(input int kind, input gsl_word_t word, input bit [7:0] field);
+    bit corrupt;
+    corrupt = int'($urandom_range(0, 999)) < corrupt_per_mille;
+    if (corrupt_next_resent && after_retry && (kind == 0)) begin
+      corrupt = 1'b1;
+      corrupt_next_resent = 1'b0;
+    end
+    case (kind)
+      0: begin
+        if (corrupt) begin
+          p_in_frame = 1'b0;
+          partner_bad_word();
+        end else begin
+          if (p_in_frame) partner_bad_word();
+          p_in_frame = 1'b1;
+          p_bad      = 1'b0;
+          p_start    = word;
+          p_words    = {};
+        end
+      end
+      1: begin
+        if (!p_in_frame) begin
+          partner_bad_word();
+        end else begin
+          p_words.push_back(word);
+          if (corrupt) p_bad = 1'b1;
+        end
+      end
+      2: begin
+        if (!p_in_frame) begin
+          partner_bad_word();
+        end else begin
+          p_in_frame = 1'b0;
+          partner_frame_end(!(p_bad || corrupt), field);
+        end
+      end
+      3: begin
+        if (corrupt) partner_bad_word();
+        else partner_retry(field[0]);
+      end
+      default: begin
+        if (corrupt) partner_bad_word();
+        else partner_sif(field);
+      end
+    endcase
+  endtask
+
+  // Partner timers: NACK hold-off and repeat, ACK coalescing
+  task automatic partner_tick();
+    if (p_nack_pending && !((p_nack_field[7] != p_sent_pol) && (cycle - p_sent_cycle < 48))) begin
+      partner_send_nack(p_nack_field);
+      p_nack_pending = 1'b0;
+    end
+    if ((p_state == 1) && !p_nack_pending && (cycle >= p_repeat_due)) p_nack_pending = 1'b1;
+    if ((p_state == 0) && !p_ack_hold && (p_unacked > 0) &&
+        ((p_unacked >= ACK_FRAMES_DEFAULT) || (cycle >= p_timer_due))) begin
+      partner_send_ack();
+    end
+  endtask
+
+  // Framer model and checks at the rising edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > int'(MAX_CYCLES)) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (rst_n) begin
+      // START reports one cycle after the item went out
+      if (pending_sdf_check) begin
+        int id;
+        id = seq_frame[pending_sdf_seq];
+        if (!sdf_sent || (sdf_first !== pending_sdf_first) || (sdf_bcast !== frame_bcast[id]) ||
+            (!frame_bcast[id] && (sdf_vc !== VC_W'(frame_vc[id]))) ||
+            (sdf_len !== FRAME_LEN_W'(frame_len[id])))
+          fail($sformatf("SDF report for sequence %0d", pending_sdf_seq));
+        if (frame_resent !== !pending_sdf_first) fail("resent report");
+        pending_sdf_check = 1'b0;
+      end else if (sdf_sent) begin
+        fail("unexpected SDF report");
+      end
+
+      // Slot accounting of the MAC against the outstanding count
+      if (mac_free + int'(grant_valid) != RETRY_SLOTS - int'(outstanding))
+        fail($sformatf("free %0d + grant %0d against outstanding %0d", mac_free, grant_valid,
+                       outstanding));
+      if (int'(outstanding) > RETRY_SLOTS) fail("more than 16 outstanding");
+      if (last_sent[7] !== polarity) fail("SIF polarity differs from P");
+      if (retry_req && (retry_pol !== polarity)) fail("RETRY polarity differs from P");
+
+      // Releases never pass the partner's last good frame
+      if (release_valid) begin
+        tb_acked = tb_acked + 7'(release_count);
+        released += int'(release_count);
+        if (seq_span(tb_acked, p_g) > RETRY_SLOTS) fail("released a frame not yet delivered");
+      end
+      if (nack_ignored) nack_ignored_count++;
+      if (nack_received) begin
+        nack_received_count++;
+        take_cycle = cycle - 1;
+      end
+      if (take_cycle >= 0 && cycle - take_cycle > 50) take_cycle = -1;
+      if (retry_req && take_cycle >= 0 && vc_credit_ok == '1) begin
+        if (cycle - take_cycle > accept_to_retry_max) accept_to_retry_max = cycle - take_cycle;
+        accept_to_retry_count++;
+        take_cycle = -1;
+      end
+      if (ecc_single) ecc_single_count++;
+      if (ecc_double) ecc_double_count++;
+      if (frame_resent) resent_count++;
+      if (ecc_single || ecc_double) ecc_errors++;
+
+      // Per-VC outstanding counts
+      begin
+        int count[NUM_VC];
+        for (int v = 0; v < NUM_VC; v++) count[v] = 0;
+        for (int s = 1; s <= int'(outstanding); s++) begin
+          int id;
+          id = seq_frame[7'(tb_acked + 7'(s))];
+          if (id >= 0 && !frame_bcast[id]) count[frame_vc[id]]++;
+        end
+        for (int v = 0; v < NUM_VC; v++)
+            if (int'(vc_outstanding[v]) != count[v])
+              fail($sformatf("VC %0d outstanding %0d expected %0d", v, vc_outstanding[v], count[v]));
+      end
+
+      // Grant pacing: at most one granted frame waits to start
+      if (grant_valid && (next_id - 2 > (tb_high_valid ? seq_frame[tb_high] : -1)))
+        fail("grant while a granted frame is waiting");
+
+      // Framer
+      if (measuring && retry_req && t_retry_req < 0) t_retry_req = cycle;
+      if (pull && link_up) begin
+        if (retry_req) begin
+          retries_sent++;
+          after_retry = 1'b1;
+          in_frame    = 1'b0;
+          partner_word(3, '0, {7'b0, retry_pol});
+        end else if (frame_valid) begin
+          if (after_retry && (frame_kind != FI_START)) fail("RETRY not followed by START");
+          case (frame_kind)
+            FI_START: begin
+              bit first;
+              bit [SEQ_W-1:0] seq;
+              seq   = 7'(last_sent[6:0] + 1'b1);
+              first = !tb_high_valid || (seq_span(tb_acked, seq) > seq_span(tb_acked, tb_high));
+              if (in_frame) fail("START inside a frame");
+              if (after_retry && first) fail("first transmission right after RETRY");
+              if (first) begin
+                tb_high       = seq;
+                tb_high_valid = 1'b1;
+              end
+              tb_last_start     = seq;
+              pending_sdf_check = 1'b1;
+              pending_sdf_seq   = seq;
+              pending_sdf_first = first;
+              in_frame          = 1'b1;
+              idle_open         = 1'b0;
+              if (measuring && after_retry && t_resent_start < 0) t_resent_start = cycle;
+              partner_word(0, frame_word, '0);
+              after_retry = 1'b0;
+            end
+            FI_DATA: begin
+              if (!in_frame) fail("DATA outside a frame");
+              partner_word(1, frame_word, '0);
+            end
+            default: begin
+              if (!in_frame) fail("END outside a frame");
+              in_frame = 1'b0;
+              partner_word(2, '0, frame_seq);
+            end
+          endcase
+        end else if (in_frame) begin
+          bubbles++;
+        end else begin
+          if (!idle_open || idle_count == SIF_INTERVAL_WORDS) begin
+            idle_open  = 1'b1;
+            idle_count = 0;
+            sif_count++;
+            partner_word(4, '0, last_sent);
+          end else begin
+            idle_count++;
+          end
+        end
+      end
+      if (link_up) partner_tick();
+    end
+  end
+
+  // Drive inputs at the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int lane_hits[NUM_LANES];
+      bit slow_done;
+
+      // Pull pattern of the multi-lane transmitter
+      pull = link_up && ((cycle % 4) < lanes);
+
+      // Reverse channel delivery
+      ack_valid       = 1'b0;
+      ack_seq         = '0;
+      nack_valid      = 1'b0;
+      nack_field      = '0;
+      fast_nack_valid = '0;
+      fast_nack_field = '0;
+      for (int l = 0; l < NUM_LANES; l++) lane_hits[l] = 0;
+      slow_done = 1'b0;
+      if (link_up) begin
+        if (rev_slow.size() != 0 && rev_slow[0].due <= cycle) begin
+          rev_t word;
+          word = rev_slow.pop_front();
+          if (word.is_nack) begin
+            nack_valid = 1'b1;
+            nack_field = word.field;
+            nacks_delivered++;
+          end else begin
+            ack_valid = 1'b1;
+            ack_seq   = word.field;
+            if (seq_span(tb_acked, word.field[6:0]) > int'(outstanding) || word.field[6:0] == tb_acked)
+              stale_acks++;
+          end
+        end
+        for (int i = 0; i < rev_fast.size(); i++) begin
+          if (rev_fast[i].due <= cycle && lane_hits[rev_fast[i].lane] == 0) begin
+            lane_hits[rev_fast[i].lane] = 1;
+            fast_nack_valid[rev_fast[i].lane] = 1'b1;
+            fast_nack_field[rev_fast[i].lane] = rev_fast[i].field;
+            if (measuring && t_nack_in < 0) t_nack_in = cycle;
+            rev_fast.delete(i);
+            i--;
+            nacks_delivered++;
+          end
+        end
+      end
+
+      // MAC model grants from its own free count
+      grant_valid = 1'b0;
+      grant_bcast = 1'b0;
+      grant_vc    = '0;
+      grant_len   = '0;
+      if (mac_enable && grant_open && mac_free > 0 && !restart && !resume_valid && link_up &&
+          next_id < int'(MAX_FRAMES) && $urandom_range(0, 3) != 0) begin
+        int id;
+        int vc;
+        id = next_id;
+        do vc = int'($urandom_range(0, NUM_VC - 1)); while (!mac_vc_mask[vc]);
+        frame_bcast[id] = mac_bcast && ($urandom_range(0, 19) == 0);
+        frame_vc[id]    = vc;
+        if (frame_bcast[id]) frame_len[id] = 2;
+        else if (mac_len_mode == 0) frame_len[id] = MAX_FRAME_WORDS;
+        else if (mac_len_mode == 1) frame_len[id] = int'($urandom_range(1, 4));
+        else frame_len[id] = int'($urandom_range(1, MAX_FRAME_WORDS));
+        frame_field[id] = frame_bcast[id] ? 12'($urandom_range(0, 4095)) : 12'(vc);
+        for (int i = 0; i < frame_len[id]; i++) begin
+          frame_data[id][i].k = 4'($urandom_range(0, 15)) & 4'b0001;
+          frame_data[id][i].d = {16'(id), 8'(i), 8'($urandom_range(0, 255))};
+        end
+        seq_frame[7'(id)] = id;
+        grant_valid = 1'b1;
+        grant_bcast = frame_bcast[id];
+        grant_vc    = VC_W'(vc);
+        grant_len   = FRAME_LEN_W'(frame_len[id]);
+        grant_queue.push_back(id);
+        mac_free--;
+        next_id++;
+        grants++;
+      end
+      if (release_valid) mac_free += int'(release_count);
+
+      // VC bank streams granted frames, 2 to 6 cycles after the grant
+      fill_valid = 1'b0;
+      fill_word  = '0;
+      fill_last  = 1'b0;
+      if (bank_id < 0 && grant_queue.size() != 0) begin
+        bank_id     = grant_queue.pop_front();
+        bank_index  = 0;
+        bank_header = frame_bcast[bank_id];
+        bank_wait   = grant_valid ? int'($urandom_range(1, 5)) : 0;
+      end
+      if (bank_id >= 0) begin
+        if (bank_wait > 0) begin
+          bank_wait--;
+        end else if (bank_header != 0) begin
+          fill_valid  = 1'b1;
+          fill_word   = gsl_ctrl_word(CW_SBF, frame_field[bank_id]);
+          bank_header = 0;
+        end else begin
+          fill_valid = 1'b1;
+          fill_word  = frame_data[bank_id][bank_index];
+          fill_last  = bank_index == frame_len[bank_id] - 1;
+          bank_index++;
+          if (fill_last) bank_id = -1;
+        end
+      end
+    end
+  end
+
+  // Scenario helpers
+  task automatic step(input int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_drained(input int limit = 20_000);
+    int start;
+    start = cycle;
+    while ((p_expected_id != next_id || outstanding != 0 || grant_queue.size() != 0 ||
+            bank_id >= 0) && cycle - start < limit) begin
+      step();
+    end
+    if (cycle - start >= limit) begin
+      fail($sformatf("not drained: delivered %0d of %0d, outstanding %0d", p_expected_id, next_id,
+                     outstanding));
+      $display("  partner state %0d Q %0b G %0d pending NACK %0b; P %0b last sent %h retry %0b valid %0b kind %0d in frame %0b acked %0d",
+               p_state, p_q, p_g, p_nack_pending, polarity, last_sent, retry_req, frame_valid,
+               frame_kind, in_frame, tb_acked);
+    end
+  endtask
+
+  task automatic do_restart();
+    @(negedge clk);
+    link_up = 1'b0;
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    models_restart();
+    link_up = 1'b1;
+  endtask
+
+  task automatic deliver_nack_now(input bit [7:0] field, input int lane);
+    @(negedge clk);
+    #0.2;
+    if (lane < int'(NUM_LANES)) begin
+      fast_nack_valid[lane] = 1'b1;
+      fast_nack_field[lane] = field;
+    end else begin
+      nack_valid = 1'b1;
+      nack_field = field;
+    end
+  endtask
+
+  task automatic deliver_ack_now(input bit [6:0] seq);
+    @(negedge clk);
+    #0.2;
+    ack_valid = 1'b1;
+    ack_seq   = {1'b0, seq};
+  endtask
+
+  // Partner error whose NACK the test delivers itself, with an ACK beside it
+  task automatic nack_with_ack(input bit [6:0] ack_value, input int gap);
+    bit [7:0] field;
+    partner_error();
+    p_nack_pending = 1'b0;
+    field          = p_nack_field;
+    p_sent_pol     = field[7];
+    p_sent_cycle   = cycle;
+    p_repeat_due   = cycle + REPEAT_CYCLES;
+    @(negedge clk);
+    #0.2;
+    fast_nack_valid[1] = 1'b1;
+    fast_nack_field[1] = field;
+    if (gap == 0) begin
+      ack_valid = 1'b1;
+      ack_seq   = {1'b0, ack_value};
+    end else begin
+      @(negedge clk);
+      #0.2;
+      ack_valid = 1'b1;
+      ack_seq   = {1'b0, ack_value};
+    end
+  endtask
+
+  // Flip one stored bit of the retry buffer behind the RAM wrapper
+  task automatic flip_bit(input int addr, input int index);
+    case (addr >> 7)
+      0: u_dut.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      1: u_dut.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      2: u_dut.u_ram.g_macro.g_row[2].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      3: u_dut.u_ram.g_macro.g_row[3].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      4: u_dut.u_ram.g_macro.g_row[4].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      5: u_dut.u_ram.g_macro.g_row[5].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      6: u_dut.u_ram.g_macro.g_row[6].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+      default: u_dut.u_ram.g_macro.g_row[7].g_col[0].u_macro.mem[addr % 128][index] ^= 1'b1;
+    endcase
+  endtask
+
+  // Corrupt a filled frame in the buffer before it goes out
+  task automatic ecc_case(input int flips);
+    int id;
+    int addr;
+    lanes        = 0;
+    mac_len_mode = 0;
+    mac_bcast    = 1'b0;
+    mac_enable   = 1'b1;
+    while (grants == 0 || next_id == p_expected_id) step();
+    mac_enable = 1'b0;
+    step(100);
+    id   = next_id - 1;
+    addr = {4'(id), 6'd5};
+    for (int i = 0; i < flips; i++) flip_bit(addr, 3 + 17 * i);
+    if (flips > 1) begin
+      frame_data[id][5].k = 4'b1111;
+      frame_data[id][5].d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
+    end
+    lanes     = 4;
+    mac_bcast = 1'b1;
+    wait_drained();
+  endtask
+
+  // Measure NACK to RETRY and to the resent START
+  task automatic measure_retry(input int lane_count, input string label);
+    lanes           = lane_count;
+    mac_len_mode    = 0;
+    corrupt_per_mille = 0;
+    rev_latency     = 1;
+    rev_spread      = 0;
+    step(400);
+    while (!in_frame) step();
+    step(10);
+    t_nack_in       = -1;
+    t_retry_req     = -1;
+    t_resent_start  = -1;
+    measuring       = 1'b1;
+    partner_error();
+    step(60);
+    measuring = 1'b0;
+    expect_true(t_nack_in > 0 && t_retry_req > 0 && t_resent_start > 0,
+                $sformatf("%s: NACK in at %0d, RETRY requested +%0d, resent START +%0d cycles",
+                          label, t_nack_in, t_retry_req - t_nack_in, t_resent_start - t_nack_in));
+    mac_enable = 1'b0;
+    wait_drained();
+  endtask
+
+  initial begin
+    int count_before;
+    int t0;
+    bit [7:0] field;
+
+    // Reset
+    rst_n             = 1'b0;
+    cycle             = 0;
+    errors            = 0;
+    link_up           = 1'b0;
+    restart           = 1'b0;
+    resume_valid      = 1'b0;
+    resume_field      = '0;
+    resync            = 1'b0;
+    vc_credit_ok      = '1;
+    grant_valid       = 1'b0;
+    grant_bcast       = 1'b0;
+    grant_vc          = '0;
+    grant_len         = '0;
+    fill_valid        = 1'b0;
+    fill_word         = '0;
+    fill_last         = 1'b0;
+    ack_valid         = 1'b0;
+    ack_seq           = '0;
+    nack_valid        = 1'b0;
+    nack_field        = '0;
+    fast_nack_valid   = '0;
+    fast_nack_field   = '0;
+    pull              = 1'b0;
+    lanes             = 4;
+    mac_enable        = 1'b0;
+    mac_bcast         = 1'b1;
+    mac_len_mode      = 0;
+    mac_vc_mask       = '1;
+    grants            = 0;
+    bubbles           = 0;
+    retries_sent      = 0;
+    sif_count         = 0;
+    p_delivered       = 0;
+    p_episodes        = 0;
+    p_ack_hold        = 1'b0;
+    corrupt_per_mille = 0;
+    corrupt_next_resent = 1'b0;
+    rev_latency       = 20;
+    rev_spread        = 10;
+    loss_per_mille    = 0;
+    stale_acks        = 0;
+    nacks_delivered   = 0;
+    released          = 0;
+    nack_ignored_count = 0;
+    nack_received_count = 0;
+    resent_count      = 0;
+    ecc_errors        = 0;
+    measuring         = 1'b0;
+    take_cycle        = -1;
+    accept_to_retry_max = 0;
+    accept_to_retry_count = 0;
+    ecc_single_count  = 0;
+    ecc_double_count  = 0;
+    t_nack_in         = -1;
+    t_retry_req       = -1;
+    t_resent_start    = -1;
+    models_restart();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb_retry_tx: reset released");
+
+    // Start the link
+    do_restart();
+    expect_true(last_sent == 8'h7F && polarity == 1'b0 && outstanding == 0, "restart state");
+
+    // Plain traffic, no errors
+    $display("[%0d] test: traffic without errors on four lanes", cycle);
+    mac_enable = 1'b1;
+    mac_len_mode = 2;
+    step(5_000);
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(p_delivered > 50 && errors == 0, $sformatf("%0d frames delivered", p_delivered));
+
+    // RETRY timing
+    $display("[%0d] test: NACK to RETRY timing", cycle);
+    mac_enable = 1'b1;
+    measure_retry(4, "four lanes");
+    mac_enable = 1'b1;
+    measure_retry(1, "one lane");
+    mac_enable = 1'b1;
+    measure_retry(2, "two lanes");
+    mac_enable = 1'b0;
+    wait_drained();
+
+    // Error in the first resent frame, zero channel latency
+    $display("[%0d] test: error in the first resent frame", cycle);
+    lanes = 4;
+    mac_enable = 1'b1;
+    rev_latency = 0;
+    rev_spread = 0;
+    step(300);
+    count_before = retries_sent;
+    corrupt_next_resent = 1'b1;
+    partner_error();
+    step(400);
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(retries_sent - count_before == 2, $sformatf("%0d RETRYs for two episodes", retries_sent - count_before));
+
+    // Stale-polarity NACK and ACK behind the acknowledged point
+    $display("[%0d] test: stale NACK and old ACK ignored", cycle);
+    mac_enable = 1'b1;
+    mac_len_mode = 1;
+    p_ack_hold = 1'b1;
+    step(200);
+    mac_enable = 1'b0;
+    step(200);
+    count_before = nack_ignored_count;
+    deliver_nack_now({!polarity, p_g}, 2);
+    step(3);
+    expect_true(nack_ignored_count == count_before + 1 && !retry_req, "NACK of the other polarity ignored");
+    p_ack_hold = 1'b0;
+    partner_send_ack();
+    step(rev_latency + rev_spread + 5);
+    t0 = released;
+    deliver_ack_now(7'(tb_acked - 1));
+    step(3);
+    expect_true(released == t0, "ACK behind the acknowledged point ignored");
+    wait_drained();
+    mac_len_mode = 0;
+    mac_enable = 1'b1;
+    t0 = cycle;
+    while (!(in_frame && frame_kind == FI_DATA) && cycle - t0 < 5000) step();
+    count_before = nack_ignored_count;
+    field = {polarity, tb_last_start};
+    deliver_nack_now(field, 0);
+    step(3);
+    expect_true(nack_ignored_count == count_before + 1 && !retry_req && polarity == field[7],
+                "NACK naming the frame still on the wire ignored");
+    mac_enable = 1'b0;
+    wait_drained();
+
+    // ACK and NACK in one cycle, and a NACK that overtook an ACK
+    $display("[%0d] test: NACK overtaking ACK", cycle);
+    for (int gap = 0; gap < 2; gap++) begin
+      p_ack_hold = 1'b1;
+      mac_enable = 1'b1;
+      step(300);
+      mac_enable = 1'b0;
+      step(300);
+      t0 = released;
+      count_before = int'(outstanding);
+      nack_with_ack(7'(p_g - 1'b1), gap);
+      step(3);
+      expect_true(released - t0 == count_before && outstanding == 0,
+                  $sformatf("NACK released %0d frames, the ACK %0s after it released none",
+                            released - t0, gap == 0 ? "in the same cycle" : "one cycle"));
+      p_ack_hold = 1'b0;
+      mac_enable = 1'b1;
+      step(300);
+      mac_enable = 1'b0;
+      wait_drained();
+    end
+
+    // Sequence wrap with 16 outstanding
+    $display("[%0d] test: sequence wrap with 16 frames outstanding", cycle);
+    rev_latency = 20;
+    rev_spread = 10;
+    mac_len_mode = 1;
+    for (int round = 0; round < 20; round++) begin
+      p_ack_hold = 1'b1;
+      mac_enable = 1'b1;
+      t0 = cycle;
+      while (outstanding != 16 && cycle - t0 < 2000) step();
+      if (outstanding != 16) fail("window did not fill");
+      for (int i = 0; i < 50; i++) begin
+        step();
+        if (grant_valid && outstanding == 16) fail("grant with the window full");
+      end
+      p_ack_hold = 1'b0;
+      partner_send_ack();
+      step(int'($urandom_range(1, 200)));
+    end
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(next_id > 300, $sformatf("%0d frames through the window, sequence wrapped", next_id));
+
+    // Fifteen outstanding and two VCs eligible together
+    $display("[%0d] test: fifteen outstanding, two grants attempted", cycle);
+    p_ack_hold = 1'b1;
+    mac_enable = 1'b1;
+    while (outstanding < 14) step();
+    mac_enable = 1'b0;
+    step(100);
+    while (outstanding < 15) begin
+      mac_enable = 1'b1;
+      step();
+      mac_enable = 1'b0;
+      step(100);
+    end
+    expect_true(mac_free == 1 && outstanding == 15, "free count 1 at 15 outstanding");
+    mac_enable = 1'b1;
+    step(200);
+    expect_true(mac_free == 0 && outstanding == 16, "one grant taken, the second waits at zero");
+    mac_enable = 1'b0;
+    p_ack_hold = 1'b0;
+    partner_send_ack();
+    wait_drained();
+
+    // Resume after a loss of the link
+    $display("[%0d] test: resume", cycle);
+    mac_enable = 1'b1;
+    mac_len_mode = 2;
+    for (int round = 0; round < 6; round++) begin
+      step(int'($urandom_range(100, 1500)));
+      @(negedge clk);
+      link_up = 1'b0;
+      rev_slow = {};
+      rev_fast = {};
+      in_frame = 1'b0;
+      idle_open = 1'b0;
+      p_in_frame = 1'b0;
+      step(int'($urandom_range(10, 100)));
+      @(negedge clk);
+      resume_valid = 1'b1;
+      resume_field = {p_q, p_g};
+      @(negedge clk);
+      resume_valid = 1'b0;
+      link_up = 1'b1;
+      if (polarity !== p_q) fail("P not set to the partner's Q");
+    end
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(errors == 0, "delivery exactly once across resumes");
+
+    // Credit resync hold on the frame that the NACK sends back
+    $display("[%0d] test: credit resync hold", cycle);
+    mac_enable = 1'b1;
+    mac_len_mode = 0;
+    lanes = 2;
+    rev_latency = 10;
+    rev_spread = 5;
+    step(600);
+    begin
+      int held_vc;
+      int vc_pops;
+      int retry_seen;
+      t0 = cycle;
+      while (!(in_frame && p_in_frame && gsl_ctrl_type(p_start) == CW_SDF) && cycle - t0 < 5000) step();
+      held_vc = int'(gsl_ctrl_field(p_start));
+      mac_vc_mask = ~(NUM_VC'(1) << held_vc);
+      vc_credit_ok[held_vc] = 1'b0;
+      resync = 1'b1;
+      @(negedge clk);
+      resync = 1'b0;
+      partner_error();
+      vc_pops = 0;
+      retry_seen = 0;
+      for (int i = 0; i < 600; i++) begin
+        @(posedge clk);
+        if (frame_valid && frame_ready && frame_kind == FI_START &&
+            gsl_ctrl_type(frame_word) == CW_SDF && gsl_ctrl_field(frame_word) == 12'(held_vc))
+          vc_pops++;
+        if (retry_req) retry_seen++;
+      end
+      expect_true(vc_pops == 0 && retry_seen == 0,
+                  $sformatf("resend of VC %0d and its RETRY wait while the credit is short", held_vc));
+      @(negedge clk);
+      vc_credit_ok[held_vc] = 1'b1;
+      mac_vc_mask = '1;
+      t0 = retries_sent;
+      step(100);
+      expect_true(retries_sent == t0 + 1, "RETRY and resend once the credit covers the frame");
+    end
+    mac_enable = 1'b0;
+    lanes = 4;
+    wait_drained();
+
+    // Retry buffer ECC
+    $display("[%0d] test: single and double bit errors in the retry buffer", cycle);
+    lanes = 4;
+    rev_latency = 10;
+    rev_spread = 5;
+    ecc_case(1);
+    expect_true(ecc_single_count == 1 && ecc_double_count == 0, "single error corrected and counted");
+    ecc_case(2);
+    expect_true(ecc_double_count == 1, "double error counted and the word sent as EEP");
+
+    // Random traffic with corruption, loss, duplicates and reordering
+    $display("[%0d] test: random traffic with faults", cycle);
+    for (int phase = 0; phase < 8; phase++) begin
+      lanes             = 1 + phase % 4;
+      mac_len_mode      = phase % 3;
+      rev_latency       = int'($urandom_range(0, 40));
+      rev_spread        = int'($urandom_range(0, 47));
+      corrupt_per_mille = 2 + phase;
+      loss_per_mille    = 20;
+      mac_enable        = 1'b1;
+      step(25_000);
+      mac_enable        = 1'b0;
+      corrupt_per_mille = 0;
+      wait_drained(40_000);
+      $display("[%0d]   phase %0d lanes %0d: delivered %0d, episodes %0d, RETRYs %0d, resent %0d, ignored NACKs %0d, stale ACKs %0d, bubbles %0d",
+               cycle, phase, lanes, p_delivered, p_episodes, retries_sent, resent_count,
+               nack_ignored_count, stale_acks, bubbles);
+    end
+    loss_per_mille = 0;
+
+    // Restart in mid traffic
+    $display("[%0d] test: restart in mid traffic", cycle);
+    mac_enable = 1'b1;
+    step(700);
+    mac_enable = 1'b0;
+    do_restart();
+    expect_true(last_sent == 8'h7F && polarity == 1'b0 && outstanding == 0 && !retry_req,
+                "restart drops every frame");
+    mac_enable = 1'b1;
+    step(2_000);
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(errors == 0, "frames after restart start at sequence 0 and are delivered");
+
+    $display("tb_retry_tx: NACK acceptance to RETRY request at most %0d cycles over %0d retries",
+             accept_to_retry_max, accept_to_retry_count);
+    expect_true(accept_to_retry_max == 1, "RETRY requested in the cycle after the NACK is accepted");
+    $display("tb_retry_tx: %0d cycles, %0d frames granted, %0d delivered, %0d RETRYs, %0d resent, %0d NACKs processed, %0d ignored, %0d ECC reports",
+             cycle, grants, p_delivered, retries_sent, resent_count, nack_received_count,
+             nack_ignored_count, ecc_errors);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,629 @@
+// Retry transmitter
+
+module gsl_retry_tx
+  import gsl_pkg::*;
+(
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+
+  // Link control
+  input  logic                                  i_link_up,
+  input  logic                                  i_restart,
+  input  logic                                  i_resume_valid,
+  input  logic [SEQ_FIELD_W-1:0]                i_resume_field,
+  input  logic                                  i_resync,
+  input  logic [NUM_VC-1:0]                     i_vc_credit_ok,
+
+  // Grants and fill words
+  input  logic                                  i_grant_valid,
+  input  logic                                  i_grant_bcast,
+  input  logic [VC_W-1:0]                       i_grant_vc,
+  input  logic [FRAME_LEN_W-1:0]                i_grant_len,
+  input  logic                                  i_fill_valid,
+  input  gsl_word_t                             i_fill_word,
+  input  logic                                  i_fill_last,
+
+  // ACK and NACK from the deframer and the lane fast path
+  input  logic                                  i_ack_valid,
+  // Bit 7 of the ACK field is always zero and is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [SEQ_FIELD_W-1:0]                i_ack_seq,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                  i_nack_valid,
+  input  logic [SEQ_FIELD_W-1:0]                i_nack_field,
+  input  logic [NUM_LANES-1:0]                  i_fast_nack_valid,
+  input  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
+
+  // Frame items and RETRY to the framer
+  output logic                                  o_frame_valid,
+  output gsl_frame_item_e                       o_frame_kind,
+  output gsl_word_t                             o_frame_word,
+  output logic [SEQ_FIELD_W-1:0]                o_frame_seq,
+  input  logic                                  i_frame_ready,
+  output logic                                  o_retry_req,
+  output logic                                  o_retry_pol,
+  input  logic                                  i_retry_sent,
+  output logic [SEQ_FIELD_W-1:0]                o_last_sent,
+
+  // MAC side
+  output logic                                  o_grant_open,
+  output logic                                  o_release_valid,
+  output logic [SLOT_W:0]                       o_release_count,
+  output logic [NUM_VC-1:0][SLOT_W:0]           o_vc_outstanding,
+  output logic                                  o_sdf_sent,
+  output logic                                  o_sdf_first,
+  output logic                                  o_sdf_bcast,
+  output logic [VC_W-1:0]                       o_sdf_vc,
+  output logic [FRAME_LEN_W-1:0]                o_sdf_len,
+
+  // Status and events
+  output logic                                  o_polarity,
+  output logic [SLOT_W:0]                       o_outstanding,
+  output logic                                  o_nack_received,
+  output logic                                  o_nack_ignored,
+  output logic                                  o_frame_resent,
+  output logic                                  o_ecc_single,
+  output logic                                  o_ecc_double
+);
+
+  localparam int unsigned NACK_SOURCES = NUM_LANES + 1;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
+  localparam logic [FRAME_LEN_W-1:0] LOOKAHEAD = FRAME_LEN_W'(GRANT_LOOKAHEAD_WORDS);
+
+  // Sequence state
+  logic                                 pol_r;
+  logic                                 pol_nxt;
+  logic [SEQ_W-1:0]                     acked_r;
+  logic [SEQ_W-1:0]                     acked_nxt;
+  logic [SEQ_W-1:0]                     high_r;
+  logic [SEQ_W-1:0]                     high_nxt;
+  logic [SEQ_W-1:0]                     next_seq_r;
+  logic [SEQ_W-1:0]                     next_seq_nxt;
+  logic [SEQ_W-1:0]                     last_sent_r;
+  logic [SEQ_W-1:0]                     last_sent_nxt;
+  logic [SEQ_W-1:0]                     done_r;
+  logic [SEQ_W-1:0]                     done_nxt;
+  logic [FRAME_LEN_W:0]                 words_left_r;
+  logic [FRAME_LEN_W:0]                 words_left_nxt;
+  logic [NUM_VC-1:0]                    hold_r;
+  logic [NUM_VC-1:0]                    hold_nxt;
+
+  // Slot table
+  logic [RETRY_SLOTS-1:0]                     slot_valid_r;
+  logic [RETRY_SLOTS-1:0]                     slot_valid_nxt;
+  logic [RETRY_SLOTS-1:0]                     slot_bcast_r;
+  logic [RETRY_SLOTS-1:0]                     slot_bcast_nxt;
+  logic [RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0]   slot_field_r;
+  logic [RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0]   slot_field_nxt;
+  logic [RETRY_SLOTS-1:0][7:0]                slot_crc_r;
+  logic [RETRY_SLOTS-1:0][7:0]                slot_crc_nxt;
+  logic [RETRY_SLOTS-1:0][FRAME_LEN_W-1:0]    slot_len_r;
+  logic [RETRY_SLOTS-1:0][FRAME_LEN_W-1:0]    slot_len_nxt;
+
+  // Fill side
+  logic [SEQ_W-1:0]                     fill_seq_r;
+  logic [SEQ_W-1:0]                     fill_seq_nxt;
+  logic [FRAME_LEN_W-1:0]               fill_count_r;
+  logic [FRAME_LEN_W-1:0]               fill_count_nxt;
+  logic                                 fill_header_r;
+  logic                                 fill_header_nxt;
+  logic                                 fill_pending;
+  logic [SLOT_W-1:0]                    fill_slot;
+  logic                                 fill_take;
+  logic                                 fill_is_header;
+  logic                                 ram_we;
+  logic [RETRY_ADDR_W-1:0]              ram_waddr;
+  logic [CODEWORD_W-1:0]                ram_wdata;
+  logic                                 ram_re;
+  logic [RETRY_ADDR_W-1:0]              ram_raddr;
+  logic [CODEWORD_W-1:0]                ram_rdata;
+
+  // Event outputs
+  logic                                 release_valid_r;
+  logic [SLOT_W:0]                      release_count_r;
+  logic                                 sdf_sent_r;
+  logic                                 sdf_first_r;
+  logic                                 sdf_bcast_r;
+  logic [VC_W-1:0]                      sdf_vc_r;
+  logic [FRAME_LEN_W-1:0]               sdf_len_r;
+  logic                                 nack_received_r;
+  logic                                 nack_ignored_r;
+  logic                                 frame_resent_r;
+  logic                                 ecc_single_r;
+  logic                                 ecc_double_r;
+
+  // NACK selection
+  logic [NACK_SOURCES-1:0]                  nack_in_valid;
+  logic [NACK_SOURCES-1:0][SEQ_FIELD_W-1:0] nack_in_field;
+  logic [NACK_SOURCES-1:0]                  nack_match;
+  logic [NACK_SOURCES-1:0]                  nack_pick;
+  logic                                     nack_take;
+  logic [SEQ_FIELD_W-1:0]                   nack_field;
+  logic [SEQ_W-1:0]                         nack_seq;
+  logic [SEQ_W-1:0]                         sent_span;
+
+  // ACK, resume and release
+  logic [SEQ_W-1:0]                     ack_seq;
+  logic                                 ack_take;
+  logic [SEQ_W-1:0]                     resume_seq;
+  logic                                 resume_in_window;
+  logic [SEQ_W-1:0]                     resume_base;
+  logic                                 release_take;
+  logic [SEQ_W-1:0]                     release_to;
+  logic [SLOT_W:0]                      release_count;
+  logic [RETRY_SLOTS-1:0]               release_mask;
+
+  // Send side
+  logic                                 flush;
+  logic [SEQ_W-1:0]                     flush_seq;
+  logic                                 load_start;
+  gsl_word_t                            load_word;
+  logic                                 load_first;
+  logic [SEQ_W-1:0]                     load_seq;
+  logic [SLOT_W-1:0]                    load_slot;
+  logic                                 load_exists;
+  logic                                 load_filled;
+  logic [SEQ_W-1:0]                     high_after_pop;
+  logic [SEQ_W-1:0]                     resend_base;
+  logic                                 resend;
+  logic                                 retry_pending_r;
+  logic                                 retry_pending_nxt;
+  logic [SEQ_W-1:0]                     gen_seq;
+  logic [SLOT_W-1:0]                    gen_slot;
+  logic                                 gen_exists;
+  logic [FRAME_LEN_W-1:0]               gen_avail;
+  logic                                 gen_first;
+  gsl_word_t                            gen_start_word;
+  logic [SLOT_W-1:0]                    head_slot;
+  logic                                 head_hold;
+  logic [SEQ_W-1:0]                     frame_seq;
+  logic                                 pop;
+  gsl_frame_item_e                      pop_kind;
+  logic [SEQ_W-1:0]                     pop_seq;
+  logic                                 pop_first;
+  logic [SLOT_W-1:0]                    pop_slot;
+  logic                                 pop_ecc_single;
+  logic                                 pop_ecc_double;
+  logic [NUM_VC-1:0][SLOT_W:0]          vc_count;
+
+  // Build the START word of a slot
+  function automatic gsl_word_t start_word(input logic bcast, input logic [CTRL_FIELD_W-1:0] field,
+                                           input logic [7:0] crc);
+    gsl_word_t word;
+    word.k = 4'b0001;
+    word.d = {crc, field[7:0], (bcast ? CW_SBF : CW_SDF), field[11:8], COMMA_CTRL};
+    return word;
+  endfunction
+
+  function automatic logic [7:0] start_crc(input logic bcast, input logic [CTRL_FIELD_W-1:0] field);
+    return gsl_crc8({field[7:0], (bcast ? CW_SBF : CW_SDF), field[11:8], COMMA_CTRL});
+  endfunction
+
+  // Gather NACK sources, deframer last
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      nack_in_valid[lane] = i_fast_nack_valid[lane];
+      nack_in_field[lane] = i_fast_nack_field[lane];
+    end
+    nack_in_valid[NACK_SOURCES-1] = i_nack_valid;
+    nack_in_field[NACK_SOURCES-1] = i_nack_field;
+  end
+
+  // Match polarity and the window from A to E, take the lowest matching source
+  assign sent_span = done_r - acked_r;
+
+  always_comb begin
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      nack_match[src] = i_link_up && nack_in_valid[src] &&
+                        (nack_in_field[src][SEQ_POL_BIT] == pol_r) &&
+                        ((nack_in_field[src][SEQ_W-1:0] - acked_r) <= sent_span);
+    end
+    nack_pick = nack_match & (~nack_match + 1'b1);
+    nack_field = '0;
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      if (nack_pick[src]) nack_field = nack_in_field[src];
+    end
+  end
+
+  assign nack_take = (|nack_match) && !i_restart && !i_resume_valid;
+  assign nack_seq  = nack_field[SEQ_W-1:0];
+
+  // Check an ACK against the window after A up to E
+  assign ack_seq  = i_ack_seq[SEQ_W-1:0];
+  assign ack_take = i_link_up && i_ack_valid && !nack_take && !i_restart && !i_resume_valid &&
+                    (ack_seq != acked_r) && ((ack_seq - acked_r) <= sent_span);
+
+  // Resume from the partner's last good frame when it lies in the window
+  assign resume_seq       = i_resume_field[SEQ_W-1:0];
+  assign resume_in_window = (resume_seq - acked_r) <= sent_span;
+  assign resume_base      = resume_in_window ? resume_seq : acked_r;
+
+  // Release slots up to the new acknowledged point
+  always_comb begin
+    release_take = 1'b0;
+    release_to   = acked_r;
+    if (i_restart) begin
+      release_take = 1'b0;
+    end else if (i_resume_valid) begin
+      release_take = resume_in_window;
+      release_to   = resume_base;
+    end else if (nack_take) begin
+      release_take = 1'b1;
+      release_to   = nack_seq;
+    end else if (ack_take) begin
+      release_take = 1'b1;
+      release_to   = ack_seq;
+    end
+    release_count = (SLOT_W + 1)'(release_to - acked_r);
+  end
+
+  always_comb begin
+    logic [SLOT_W-1:0] offset;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      offset = SLOT_W'(slot) - acked_r[SLOT_W-1:0] - 1'b1;
+      release_mask[slot] = release_take && ({1'b0, offset} < release_count);
+    end
+  end
+
+  // Resend after a NACK or resume only when a frame after its point has gone out. The
+  // resent START is built from slot flops and loaded straight into the item FIFO, so RETRY
+  // can be requested in the next cycle while the first data word is still being read.
+  assign high_after_pop = (pop && (pop_kind == FI_START) && pop_first) ? pop_seq : high_r;
+  assign resend_base    = i_resume_valid ? resume_base : nack_seq;
+  assign resend         = (i_resume_valid || nack_take) && !i_restart &&
+                          (resend_base != high_after_pop);
+  assign load_seq       = resend_base + 1'b1;
+  assign load_slot      = load_seq[SLOT_W-1:0];
+  assign load_exists    = load_seq != next_seq_r;
+  assign load_filled    = (load_seq != fill_seq_r) || (fill_count_r != '0);
+  assign load_first     = 1'b0;
+  assign load_word      = start_word(slot_bcast_r[load_slot], slot_field_r[load_slot],
+                                     slot_crc_r[load_slot]);
+
+  always_comb begin
+    flush      = 1'b0;
+    flush_seq  = load_seq;
+    load_start = 1'b0;
+    if (i_restart) begin
+      flush     = 1'b1;
+      flush_seq = '0;
+    end else if (resend) begin
+      flush      = 1'b1;
+      load_start = load_exists && load_filled;
+    end
+  end
+
+  // Describe the frame the send side generates
+  assign gen_slot       = gen_seq[SLOT_W-1:0];
+  assign gen_exists     = gen_seq != next_seq_r;
+  assign gen_avail      = (gen_seq == fill_seq_r) ? fill_count_r : slot_len_r[gen_slot];
+  assign gen_first      = (gen_seq - acked_r) > (high_r - acked_r);
+  assign gen_start_word = start_word(slot_bcast_r[gen_slot], slot_field_r[gen_slot],
+                                     slot_crc_r[gen_slot]);
+
+  // Hold a frame's START after a credit resync until its VC has credit
+  assign head_hold = !slot_bcast_r[head_slot] && hold_r[slot_field_r[head_slot][VC_W-1:0]] &&
+                     !i_vc_credit_ok[slot_field_r[head_slot][VC_W-1:0]];
+  assign pop_slot  = pop_seq[SLOT_W-1:0];
+
+  // Fill the slot of the oldest granted frame. A broadcast grant streams its SBF word
+  // first, which is kept in the slot flops and not in the RAM. The frame ends after the
+  // granted number of data words, and the last flag is only checked.
+  assign fill_pending   = fill_seq_r != next_seq_r;
+  assign fill_slot      = fill_seq_r[SLOT_W-1:0];
+  assign fill_take      = i_fill_valid && fill_pending && !i_restart;
+  assign fill_is_header = slot_bcast_r[fill_slot] && !fill_header_r;
+  assign ram_we         = fill_take && !fill_is_header;
+  assign ram_waddr      = {fill_slot, fill_count_r[SLOT_WORD_W-1:0]};
+
+  always_comb begin
+    fill_seq_nxt    = fill_seq_r;
+    fill_count_nxt  = fill_count_r;
+    fill_header_nxt = fill_header_r;
+    if (i_restart) begin
+      fill_seq_nxt    = '0;
+      fill_count_nxt  = '0;
+      fill_header_nxt = 1'b0;
+    end else if (fill_take && fill_is_header) begin
+      fill_header_nxt = 1'b1;
+    end else if (fill_take) begin
+      if (fill_count_r + 1'b1 >= slot_len_r[fill_slot]) begin
+        fill_seq_nxt    = fill_seq_r + 1'b1;
+        fill_count_nxt  = '0;
+        fill_header_nxt = 1'b0;
+      end else begin
+        fill_count_nxt = fill_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Allocate at grant, capture a broadcast header, free at release
+  always_comb begin
+    logic [SLOT_W-1:0] grant_slot;
+    grant_slot     = next_seq_r[SLOT_W-1:0];
+    slot_valid_nxt = slot_valid_r & ~release_mask;
+    slot_bcast_nxt = slot_bcast_r;
+    slot_field_nxt = slot_field_r;
+    slot_crc_nxt   = slot_crc_r;
+    slot_len_nxt   = slot_len_r;
+    next_seq_nxt   = next_seq_r;
+    if (i_restart) begin
+      slot_valid_nxt = '0;
+      next_seq_nxt   = '0;
+    end else begin
+      if (fill_take && fill_is_header) begin
+        slot_field_nxt[fill_slot] = gsl_ctrl_field(i_fill_word);
+        slot_crc_nxt[fill_slot]   = start_crc(1'b1, gsl_ctrl_field(i_fill_word));
+      end
+      if (i_grant_valid) begin
+        slot_valid_nxt[grant_slot] = 1'b1;
+        slot_bcast_nxt[grant_slot] = i_grant_bcast;
+        slot_field_nxt[grant_slot] = CTRL_FIELD_W'(i_grant_vc);
+        slot_crc_nxt[grant_slot]   = start_crc(1'b0, CTRL_FIELD_W'(i_grant_vc));
+        slot_len_nxt[grant_slot]   = i_grant_len;
+        next_seq_nxt               = next_seq_r + 1'b1;
+      end
+    end
+  end
+
+  // Update sequence state from releases, NACKs and consumed items
+  always_comb begin
+    pol_nxt        = pol_r;
+    acked_nxt      = release_take ? release_to : acked_r;
+    high_nxt       = high_after_pop;
+    last_sent_nxt  = last_sent_r;
+    done_nxt       = done_r;
+    words_left_nxt = words_left_r;
+    retry_pending_nxt = retry_pending_r && !i_retry_sent;
+
+    // Track the frame on the wire
+    if (pop) begin
+      case (pop_kind)
+        FI_START: begin
+          last_sent_nxt  = pop_seq;
+          words_left_nxt = {1'b0, slot_len_r[pop_slot]} + 1'b1;
+        end
+        FI_END: begin
+          done_nxt       = pop_seq;
+          words_left_nxt = '0;
+        end
+        default: words_left_nxt = words_left_r - 1'b1;
+      endcase
+    end
+
+    // Restart, resume and NACK override the frame on the wire
+    if (i_restart) begin
+      pol_nxt        = 1'b0;
+      acked_nxt      = SEQ_LAST;
+      high_nxt       = SEQ_LAST;
+      last_sent_nxt  = SEQ_LAST;
+      done_nxt       = SEQ_LAST;
+      words_left_nxt    = '0;
+      retry_pending_nxt = 1'b0;
+    end else if (i_resume_valid || nack_take) begin
+      pol_nxt           = i_resume_valid ? i_resume_field[SEQ_POL_BIT] : !pol_r;
+      last_sent_nxt     = resend_base;
+      done_nxt          = resend_base;
+      words_left_nxt    = resend ? '0 : words_left_nxt;
+      retry_pending_nxt = resend;
+    end
+  end
+
+  // Count unreleased frames per VC
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      vc_count[vc] = '0;
+      for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+        vc_count[vc] = vc_count[vc] + (SLOT_W + 1)'(slot_valid_r[slot] && !slot_bcast_r[slot] &&
+                                                      (slot_field_r[slot][VC_W-1:0] == VC_W'(vc)));
+      end
+    end
+  end
+
+  always_comb begin
+    hold_nxt = hold_r;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (vc_count[vc] == '0) hold_nxt[vc] = 1'b0;
+    end
+    if (i_resync || i_resume_valid) hold_nxt = '1;
+    if (i_restart) hold_nxt = '0;
+  end
+
+  // Sequence and slot registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pol_r           <= 1'b0;
+      acked_r         <= SEQ_LAST;
+      high_r          <= SEQ_LAST;
+      next_seq_r      <= '0;
+      last_sent_r     <= SEQ_LAST;
+      done_r          <= SEQ_LAST;
+      words_left_r    <= '0;
+      retry_pending_r <= 1'b0;
+      hold_r          <= '0;
+      slot_valid_r    <= '0;
+      fill_seq_r      <= '0;
+      fill_count_r    <= '0;
+      fill_header_r   <= 1'b0;
+    end else begin
+      pol_r           <= pol_nxt;
+      acked_r         <= acked_nxt;
+      high_r          <= high_nxt;
+      next_seq_r      <= next_seq_nxt;
+      last_sent_r     <= last_sent_nxt;
+      done_r          <= done_nxt;
+      words_left_r    <= words_left_nxt;
+      retry_pending_r <= retry_pending_nxt;
+      hold_r          <= hold_nxt;
+      slot_valid_r    <= slot_valid_nxt;
+      fill_seq_r      <= fill_seq_nxt;
+      fill_count_r    <= fill_count_nxt;
+      fill_header_r   <= fill_header_nxt;
+    end
+  end
+
+  // Slot attributes are qualified by slot_valid_r and need no reset
+  always_ff @(posedge i_clk) begin
+    slot_bcast_r <= slot_bcast_nxt;
+    slot_field_r <= slot_field_nxt;
+    slot_crc_r   <= slot_crc_nxt;
+    slot_len_r   <= slot_len_nxt;
+  end
+
+  // Event registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+      release_count_r <= '0;
+      sdf_sent_r      <= 1'b0;
+      sdf_first_r     <= 1'b0;
+      sdf_bcast_r     <= 1'b0;
+      sdf_vc_r        <= '0;
+      sdf_len_r       <= '0;
+      nack_received_r <= 1'b0;
+      nack_ignored_r  <= 1'b0;
+      frame_resent_r  <= 1'b0;
+      ecc_single_r    <= 1'b0;
+      ecc_double_r    <= 1'b0;
+    end else begin
+      release_valid_r <= release_take && (release_count != '0);
+      release_count_r <= release_take ? release_count : '0;
+      sdf_sent_r      <= pop && (pop_kind == FI_START);
+      sdf_first_r     <= pop_first;
+      sdf_bcast_r     <= slot_bcast_r[pop_slot];
+      sdf_vc_r        <= slot_field_r[pop_slot][VC_W-1:0];
+      sdf_len_r       <= slot_len_r[pop_slot];
+      nack_received_r <= nack_take;
+      nack_ignored_r  <= |(nack_in_valid & ~(nack_take ? nack_pick : '0));
+      frame_resent_r  <= pop && (pop_kind == FI_START) && !pop_first;
+      ecc_single_r    <= pop_ecc_single;
+      ecc_double_r    <= pop_ecc_double;
+    end
+  end
+
+  // Retry buffer with SECDED
+  gsl_secded_enc u_enc (
+    .i_data     (i_fill_word),
+    .o_codeword (ram_wdata)
+  );
+
+  gsl_ram_1r1w #(
+    .DEPTH (RETRY_DEPTH),
+    .WIDTH (CODEWORD_W)
+  ) u_ram (
+    .i_clk   (i_clk),
+    .i_wr_en   (ram_we),
+    .i_wr_addr (ram_waddr),
+    .i_wr_data (ram_wdata),
+    .i_rd_en   (ram_re),
+    .i_rd_addr (ram_raddr),
+    .o_rd_data (ram_rdata)
+  );
+
+  // Send side
+  gsl_retry_tx_send #(
+    .DEPTH (FIFO_DEPTH)
+  ) u_send (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_flush          (flush),
+    .i_flush_seq      (flush_seq),
+    .i_load_start     (load_start),
+    .i_load_word      (load_word),
+    .i_load_first     (load_first),
+    .o_gen_seq        (gen_seq),
+    .i_gen_exists     (gen_exists),
+    .i_gen_len        (slot_len_r[gen_slot]),
+    .i_gen_avail      (gen_avail),
+    .i_gen_start_word (gen_start_word),
+    .i_gen_first      (gen_first),
+    .o_rd_en          (ram_re),
+    .o_rd_addr        (ram_raddr),
+    .i_rd_data        (ram_rdata),
+    .o_head_slot      (head_slot),
+    .i_head_hold      (head_hold),
+    .o_frame_valid    (o_frame_valid),
+    .o_frame_kind     (o_frame_kind),
+    .o_frame_word     (o_frame_word),
+    .o_frame_seq      (frame_seq),
+    .i_frame_ready    (i_frame_ready),
+    .o_pop            (pop),
+    .o_pop_kind       (pop_kind),
+    .o_pop_seq        (pop_seq),
+    .o_pop_first      (pop_first),
+    .o_ecc_single     (pop_ecc_single),
+    .o_ecc_double     (pop_ecc_double)
+  );
+
+  // Outputs
+  // The framer reads the sequence field with END items only
+  assign o_frame_seq      = (o_frame_kind == FI_END) ? {pol_r, frame_seq} : '0;
+  assign o_retry_req      = retry_pending_r && o_frame_valid && (o_frame_kind == FI_START);
+  assign o_retry_pol      = pol_r;
+  assign o_last_sent      = {pol_r, last_sent_r};
+  assign o_grant_open     = i_link_up && (next_seq_r == high_r + 1'b1) &&
+                            (words_left_r <= {1'b0, LOOKAHEAD});
+  assign o_release_valid  = release_valid_r;
+  assign o_release_count  = release_count_r;
+  assign o_vc_outstanding = vc_count;
+  assign o_sdf_sent       = sdf_sent_r;
+  assign o_sdf_first      = sdf_first_r;
+  assign o_sdf_bcast      = sdf_bcast_r;
+  assign o_sdf_vc         = sdf_vc_r;
+  assign o_sdf_len        = sdf_len_r;
+  assign o_polarity       = pol_r;
+  assign o_outstanding    = (SLOT_W + 1)'(next_seq_r - acked_r - 1'b1);
+  assign o_nack_received  = nack_received_r;
+  assign o_nack_ignored   = nack_ignored_r;
+  assign o_frame_resent   = frame_resent_r;
+  assign o_ecc_single     = ecc_single_r;
+  assign o_ecc_double     = ecc_double_r;
+
+`ifndef SYNTHESIS
+  // Window and slot ownership
+  a_outstanding_max : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (next_seq_r - acked_r - 1'b1) <= SEQ_W'(RETRY_SLOTS));
+
+  a_grant_free_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant_valid && !i_restart |-> !slot_valid_r[next_seq_r[SLOT_W-1:0]]);
+
+  a_fill_owned_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_take |-> slot_valid_r[fill_slot] && !release_mask[fill_slot]);
+
+  a_fill_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_we |-> i_fill_last == (fill_count_r + 1'b1 >= slot_len_r[fill_slot]));
+
+  a_grant_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant_valid |-> (i_grant_len != '0) && (i_grant_len <= FRAME_LEN_W'(MAX_FRAME_WORDS)));
+
+  a_read_owned_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_re |-> slot_valid_r[ram_raddr[RETRY_ADDR_W-1:SLOT_WORD_W]]);
+
+  // Frame item and RETRY handshakes
+  a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_valid && !i_frame_ready && !flush && !i_resync && !i_resume_valid |=>
+      o_frame_valid && $stable(o_frame_kind) && $stable(o_frame_word) && $stable(o_frame_seq));
+
+  a_retry_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_retry_req && !i_retry_sent && !flush && !i_resync |=>
+      o_retry_req && $stable(o_retry_pol));
+
+  a_retry_sent_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retry_sent |-> o_retry_req);
+
+  // Polarity changes only on a matching NACK, a resume or a restart
+  a_nack_polarity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nack_take |-> nack_field[SEQ_POL_BIT] == pol_r);
+
+  a_polarity_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pol_nxt != pol_r |-> nack_take || i_resume_valid || i_restart);
+
+  a_flush_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush && !i_restart && !i_resume_valid |-> nack_take && (nack_field[SEQ_POL_BIT] == pol_r));
+
+  a_retry_before_resend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_valid && i_frame_ready |-> !retry_pending_r);
+`endif
+
+endmodule

@@ -1,0 +1,273 @@
+// Retry transmitter send side
+
+module gsl_retry_tx_send
+  import gsl_pkg::*;
+#(
+  parameter int unsigned DEPTH = 4
+) (
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+
+  // Restart point
+  input  logic                    i_flush,
+  input  logic [SEQ_W-1:0]        i_flush_seq,
+  input  logic                    i_load_start,
+  input  gsl_word_t               i_load_word,
+  input  logic                    i_load_first,
+
+  // Frame being generated
+  output logic [SEQ_W-1:0]        o_gen_seq,
+  input  logic                    i_gen_exists,
+  input  logic [FRAME_LEN_W-1:0]  i_gen_len,
+  input  logic [FRAME_LEN_W-1:0]  i_gen_avail,
+  input  gsl_word_t               i_gen_start_word,
+  input  logic                    i_gen_first,
+
+  // Retry buffer read port
+  output logic                    o_rd_en,
+  output logic [RETRY_ADDR_W-1:0] o_rd_addr,
+  input  logic [CODEWORD_W-1:0]   i_rd_data,
+
+  // Frame items
+  output logic [SLOT_W-1:0]       o_head_slot,
+  input  logic                    i_head_hold,
+  output logic                    o_frame_valid,
+  output gsl_frame_item_e         o_frame_kind,
+  output gsl_word_t               o_frame_word,
+  output logic [SEQ_W-1:0]        o_frame_seq,
+  input  logic                    i_frame_ready,
+
+  // Consumed item
+  output logic                    o_pop,
+  output gsl_frame_item_e         o_pop_kind,
+  output logic [SEQ_W-1:0]        o_pop_seq,
+  output logic                    o_pop_first,
+  output logic                    o_ecc_single,
+  output logic                    o_ecc_double
+);
+
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
+
+  // Generator
+  logic [SEQ_W-1:0]         gen_seq_r;
+  logic [SEQ_W-1:0]         gen_seq_nxt;
+  gsl_frame_item_e          gen_kind_r;
+  gsl_frame_item_e          gen_kind_nxt;
+  logic [SLOT_WORD_W-1:0]   gen_index_r;
+  logic [SLOT_WORD_W-1:0]   gen_index_nxt;
+  logic                     space;
+  logic                     issue;
+  logic                     gen_last_word;
+
+  // Read stage and decode stage
+  logic                     read_valid_r;
+  gsl_frame_item_e          read_kind_r;
+  logic [SEQ_W-1:0]         read_seq_r;
+  logic                     read_first_r;
+  gsl_word_t                read_word_r;
+  logic                     decode_valid_r;
+  gsl_frame_item_e          decode_kind_r;
+  logic [SEQ_W-1:0]         decode_seq_r;
+  logic                     decode_first_r;
+  gsl_word_t                decode_word_r;
+  gsl_word_t                decode_item_word;
+  gsl_word_t                decoded;
+  logic                     decoder_valid;
+  logic                     decode_single;
+  logic                     decode_double;
+
+  // Item FIFO, entry 0 is the head
+  logic [COUNT_W-1:0]                     count_r;
+  logic [COUNT_W-1:0]                     count_nxt;
+  gsl_frame_item_e [DEPTH-1:0]            fifo_kind_r;
+  gsl_frame_item_e [DEPTH-1:0]            fifo_kind_nxt;
+  logic [DEPTH-1:0][SEQ_W-1:0]            fifo_seq_r;
+  logic [DEPTH-1:0][SEQ_W-1:0]            fifo_seq_nxt;
+  logic [DEPTH-1:0]                       fifo_first_r;
+  logic [DEPTH-1:0]                       fifo_first_nxt;
+  gsl_word_t [DEPTH-1:0]                  fifo_word_r;
+  gsl_word_t [DEPTH-1:0]                  fifo_word_nxt;
+  logic                                   fifo_empty;
+  logic                                   head_valid;
+  gsl_frame_item_e                        head_kind;
+  logic [SEQ_W-1:0]                       head_seq;
+  logic                                   head_first;
+  gsl_word_t                              head_word;
+  logic                                   pop;
+  logic                                   push;
+  logic [COUNT_W-1:0]                     count_after_pop;
+
+  // Issue one item per cycle while the FIFO has room for everything in flight
+  assign space = (COUNT_W'(count_r) + COUNT_W'(read_valid_r) + COUNT_W'(decode_valid_r)) <
+                 COUNT_W'(DEPTH);
+  assign gen_last_word = ({1'b0, gen_index_r} + 1'b1) >= i_gen_len;
+
+  always_comb begin
+    issue = 1'b0;
+    if (space) begin
+      case (gen_kind_r)
+        FI_START: issue = i_gen_exists && (i_gen_avail != '0);
+        FI_DATA:  issue = {1'b0, gen_index_r} < i_gen_avail;
+        default:  issue = 1'b1;
+      endcase
+    end
+  end
+
+  assign o_rd_en   = issue && (gen_kind_r == FI_DATA) && !i_flush;
+  assign o_rd_addr = {gen_seq_r[SLOT_W-1:0], gen_index_r};
+
+  // Step through START, data words and END
+  always_comb begin
+    gen_seq_nxt   = gen_seq_r;
+    gen_kind_nxt  = gen_kind_r;
+    gen_index_nxt = gen_index_r;
+    if (i_flush) begin
+      gen_seq_nxt   = i_flush_seq;
+      gen_kind_nxt  = i_load_start ? FI_DATA : FI_START;
+      gen_index_nxt = '0;
+    end else if (issue) begin
+      case (gen_kind_r)
+        FI_START: begin
+          gen_kind_nxt  = FI_DATA;
+          gen_index_nxt = '0;
+        end
+        FI_DATA: begin
+          if (gen_last_word) gen_kind_nxt = FI_END;
+          gen_index_nxt = gen_index_r + 1'b1;
+        end
+        default: begin
+          gen_kind_nxt = FI_START;
+          gen_seq_nxt  = gen_seq_r + 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Correct a data word. An uncorrectable word goes out as an EEP word, so the receiver
+  // ends the packet with an error instead of delivering bad data.
+  gsl_secded_dec u_dec (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (read_valid_r && (read_kind_r == FI_DATA)),
+    .i_codeword (i_rd_data),
+    .o_valid    (decoder_valid),
+    .o_data     (decoded),
+    .o_single   (decode_single),
+    .o_double   (decode_double)
+  );
+
+  always_comb begin
+    decode_item_word = decode_word_r;
+    if (decode_kind_r == FI_DATA) decode_item_word = decode_double ? EEP_WORD : decoded;
+  end
+
+  // Present the FIFO head, or the decode stage when the FIFO is empty. The bypass lets
+  // the first data word follow a RETRY and its START without an IDLE on four lanes.
+  assign fifo_empty = count_r == '0;
+  assign head_valid = !fifo_empty || decode_valid_r;
+  assign head_kind  = fifo_empty ? decode_kind_r : fifo_kind_r[0];
+  assign head_seq   = fifo_empty ? decode_seq_r : fifo_seq_r[0];
+  assign head_first = fifo_empty ? decode_first_r : fifo_first_r[0];
+  assign head_word  = fifo_empty ? decode_item_word : fifo_word_r[0];
+
+  assign o_frame_valid = head_valid && !((head_kind == FI_START) && i_head_hold);
+  assign pop           = o_frame_valid && i_frame_ready;
+  assign push          = decode_valid_r && !(fifo_empty && pop);
+  assign count_after_pop = count_r - COUNT_W'(pop && !fifo_empty);
+
+  // Shift out the head, append the decode stage, or restart after a flush
+  always_comb begin
+    fifo_kind_nxt  = fifo_kind_r;
+    fifo_seq_nxt   = fifo_seq_r;
+    fifo_first_nxt = fifo_first_r;
+    fifo_word_nxt  = fifo_word_r;
+    count_nxt      = count_r;
+    if (i_flush) begin
+      fifo_kind_nxt[0]  = FI_START;
+      fifo_seq_nxt[0]   = i_flush_seq;
+      fifo_first_nxt[0] = i_load_first;
+      fifo_word_nxt[0]  = i_load_word;
+      count_nxt         = COUNT_W'(i_load_start);
+    end else begin
+      if (pop && !fifo_empty) begin
+        for (int entry = 0; entry < DEPTH - 1; entry++) begin
+          fifo_kind_nxt[entry]  = fifo_kind_r[entry+1];
+          fifo_seq_nxt[entry]   = fifo_seq_r[entry+1];
+          fifo_first_nxt[entry] = fifo_first_r[entry+1];
+          fifo_word_nxt[entry]  = fifo_word_r[entry+1];
+        end
+      end
+      if (push) begin
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          if (COUNT_W'(entry) == count_after_pop) begin
+            fifo_kind_nxt[entry]  = decode_kind_r;
+            fifo_seq_nxt[entry]   = decode_seq_r;
+            fifo_first_nxt[entry] = decode_first_r;
+            fifo_word_nxt[entry]  = decode_item_word;
+          end
+        end
+      end
+      count_nxt = count_after_pop + COUNT_W'(push);
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_seq_r      <= '0;
+      gen_kind_r     <= FI_START;
+      gen_index_r    <= '0;
+      read_valid_r   <= 1'b0;
+      decode_valid_r <= 1'b0;
+      count_r        <= '0;
+    end else begin
+      gen_seq_r      <= gen_seq_nxt;
+      gen_kind_r     <= gen_kind_nxt;
+      gen_index_r    <= gen_index_nxt;
+      read_valid_r   <= issue && !i_flush;
+      decode_valid_r <= read_valid_r && !i_flush;
+      count_r        <= count_nxt;
+    end
+  end
+
+  // Datapath registers are qualified by the valid bits and count_r
+  always_ff @(posedge i_clk) begin
+    read_kind_r    <= gen_kind_r;
+    read_seq_r     <= gen_seq_r;
+    read_first_r   <= i_gen_first;
+    read_word_r    <= i_gen_start_word;
+    decode_kind_r  <= read_kind_r;
+    decode_seq_r   <= read_seq_r;
+    decode_first_r <= read_first_r;
+    decode_word_r  <= read_word_r;
+    fifo_kind_r    <= fifo_kind_nxt;
+    fifo_seq_r     <= fifo_seq_nxt;
+    fifo_first_r   <= fifo_first_nxt;
+    fifo_word_r    <= fifo_word_nxt;
+  end
+
+  assign o_head_slot  = head_seq[SLOT_W-1:0];
+  assign o_frame_kind = head_kind;
+  assign o_frame_word = head_word;
+  assign o_frame_seq  = head_seq;
+  assign o_gen_seq    = gen_seq_r;
+  assign o_pop        = pop;
+  assign o_pop_kind   = head_kind;
+  assign o_pop_seq    = head_seq;
+  assign o_pop_first  = head_first;
+  assign o_ecc_single = decode_valid_r && (decode_kind_r == FI_DATA) && decode_single;
+  assign o_ecc_double = decode_valid_r && (decode_kind_r == FI_DATA) && decode_double;
+
+`ifndef SYNTHESIS
+  a_fifo_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r <= COUNT_W'(DEPTH));
+
+  a_push_has_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push && !i_flush |-> count_after_pop < COUNT_W'(DEPTH));
+
+  a_decoder_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decode_valid_r && (decode_kind_r == FI_DATA) |-> decoder_valid);
+`endif
+
+endmodule
