@@ -1,0 +1,1 @@
+rtl/macros/fakeregfile_128x64.sv
