@@ -21,6 +21,8 @@ rtl/gsl_retry_tx_send.sv
 rtl/gsl_secded_dec.sv
 rtl/gsl_secded_enc.sv
 rtl/gsl_stats.sv
+rtl/gsl_tmr_copy.sv
+rtl/gsl_tmr_reg.sv
 rtl/gsl_top.sv
 rtl/gsl_vc_axis_in.sv
 rtl/gsl_vc_axis_out.sv

@@ -1,0 +1,2 @@
+rtl/gsl_pkg.sv
+rtl/gsl_link_ctrl.sv

@@ -1,0 +1,447 @@
+// Link control testbench
+
+module tb_link_ctrl;
+  import gsl_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 400000;
+  localparam int unsigned INTERVAL = 32;
+  localparam int unsigned INIT_TIMEOUT = 16;
+  localparam int unsigned QUIET_CYCLES = 1500;
+
+  typedef struct {
+    int unsigned             due;
+    logic [CTRL_FIELD_W-1:0] field;
+  } init_msg_t;
+
+  // Clock and resets
+  logic clk;
+  logic rst_a_n;
+  logic rst_b_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Side A and side B
+  logic                    enable [2];
+  logic                    soft_reset [2];
+  logic                    lanes_up;
+  logic                    init_valid [2];
+  logic [CTRL_FIELD_W-1:0] init_field_in [2];
+  logic                    violation [2];
+  logic [SEQ_FIELD_W-1:0]  last_good [2];
+  logic                    init_req [2];
+  logic [CTRL_FIELD_W-1:0] init_field_out [2];
+  logic                    init_sent [2];
+  logic                    link_up [2];
+  logic                    fresh [2];
+  logic                    restart [2];
+  logic                    resume [2];
+  logic [SEQ_FIELD_W-1:0]  resume_field [2];
+  logic                    resync [2];
+
+  gsl_link_ctrl u_side_a (
+    .i_clk              (clk),
+    .i_rst_n            (rst_a_n),
+    .i_link_enable      (enable[0]),
+    .i_soft_reset       (soft_reset[0]),
+    .i_init_interval    (TIMER_W'(INTERVAL)),
+    .i_lanes_up         (lanes_up),
+    .i_init_valid       (init_valid[0]),
+    .i_init_field       (init_field_in[0]),
+    .i_credit_violation (violation[0]),
+    .i_last_good        (last_good[0]),
+    .o_init_req         (init_req[0]),
+    .o_init_field       (init_field_out[0]),
+    .i_init_sent        (init_sent[0]),
+    .o_link_up          (link_up[0]),
+    .o_fresh            (fresh[0]),
+    .o_restart          (restart[0]),
+    .o_resume_valid     (resume[0]),
+    .o_resume_field     (resume_field[0]),
+    .o_resync           (resync[0])
+  );
+
+  gsl_link_ctrl u_side_b (
+    .i_clk              (clk),
+    .i_rst_n            (rst_b_n),
+    .i_link_enable      (enable[1]),
+    .i_soft_reset       (soft_reset[1]),
+    .i_init_interval    (TIMER_W'(INTERVAL)),
+    .i_lanes_up         (lanes_up),
+    .i_init_valid       (init_valid[1]),
+    .i_init_field       (init_field_in[1]),
+    .i_credit_violation (violation[1]),
+    .i_last_good        (last_good[1]),
+    .o_init_req         (init_req[1]),
+    .o_init_field       (init_field_out[1]),
+    .i_init_sent        (init_sent[1]),
+    .o_link_up          (link_up[1]),
+    .o_fresh            (fresh[1]),
+    .o_restart          (restart[1]),
+    .o_resume_valid     (resume[1]),
+    .o_resume_field     (resume_field[1]),
+    .o_resync           (resync[1])
+  );
+
+  // Test state
+  int unsigned cycle;
+  string       phase;
+  int unsigned latency;
+  int          loss_percent;
+  int          max_send_delay;
+  init_msg_t   chan [2][$];
+  int          send_wait [2];
+  int          sent_count [2];
+  int          lost_count;
+  int          restarts [2];
+  int          resumes [2];
+  int          resyncs [2];
+  int          last_decision [2];
+  int          resync_bit_seen [2];
+  bit          tb_fresh [2];
+  int          scenario_count;
+  int          timeouts;
+
+  function automatic void fail(input string msg);
+    $display("FAIL: cycle %0d phase %s: %s", cycle, phase, msg);
+    $fatal(1, "tb_link_ctrl failed");
+  endfunction
+
+  function automatic bit side_reset(input int side);
+    return (side == 0) ? !rst_a_n : !rst_b_n;
+  endfunction
+
+  // Framer and channel of each side, driven at the falling edge
+  always @(negedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      int other;
+      other = 1 - side;
+
+      // Send a requested INIT after a few pulls
+      init_sent[side] = 1'b0;
+      if (!side_reset(side) && init_req[side] && lanes_up) begin
+        if (send_wait[side] == 0) begin
+          send_init(side, init_field_out[side]);
+          init_sent[side] = 1'b1;
+          send_wait[side] = $urandom_range(max_send_delay, 0);
+        end else begin
+          send_wait[side]--;
+        end
+      end
+
+      // Deliver the other side's INIT words in order
+      init_valid[side] = 1'b0;
+      init_field_in[side] = $urandom();
+      if (chan[other].size() > 0 && chan[other][0].due <= cycle) begin
+        init_msg_t msg;
+        msg = chan[other].pop_front();
+        if (!side_reset(side) && lanes_up) begin
+          init_valid[side] = 1'b1;
+          init_field_in[side] = msg.field;
+          if (msg.field[INIT_RESYNC_BIT]) resync_bit_seen[side]++;
+        end
+      end
+    end
+  end
+
+  // Two INIT words may go at once (entering INIT and first seeing the partner), then the interval
+  int unsigned send_time [2][3];
+  int          episode_sends [2];
+
+  function automatic void send_init(input int side, input logic [CTRL_FIELD_W-1:0] field);
+    init_msg_t msg;
+    sent_count[side]++;
+    send_time[side][0] = send_time[side][1];
+    send_time[side][1] = send_time[side][2];
+    send_time[side][2] = cycle;
+    episode_sends[side]++;
+    if (episode_sends[side] > 2 && send_time[side][2] - send_time[side][0] < INTERVAL) begin
+      fail($sformatf("side %0d sent three INIT words within %0d cycles", side, INTERVAL));
+    end
+    if ($urandom_range(99, 0) < loss_percent) begin
+      lost_count++;
+      return;
+    end
+    msg.due = cycle + latency;
+    msg.field = field;
+    chan[side].push_back(msg);
+  endfunction
+
+  // Decisions at link-up
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > MAX_CYCLES) fail("cycle watchdog expired");
+    for (int side = 0; side < 2; side++) begin
+      if (!side_reset(side)) begin
+        if (restart[side] && resume[side]) fail("restart and resume together");
+        if (restart[side]) begin
+          restarts[side]++;
+          last_decision[side] = 1;
+          tb_fresh[side] = 1'b0;
+        end
+        if (resume[side]) begin
+          resumes[side]++;
+          last_decision[side] = 2;
+          tb_fresh[side] = 1'b0;
+          if (resume_field[side] !== last_good[1-side]) begin
+            fail($sformatf("side %0d resumes from %h, partner reported %h", side,
+                           resume_field[side], last_good[1-side]));
+          end
+        end
+        if (resync[side]) resyncs[side]++;
+        if ((side == 0) ? u_side_a.timeout_hit : u_side_b.timeout_hit) timeouts++;
+        // An INIT time-out after a lost word can make a side fresh on its own
+        if (loss_percent != 0 && fresh[side]) tb_fresh[side] = 1'b1;
+        if (fresh[side] !== tb_fresh[side]) begin
+          fail($sformatf("side %0d fresh flag %b, expected %b", side, fresh[side], tb_fresh[side]));
+        end
+        if (soft_reset[side]) tb_fresh[side] = 1'b1;
+      end else begin
+        tb_fresh[side] = 1'b1;
+      end
+
+      // A reset or a new handshake may send at once again
+      if (side_reset(side) || soft_reset[side] || !lanes_up || violation[side] ||
+          !enable[side] || (link_up[side] && init_valid[side])) begin
+        episode_sends[side] = 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Wait for both sides up and quiet, then check the decision
+  task automatic expect_up(input string name, input int decision);
+    int limit;
+    int quiet_start;
+    int sent_before [2];
+    int restarts_before [2];
+    int resumes_before [2];
+    string how;
+
+    phase = name;
+    limit = cycle + 8 * (INIT_TIMEOUT + 4) * INTERVAL + 16 * latency + 2000;
+    while (!(link_up[0] && link_up[1])) begin
+      if (cycle > limit) fail("link did not come up");
+      @(negedge clk);
+    end
+
+    // Stay up with no INIT traffic once the tail has passed
+    wait_cycles(2 * latency + 4 * INTERVAL);
+    sent_before = sent_count;
+    restarts_before = restarts;
+    resumes_before = resumes;
+    quiet_start = cycle;
+    while (cycle < quiet_start + QUIET_CYCLES) begin
+      if (!(link_up[0] && link_up[1])) begin
+        // A lost last INIT makes the side left behind start again
+        if (loss_percent == 0) fail("link dropped after coming up");
+        while (!(link_up[0] && link_up[1])) begin
+          if (cycle > limit + QUIET_CYCLES * 4) fail("link did not come back up");
+          @(negedge clk);
+        end
+        wait_cycles(2 * latency + 4 * INTERVAL);
+        sent_before = sent_count;
+        restarts_before = restarts;
+        resumes_before = resumes;
+        quiet_start = cycle;
+      end
+      @(negedge clk);
+    end
+    if (sent_count[0] != sent_before[0] || sent_count[1] != sent_before[1]) begin
+      fail("INIT words sent while both sides are up");
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (restarts[side] != restarts_before[side] || resumes[side] != resumes_before[side]) begin
+        fail("decision while quiet");
+      end
+    end
+
+    if (last_decision[0] != decision || last_decision[1] != decision) begin
+      fail($sformatf("decisions A %0d B %0d, expected %0d (1 restart, 2 resume)",
+                     last_decision[0], last_decision[1], decision));
+    end
+    scenario_count++;
+    how = "resume";
+    if (decision == 1) how = "restart";
+    $display("[%0d] %s: up with %s on both sides, latency %0d, loss %0d%%, INIT sent %0d/%0d",
+             cycle, name, how, latency, loss_percent, sent_count[0], sent_count[1]);
+  endtask
+
+  function automatic int expected_decision();
+    return (tb_fresh[0] || tb_fresh[1]) ? 1 : 2;
+  endfunction
+
+  task automatic new_good_values();
+    last_good[0] = $urandom();
+    last_good[1] = $urandom();
+  endtask
+
+  task automatic lanes_bounce();
+    wait_cycles($urandom_range(100, 1));
+    lanes_up = 1'b0;
+    wait_cycles($urandom_range(50, 1));
+    new_good_values();
+    lanes_up = 1'b1;
+  endtask
+
+  initial begin
+    cycle = 0;
+    phase = "reset";
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    lanes_up = 1'b0;
+    latency = 10;
+    loss_percent = 0;
+    max_send_delay = 4;
+    lost_count = 0;
+    scenario_count = 0;
+    timeouts = 0;
+    for (int side = 0; side < 2; side++) begin
+      enable[side] = 1'b1;
+      soft_reset[side] = 1'b0;
+      violation[side] = 1'b0;
+      init_valid[side] = 1'b0;
+      init_field_in[side] = '0;
+      init_sent[side] = 1'b0;
+      send_wait[side] = 0;
+      sent_count[side] = 0;
+      episode_sends[side] = 0;
+      restarts[side] = 0;
+      resumes[side] = 0;
+      resyncs[side] = 0;
+      last_decision[side] = 0;
+      resync_bit_seen[side] = 0;
+      tb_fresh[side] = 1'b1;
+    end
+    new_good_values();
+
+    // Fresh start of both sides
+    wait_cycles(5);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    $display("[%0d] reset released, lanes coming up", cycle);
+    wait_cycles(20);
+    if (init_req[0] || init_req[1]) fail("INIT requested while lanes are down");
+    lanes_up = 1'b1;
+    expect_up("fresh start", 1);
+    if (resyncs[0] != 1 || resyncs[1] != 1) fail("no resync at the first link-up");
+
+    // Resume after losing every lane, at several channel latencies
+    for (int n = 0; n < 6; n++) begin
+      latency = (n == 5) ? 300 : $urandom_range(120, 1);
+      lanes_bounce();
+      expect_up($sformatf("resume %0d", n), expected_decision());
+    end
+
+    // Link soft reset on each side
+    for (int side = 0; side < 2; side++) begin
+      latency = $urandom_range(60, 1);
+      wait_cycles($urandom_range(200, 1));
+      soft_reset[side] = 1'b1;
+      wait_cycles(1);
+      soft_reset[side] = 1'b0;
+      expect_up($sformatf("soft reset %s", side ? "B" : "A"), 1);
+    end
+
+    // Partner reset while up, and during a handshake
+    for (int n = 0; n < 3; n++) begin
+      latency = $urandom_range(60, 1);
+      if (n == 2) begin
+        lanes_up = 1'b0;
+        wait_cycles(5);
+        lanes_up = 1'b1;
+        wait_cycles($urandom_range(40, 2));
+      end else begin
+        wait_cycles($urandom_range(200, 1));
+      end
+      rst_b_n = 1'b0;
+      wait_cycles(3);
+      rst_b_n = 1'b1;
+      expect_up($sformatf("partner reset %0d", n), 1);
+    end
+
+    // Credit violation on each side
+    for (int side = 0; side < 2; side++) begin
+      int seen_before;
+      int resync_before [2];
+      latency = $urandom_range(60, 1);
+      new_good_values();
+      wait_cycles($urandom_range(200, 1));
+      seen_before = resync_bit_seen[1-side];
+      resync_before = resyncs;
+      violation[side] = 1'b1;
+      wait_cycles(1);
+      violation[side] = 1'b0;
+      expect_up($sformatf("credit violation %s", side ? "B" : "A"), 2);
+      if (resync_bit_seen[1-side] == seen_before) fail("no INIT with the resync bit");
+      if (resyncs[0] == resync_before[0] || resyncs[1] == resync_before[1]) begin
+        fail("credits not resynchronized on both sides");
+      end
+    end
+
+    // Link enable off and on
+    latency = $urandom_range(60, 1);
+    enable[0] = 1'b0;
+    wait_cycles(100);
+    if (link_up[0]) fail("link up with the link disabled");
+    new_good_values();
+    enable[0] = 1'b1;
+    expect_up("link enable", 2);
+
+    // Soft reset and INIT in the same cycle, and both sides together
+    latency = 1;
+    wait_cycles(50);
+    soft_reset[0] = 1'b1;
+    soft_reset[1] = 1'b1;
+    wait_cycles(1);
+    soft_reset[0] = 1'b0;
+    soft_reset[1] = 1'b0;
+    expect_up("soft reset both", 1);
+
+    // Lost INIT words
+    loss_percent = 30;
+    for (int n = 0; n < 12; n++) begin
+      latency = $urandom_range(150, 1);
+      if (n % 3 == 2) begin
+        soft_reset[n % 2] = 1'b1;
+        wait_cycles(1);
+        soft_reset[n % 2] = 1'b0;
+      end else begin
+        lanes_bounce();
+      end
+      expect_up($sformatf("lossy %0d", n), expected_decision());
+    end
+    loss_percent = 50;
+    for (int n = 0; n < 12; n++) begin
+      latency = $urandom_range(200, 1);
+      if (n % 4 == 3) begin
+        rst_a_n = 1'b0;
+        wait_cycles(2);
+        rst_a_n = 1'b1;
+      end else if (n % 4 == 1) begin
+        violation[1] = 1'b1;
+        wait_cycles(1);
+        violation[1] = 1'b0;
+      end else begin
+        lanes_bounce();
+      end
+      expect_up($sformatf("lossy %0d", n + 12), expected_decision());
+    end
+    loss_percent = 0;
+
+    $display("[%0d] %0d scenarios, restarts %0d/%0d resumes %0d/%0d resyncs %0d/%0d", cycle,
+             scenario_count, restarts[0], restarts[1], resumes[0], resumes[1], resyncs[0],
+             resyncs[1]);
+    $display("[%0d] %0d INIT words lost, %0d INIT time-outs", cycle, lost_count, timeouts);
+    if (timeouts == 0) fail("INIT time-out never exercised");
+    $display("PASS: tb_link_ctrl");
+    $finish;
+  end
+
+endmodule
