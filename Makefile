@@ -13,7 +13,7 @@ RUN_FLAGS   := +verilator+rand+reset+2
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/top/tests.txt 2>/dev/null | awk '{print $$1 "@" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-units test-top mutants model synth clean
 
 all: lint elab test
 
@@ -68,6 +68,10 @@ $(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
 	  | tee $(BUILD)/top/$*.log | sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' | tail -n 40; \
 	  grep -q "^PASS $$name" $(BUILD)/top/$*.log || { echo "top $$name: FAILED"; exit 1; }
 	@touch $@
+
+# Mutants, each against its unit test
+mutants:
+	JOBS=$(JOBS) dv/mutants/run.sh
 
 # Synthesis and timing of the full design, outside CI
 FLOW_HOME   ?= /opt/orfs/flow

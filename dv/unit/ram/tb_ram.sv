@@ -221,7 +221,23 @@ module tb_ram;
     dec_in_valid = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
+
+    // Check the decoder holds valid low in reset and raises none out of it
+    @(negedge clk);
+    if (dec_valid !== 1'b0) begin
+      $display("ERROR: decoder valid %b in reset", dec_valid);
+      errors++;
+    end
+    @(posedge clk);
     rst_n = 1'b1;
+    repeat (2) begin
+      @(negedge clk);
+      if (dec_valid !== 1'b0) begin
+        $display("ERROR: decoder valid %b right after reset", dec_valid);
+        errors++;
+      end
+    end
+
     $display("Flop RAM, depth %0d", SMALL_DEPTH);
     run_ram(1'b0);
     $display("Macro RAM, depth %0d", LARGE_DEPTH);
