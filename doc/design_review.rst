@@ -1,0 +1,165 @@
+Design review
+=============
+
+Before design work the plan was checked by working concrete cases through it,
+with operations meeting on the same state, full queues, errors and resets in
+mid-operation, and by recomputing its budgets. Each row below is a fault shown
+on such a case, with the fix now in the design and the test or model run that
+covers it. A test marked planned does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - A sender guard time of 48 cycles after a processed NACK drops a valid
+       NACK for an error in the first resent frame, which arrives 30 to 45
+       cycles later at short channel latency. Recovery then waits for the
+       NACK repeat and the 24-cycle response is missed.
+     - Target miss
+     - No guard at the sender. The receiver stops repeating once it sees the
+       switch and keeps a 48-cycle hold-off between NACKs of opposite
+       polarity, so older NACKs always arrive first, even over the fast path.
+     - Protocol model with NACKs reordered within the skew.
+       ``test_nack_first_resend`` (planned)
+   * - 2
+     - On four lanes the first resent word is ready 5 cycles after RETRY, so
+       the framer fills the gap with an idle frame whose SIF reports the last
+       frame sent before the NACK. The receiver, having seen the switch,
+       takes it as a new error, and every retry repeats this (livelock).
+     - Deadlock
+     - SIF reports the NACK's sequence number after a NACK is processed until
+       the first resent frame goes out. RETRY is held until the first resent
+       word is ready, so nothing falls between RETRY and the resent SDF.
+     - Protocol model case RETRY followed by an idle frame.
+       ``test_retry_four_lanes`` (planned)
+   * - 3
+     - The fill side copies granted frames into the retry buffer faster than
+       the wire drains them, so up to 15 sequenced frames queue ahead of the
+       wire. A tick cannot stop them, and broadcasts and higher-priority
+       frames wait thousands of cycles.
+     - Target miss
+     - Grants are paced with a 16-word lookahead on the frame being sent. A
+       tick cancels a granted frame whose SDF has not gone out if the new slot
+       excludes its VC. VC buffers release words at the first SDF and
+       bandwidth counters count words as first sent, so a cancel only rewinds.
+     - ``test_tick_cancel`` (planned), ``test_bcast_latency`` (planned)
+   * - 4
+     - Free-slot eligibility registered several stages before the grant lets
+       two back-to-back grants take the last free slot. The second overwrites
+       an unacknowledged frame, which is later resent with another VC's data.
+     - Data loss
+     - Only the grant stage allocates slots, from one free-slot count shared
+       by VCs and broadcasts, with no grant at zero. An assertion checks that
+       at most 16 frames are outstanding.
+     - Outstanding-frame assertion in every test. ``test_last_slot``
+       (planned), 15 outstanding frames and two VCs eligible together
+   * - 5
+     - A credit mismatch, for example an upset in a credit counter, makes the
+       receiver discard a frame and NACK it. The sender resends the same frame
+       and the link livelocks for as long as the VC's sink is stalled.
+     - Deadlock
+     - A credit violation also resynchronizes the credits through the INIT
+       handshake. Both sides zero their credit counts, the receiver promises
+       only its real free space, and sequence numbers, polarity and the retry
+       buffer are kept.
+     - Protocol model case with corrupted credit state.
+       ``test_credit_upset`` (planned)
+   * - 6
+     - After RETRY the fixed control-word order puts waiting ACK, FCT (eight
+       refresh timers due together) and INIT words and a due ALIGN row ahead
+       of the resent SDF. On one lane each costs 4 cycles, giving 28 to 48
+       cycles of response.
+     - Target miss
+     - The resent SDF goes straight after RETRY and other control words are
+       embedded in the frame. A due ALIGN row waits for that SDF. FCT refresh
+       timers are staggered.
+     - ``test_nack_response`` (planned), on one to four lanes at 0 and 32
+       cycles of skew with ACK and FCT waiting
+   * - 7
+     - Waiting for the partner's health report before mapping a woken lane
+       adds 70 to 120 cycles to the wake when the lane is 32 cycles late,
+       because the channel latency counts twice.
+     - Target miss
+     - ALIGN words on the waking lane lead to a map-changing ALIGN row a fixed
+       lead after the local PHY's wake acknowledge, and both sides switch at
+       that row. A lane not locked by then is withdrawn and retry recovers its
+       words.
+     - ``test_wake_latency`` (planned) at 0 and 32 cycles of skew.
+       ``test_join_fail`` (planned)
+   * - 8
+     - With 64-word frames a VC reserved 2% gets 31 or 32 frames in 100,000
+       words, 1,984 or 2,048 words, outside 2% of its reservation.
+     - Target miss
+     - A maximum frame length per VC keeps one frame within 1% of the VC's
+       share of the window. Goodput is still measured with 64-word frames.
+     - ``test_vc_share`` (planned), with a 2% VC in the mix
+   * - 9
+     - A 64-cycle ACK timer is shorter than the 68-cycle frame period under
+       saturation, so it fires once per frame and goodput falls to 93.4% with
+       1 KB packets and 92.3% with 256-byte packets.
+     - Minor
+     - The ACK timer defaults to 256 cycles so four frames coalesce. Expected
+       goodput is 94.4% with 1 KB packets.
+     - ``test_goodput`` (planned), reporting ACK words per frame at 1 KB and
+       256-byte packets
+   * - 10
+     - One saturated VC's credit loop is about 239 cycles plus twice the
+       channel latency at 32 cycles of skew, against 273 cycles covered by
+       four credits, so one VC alone cannot fill the link beyond about 17
+       cycles of one-way channel latency.
+     - Minor
+     - None, because the 256-word buffer is required. The specification
+       states the channel latency up to which one VC fills the link.
+     - ``test_single_vc_latency`` (planned), at zero and at 17 cycles
+   * - 11
+     - When the only awake lane breaks, the sleeping lanes can never be woken,
+       because the wake intent travels only on awake lanes.
+     - Deadlock
+     - A receiver with no healthy lane in the partner's map wakes all its lane
+       receivers without an intent. A transmitter with no usable lane wakes
+       all its lanes and sends ALIGN on them.
+     - ``test_last_lane_break`` (planned)
+   * - 12
+     - A credit resynchronization promises the same buffer space twice,
+       because resent frames were charged to the erased counts.
+     - Data loss
+     - At the resynchronization the sender first releases the frames up to
+       the partner's last good frame, then charges every unacknowledged data
+       frame to its VC's new count before any new grant, and holds a resend
+       until its credit exists.
+     - Protocol model case credit resynchronization.
+       ``test_credit_upset`` (planned)
+   * - 13
+     - One upset in a sequence, polarity or sent-frame register loses a frame
+       silently or hangs the link.
+     - Data loss
+     - These registers are tripled with majority voting. Not built yet.
+     - ``test_seq_upset`` (planned)
+   * - 14
+     - No word can be dropped or repeated to absorb a clock difference between
+       the two ends.
+     - Minor
+     - None in the block, because its PHY interface is one symbol per cycle on
+       one clock. The specification requires a common reference clock or a
+       PHY elastic buffer that works on whole IDLE words outside frames.
+     - None, the assumption is stated in the specification
+   * - 15
+     - After a wake, an old health report that still marks the lane unhealthy
+       cannot be told from a lane that failed to lock.
+     - Target miss
+     - The transmitter ignores the lane's unhealthy bit for a configured grace
+       time after the join, longer than the worst round trip, and withdraws
+       the lane if the bit is still clear at its end.
+     - ``test_join_grace`` (planned)
+   * - 16
+     - The default wake lead is too short when the lane that carried the wake
+       intent is the late one.
+     - Target miss
+     - The default lead is 13 rows, which includes 32 cycles of skew.
+     - ``test_wake_latency`` (planned), with the intent on the late lane

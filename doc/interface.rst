@@ -1,0 +1,1973 @@
+Grevillea-SLC interface specification
+=====================================
+
+Grevillea-SLC is a serial link controller that joins five lane PHYs to eight
+virtual channels (VCs) and a broadcast channel. Four lanes carry data and the
+fifth is a hot spare. Each lane moves one 8b/10b-decoded symbol per cycle, so
+four lanes move one 36-bit link word per cycle at 575 MHz, which is
+18.4 Gbit/s of raw link bandwidth. Every VC has its own AXI4-Stream port in each
+direction, its own flow-control credits and a 256-word buffer on each side of
+the link. Frames are protected by CRC-16 and resent on a NACK from the
+receiver, so a packet reaches the far end exactly once and in order unless a
+reset cuts it.
+
+The block runs on one clock, ``i_clk``, with the synchronous active-low reset
+``i_rst_n``. Every input is sampled and every output is driven on the rising
+edge of ``i_clk``. This document describes what you see at the ports and on the
+link, so that you can build a reference model and a link partner without the
+RTL. The numbers it uses are collected in `Numbers`_ at the end. The register
+fields are named in ``lower_case`` and are placed in `Registers`_.
+
+::
+
+   AXI4-S x8 --> VC TX buffers --> MAC --> retry TX --> framer --> ML TX --> lane TX x5 --> PHY
+   bcast in  --> bcast TX -----/          (retry buffer)    ^                     |
+                                                             | ACK, NACK, FCT      | NACK fast path
+   AXI4-S x8 <-- VC RX buffers <-- deframer <-- ML RX (deskew) <-- lane RX x5 <-- PHY
+   bcast out <-- bcast RX <------/    +--> retry RX
+   APB4 <--> registers and statistics
+
+
+Ports
+-----
+
+Clock, reset, tick and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 575 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Block reset, active low, sampled on the clock edge.
+   * - ``i_tick``
+     - in
+     - 1
+     - Schedule tick. A one-cycle pulse advances the schedule slot. A tick
+       held high for n cycles counts as n ticks.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high level. It is high while any interrupt status bit
+       is set together with its enable bit.
+
+PHY lanes
+~~~~~~~~~
+
+Every PHY port is an array of five, indexed by lane number 0 to 4. Lane 4 is
+the spare at start-up. One symbol is 8 bits and a K flag. Symbols of a lane are
+sent and received in order, and byte 0 of a link word is the first symbol of
+that word on the lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``o_phy_tx_symbol[l]``
+     - out
+     - 8
+     - Transmit symbol, one per cycle while the lane transmitter is awake. It
+       is zero while the transmitter is in standby or waking.
+   * - ``o_phy_tx_k[l]``
+     - out
+     - 1
+     - K flag of the transmit symbol. Zero while in standby or waking.
+   * - ``i_phy_rx_symbol[l]``
+     - in
+     - 8
+     - Received symbol.
+   * - ``i_phy_rx_k[l]``
+     - in
+     - 1
+     - K flag of the received symbol.
+   * - ``i_phy_rx_code_error[l]``
+     - in
+     - 1
+     - The PHY could not decode the symbol (disparity or code error). The symbol
+       value is then ignored and the word that holds it is a lane error.
+   * - ``i_phy_rx_valid[l]``
+     - in
+     - 1
+     - A symbol is present in this cycle. A cycle with valid low carries no
+       symbol and is skipped. While a lane receiver is awake the PHY must keep
+       valid high, as explained in `Clock tolerance`_.
+   * - ``o_phy_tx_standby_req[l]``
+     - out
+     - 1
+     - High asks the PHY transmitter to enter standby, low asks it to wake.
+   * - ``i_phy_tx_standby_ack[l]``
+     - in
+     - 1
+     - High means the PHY transmitter is in standby, low means it is awake and
+       takes a symbol every cycle.
+   * - ``o_phy_rx_standby_req[l]``
+     - out
+     - 1
+     - High asks the PHY receiver to enter standby, low asks it to wake.
+   * - ``i_phy_rx_standby_ack[l]``
+     - in
+     - 1
+     - High means the PHY receiver is in standby, low means it is awake and
+       delivers a symbol every cycle.
+   * - ``i_phy_signal_detect[l]``
+     - in
+     - 1
+     - The PHY receiver sees a signal. Low while the receiver is aligned makes
+       the lane lose alignment.
+
+The standby handshake is a four-phase handshake in each direction of each
+lane. The block raises the request to ask for standby and the PHY raises the
+acknowledge once it is in standby. The block drops the request to wake the PHY
+and the PHY drops the acknowledge once it is awake. The block changes a request
+only while the acknowledge equals it, so a request that changes its mind waits
+for the PHY to finish the previous step. A transmitter sends symbols only while
+its acknowledge is low, and a receiver uses symbols only while its acknowledge
+is low.
+
+The block holds every standby request high while it is in reset. After reset it
+wakes every enabled lane by dropping both requests and waiting for both
+acknowledges to fall. A disabled lane keeps both requests high.
+
+VC streams
+~~~~~~~~~~
+
+There are eight AXI4-Stream slaves (transmit) and eight AXI4-Stream masters
+(receive), indexed by VC number 0 to 7. The usual AXI4-Stream rules apply. A
+transfer happens in a cycle in which TVALID and TREADY are both high, and a
+master holds TVALID and its payload stable until the transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_vc_tx_tvalid[v]``
+     - in
+     - 1
+     - Transmit beat valid.
+   * - ``o_vc_tx_tready[v]``
+     - out
+     - 1
+     - The VC transmit buffer can take the beat. It is low while the buffer is
+       full, and it does not depend on the link being up.
+   * - ``i_vc_tx_tdata[v]``
+     - in
+     - 32
+     - Beat data. ``tdata[7:0]`` is byte 0, the first byte of the beat.
+   * - ``i_vc_tx_tkeep[v]``
+     - in
+     - 4
+     - Byte enables. Must be ``1111`` on every beat but the last, where it is a
+       run from byte 0 (``0001``, ``0011``, ``0111`` or ``1111``). Any other
+       value is taken as ``1111``.
+   * - ``i_vc_tx_tlast[v]``
+     - in
+     - 1
+     - Last beat of a packet.
+   * - ``i_vc_tx_tuser[v]``
+     - in
+     - 1
+     - On the last beat, the packet ends in error (EEP). Ignored on other beats.
+   * - ``o_vc_rx_tvalid[v]``
+     - out
+     - 1
+     - Receive beat valid.
+   * - ``i_vc_rx_tready[v]``
+     - in
+     - 1
+     - The sink takes the beat.
+   * - ``o_vc_rx_tdata[v]``
+     - out
+     - 32
+     - Beat data, byte 0 in ``tdata[7:0]``.
+   * - ``o_vc_rx_tkeep[v]``
+     - out
+     - 4
+     - ``1111`` on every beat but the last, a run from byte 0 on the last.
+   * - ``o_vc_rx_tlast[v]``
+     - out
+     - 1
+     - Last beat of a packet.
+   * - ``o_vc_rx_tuser[v]``
+     - out
+     - 1
+     - On the last beat, the packet ended in error. Zero on other beats.
+
+A packet has at least one byte. Each VC delivers its packets in the order they
+were written, with the same bytes, and with ``tuser`` set on the last beat
+exactly when the sender set it or the packet was cut (by a reset or an
+uncorrectable memory error, see `Resets`_ and `Memory errors and upsets`_).
+
+Broadcast streams
+~~~~~~~~~~~~~~~~~
+
+One AXI4-Stream slave takes local broadcasts and one master delivers
+broadcasts from the link. A transfer is one whole broadcast. There is no TLAST
+or TKEEP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_bc_tx_tvalid``
+     - in
+     - 1
+     - Local broadcast valid.
+   * - ``o_bc_tx_tready``
+     - out
+     - 1
+     - The broadcast unit takes the broadcast. Low while the transmit queue is
+       full.
+   * - ``i_bc_tx_tdata``
+     - in
+     - 64
+     - Broadcast payload, 8 bytes, byte 0 in ``tdata[7:0]``.
+   * - ``i_bc_tx_tuser``
+     - in
+     - 12
+     - ``{type[2:0], LATE, channel[7:0]}``, that is channel in bits 7 to 0,
+       LATE in bit 8 and type in bits 11 to 9.
+   * - ``o_bc_rx_tvalid``
+     - out
+     - 1
+     - Received broadcast valid.
+   * - ``i_bc_rx_tready``
+     - in
+     - 1
+     - The sink takes the broadcast.
+   * - ``o_bc_rx_tdata``
+     - out
+     - 64
+     - Broadcast payload as sent.
+   * - ``o_bc_rx_tuser``
+     - out
+     - 12
+     - ``{type[2:0], LATE, channel[7:0]}`` as sent.
+
+APB4
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_apb_psel``
+     - in
+     - 1
+     - Select.
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - Access phase.
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - Write.
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - Byte address. Bits 1 and 0 are ignored.
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes.
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - High in every cycle outside reset, so every access has zero wait states.
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase.
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - High in the access phase of an access to an unmapped address.
+
+
+Link words
+----------
+
+A link word is 36 bits, ``{k[3:0], d[31:0]}``. Byte b is ``d[8b+7:8b]`` and
+``k[b]`` is its K flag. Byte 0 goes first on a lane. In this document a word is
+written as one hex digit for ``k`` and eight for ``d``, for example
+``1_3D0000BC``.
+
+A word that is not data starts with a comma in byte 0. There are three commas
+and no other K code may appear in byte 0 of such a word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Comma
+     - Byte 0
+     - Word
+   * - K28.5
+     - ``BC``
+     - Control word. ``k`` is ``0001``.
+   * - K28.1
+     - ``3C``
+     - ALIGN lane word. ``k`` is ``0001``.
+   * - K28.7
+     - ``FC``
+     - End word (EDF after a data frame, EBF after a broadcast frame). ``k`` is
+       ``0001``.
+
+A comma symbol in byte 1, 2 or 3 of a word is an alignment error.
+
+Control words
+~~~~~~~~~~~~~
+
+A control word carries a 4-bit type and a 12-bit field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Byte
+     - Contents
+   * - 0
+     - ``BC`` with K set
+   * - 1
+     - ``{type[3:0], field[11:8]}``
+   * - 2
+     - ``field[7:0]``
+   * - 3
+     - CRC-8 of ``{byte 2, byte 1, byte 0}``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Type
+     - Code
+     - Field
+   * - IDLE
+     - 0
+     - zero
+   * - SDF
+     - 1
+     - ``[2:0]`` VC
+   * - SBF
+     - 2
+     - ``[7:0]`` broadcast channel, ``[8]`` LATE, ``[11:9]`` broadcast type
+   * - SIF
+     - 3
+     - ``[7:0]`` sequence field of the last frame sent
+   * - ACK
+     - 4
+     - ``[6:0]`` sequence number of the last good frame, ``[7]`` zero
+   * - NACK
+     - 5
+     - ``[7]`` the polarity Q that the receiver expected, ``[6:0]`` sequence
+       number of the last good frame
+   * - FCT
+     - 6
+     - ``[10:8]`` VC, ``[7:0]`` cumulative FCT count
+   * - RETRY
+     - 7
+     - ``[0]`` new polarity
+   * - INIT
+     - 8
+     - ``[7:0]`` ``{Q, last good sequence number}``, ``[8]`` fresh, ``[9]``
+       acknowledge, ``[10]`` credit resynchronization, ``[11]`` exchange
+       toggle
+   * - LANE_STATE
+     - 9
+     - ``[2:0]`` lane number, ``[6:4]`` lane state
+   * - STANDBY
+     - 10
+     - zero
+
+Types 11 to 15 are unknown codes, and a word with one of them is an error. Field
+bits that the table does not name are sent as zero and ignored on receipt.
+LANE_STATE and STANDBY are lane words, consumed by the lane that receives them.
+Every other control word belongs to the link layer. The lane states in
+LANE_STATE words are DISABLED (0), WAKING (1), ALIGNING (2), STARTED (3) and
+ACTIVE (4).
+
+The CRC-8 uses the polynomial x^8+x^2+x+1 (``07``), an initial value of zero, no
+reflection and no final XOR. The 24 bits ``{byte 2, byte 1, byte 0}`` are shifted
+in most significant bit first, so bit 7 of byte 2 goes first and bit 0 of byte 0
+(the comma) goes last. In each step the feedback is the CRC's bit 7 XOR the
+input bit, the CRC shifts left by one, and it is XORed with ``07`` when the
+feedback is one. A control word is good when its K flags are ``0001``, byte 0 is
+``BC`` and byte 3 equals this CRC.
+
+ALIGN words
+~~~~~~~~~~~
+
+An ALIGN word carries a 20-bit field in ``d[27:8]`` and a CRC-4 in
+``d[31:28]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bits of d
+     - Contents
+   * - ``[7:0]``
+     - ``3C`` with K set
+   * - ``[12:8]``
+     - Row index, the transmitter's row count modulo 32
+   * - ``[17:13]``
+     - Transmit lane map that applies from the next row, one bit per lane
+   * - ``[22:18]``
+     - Receive health bitmap of the sender, one bit per lane
+   * - ``[27:23]``
+     - Wake intent, the lanes the sender is waking
+   * - ``[31:28]``
+     - CRC-4 of ``d[27:8]``
+
+The CRC-4 uses x^4+x+1 (``3``), initial value zero, no reflection and no final
+XOR, with ``d[27]`` shifted in first and ``d[8]`` last, in the same way as the
+CRC-8. An ALIGN word is good when its K flags are ``0001``, byte 0 is ``3C`` and
+its CRC-4 matches.
+
+The field has no room for a join row, so a lane's join is announced by the
+ALIGN row that changes the map, as described in `Sleep and wake`_.
+
+End words
+~~~~~~~~~
+
+An end word holds ``FC`` in byte 0, the frame's sequence field ``{polarity,
+sequence number[6:0]}`` in byte 1, and the frame's CRC-16 in bytes 2 and 3
+(``CRC[7:0]`` in byte 2, ``CRC[15:8]`` in byte 3). Its K flags are ``0001``.
+
+Data words
+~~~~~~~~~~
+
+A data word has no comma in byte 0. A byte with its K flag clear is data. A
+byte with its K flag set must be one of the packet markers below, and anything
+else is a code error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Marker
+     - Code
+     - Meaning
+   * - EOP
+     - K28.0, ``1C``
+     - End of packet
+   * - EEP
+     - K28.2, ``5C``
+     - End of packet in error
+   * - FILL
+     - K28.3, ``7C``
+     - Unused byte after the end of a packet
+
+Worked examples
+~~~~~~~~~~~~~~~
+
+The words below were computed by a short script that implements the rules
+above, and the same values come out of the package's own functions in a
+simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Word
+     - ``k_d`` in hex
+   * - IDLE
+     - ``1_3D0000BC``
+   * - SDF for VC 3
+     - ``1_D70310BC``
+   * - NACK with Q = 1 and last good sequence number 5 (field ``085``)
+     - ``1_FA8550BC``
+   * - ACK of sequence number 5
+     - ``1_A60540BC``
+   * - SIF reporting polarity 0 and frame 127 (after a restart)
+     - ``1_E47F30BC``
+   * - FCT for VC 2 with count 4
+     - ``1_490462BC``
+   * - First INIT after block reset, fresh set, toggle 0, last good
+       ``{0, 127}`` (field ``17F``)
+     - ``1_BE7F81BC``
+   * - The same with toggle 1 (field ``97F``)
+     - ``1_167F89BC``
+   * - ALIGN, row 0, map ``0F``, health ``1F``, intent ``00``
+     - ``1_A07DE03C``
+   * - ALIGN, row 5, map ``0F``, health ``1F``, intent ``10``
+     - ``1_087DE53C``
+
+Two complete data frames with their CRC-16:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Frame
+     - Words
+   * - VC 0, one data word ``04030201``, sequence field ``00``
+     - ``1_6A0010BC``, ``0_04030201``, ``1_CCE600FC`` (CRC-16 ``CCE6``)
+   * - VC 3, bytes ``11 22`` then EOP and FILL, sequence field ``85``
+     - ``1_D70310BC``, ``C_7C1C2211``, ``1_09B585FC`` (CRC-16 ``09B5``)
+
+
+Frames
+------
+
+The link layer sends three kinds of frame. Every word of the link stream
+belongs to a frame, except the embedded control words described below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Frame
+     - Words
+   * - Data frame
+     - SDF, 1 to 64 data words, EDF
+   * - Broadcast frame
+     - SBF, exactly 2 data words, EBF
+   * - Idle frame
+     - SIF, then IDLE words until the next frame, with SIF repeated at the SIF
+       interval
+
+Data and broadcast frames are sequenced, and they share one sequence space.
+Control words are not sequenced. A data frame holds at most 64 data words
+whatever the number of lanes.
+
+ACK, NACK, FCT, RETRY, INIT and IDLE can be placed between any two words of a
+frame as well as between frames. Such an embedded word carries its own CRC-8 and
+is neither covered by the frame's CRC-16 nor counted in its length. The framer
+embeds an IDLE word when a frame's next word is not ready, so you can see IDLE
+inside a frame. SIF is never sent inside a frame.
+
+RETRY aborts the frame in progress, which the receiver discards. The next frame
+word after RETRY is the SDF or SBF of the resent frame.
+
+CRC-16
+~~~~~~
+
+The CRC-16 uses x^16+x^12+x^5+1 (``1021``), an initial value of ``FFFF``, no
+reflection and no final XOR. It runs over whole 36-bit words, bit 35 of
+``{k, d}`` first and bit 0 last, in the same shift form as the CRC-8. It covers
+the SDF or SBF word, every data word in order, and the end word with its two
+CRC bytes taken as zero. Embedded control words are skipped. The frame's
+receiver computes the same value and compares it with bytes 2 and 3 of the end
+word.
+
+Packets on the link
+~~~~~~~~~~~~~~~~~~~
+
+AXI4-Stream beats map one to one onto data words, ``tdata[7:0]`` onto byte 0. A
+packet starts in byte 0 of a word. Frames do not align to packets, so a frame
+can hold the end of one packet and the start of the next, and a long packet
+spans several frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Last beat
+     - Words on the link
+   * - n = 1 to 3 bytes
+     - One word: bytes 0 to n-1 data, byte n EOP (EEP when ``tuser`` is set),
+       the rest FILL
+   * - 4 bytes
+     - The beat as a data word, followed by one extra word with EOP (or EEP) in
+       byte 0 and FILL in bytes 1 to 3, that is ``k = 1111``,
+       ``d = 7C7C7C1C``
+
+The receive side holds one beat back, so it can set ``tlast`` and ``tkeep`` on
+the right beat once it sees the word that ends the packet. The receiver takes
+the first EOP or EEP in a word as the end of the packet and ignores the bytes
+after it. An EOP or EEP in byte 0 of the word that follows a packet end marks
+an empty packet, which the receiver drops. The block sends such a word only to
+pad out a packet it has cut.
+
+Framer word order
+~~~~~~~~~~~~~~~~~
+
+The framer sends one word whenever the multi-lane transmitter takes one. It
+picks the first of these that is waiting:
+
+#. RETRY
+#. NACK
+#. ACK
+#. FCT
+#. INIT
+#. the next word of the current or next frame
+#. the next idle word (IDLE inside a frame, SIF or IDLE outside)
+
+There is one exception. Right after RETRY the framer sends the resent frame's
+SDF or SBF, and any control word that is waiting goes out after it, embedded in
+that frame. RETRY itself is held until the first word of the resent frame is
+ready, so nothing lies between RETRY and that SDF in the word stream. From the
+processing of a NACK until its RETRY has gone, the framer sends no SIF and
+fills any gap with IDLE words. An ALIGN row that falls due waits until the
+resent SDF has gone. When there is nothing to resend, or the first resend
+waits for credit after a resynchronization, RETRY goes at once and idle frames
+or new frames may follow it.
+
+The framer starts an idle frame with SIF whenever it has no frame word to send
+outside a frame, and sends another SIF in place of the next idle word once the
+SIF interval of IDLE words has gone since the last SIF. Embedded control words
+do not count as idle words.
+
+Before the link is up the framer sends only INIT words and idle frames. Frames
+and the other link control words wait for the link to come up.
+
+
+Retry protocol
+--------------
+
+The retry protocol recovers every lost or corrupted frame with NACKs from the
+receiver. It follows the NACK-driven retry with a polarity bit described in
+Quality of Service for High-Speed Interconnection Networks Onboard Spacecraft,
+section 7.3.1.2, with the changes needed for lanes with skew and for a fast
+NACK path.
+
+The sequence field of a frame is 8 bits, a polarity bit in bit 7 and a 7-bit
+sequence number. Sequence numbers count modulo 128 and at most 16 frames are
+outstanding, so a window never wraps onto itself. Data frames and broadcast
+frames share the sequence.
+
+The sender holds a polarity P and every frame it sends, new or resent, carries
+P. The receiver holds the polarity it expects, Q, and the sequence number G of
+the last frame it accepted (the last good frame). In normal operation P equals
+Q.
+
+Sender
+~~~~~~
+
+The sender keeps these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Name
+     - Meaning
+   * - P
+     - Sender polarity
+   * - A
+     - Last acknowledged sequence number
+   * - E
+     - Last sent sequence number, the last frame whose end word has gone out.
+       After a NACK is processed it is the NACK's sequence number until resent
+       frames go out again.
+   * - S
+     - Sequence number reported in SIF. It is the last frame whose SDF or SBF
+       has gone out, and the NACK's sequence number after a NACK is processed
+       until the first resent frame's SDF goes out.
+   * - H
+     - Newest frame whose SDF or SBF has gone out. A processed NACK resends
+       every frame up to H.
+   * - N
+     - Next sequence number to assign to a grant
+
+A NACK matches when its polarity equals P and its sequence number n lies in the
+window from A to E, both included. An ACK matches when its sequence number lies
+after A and no later than E. Windows are taken modulo 128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 36 30
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - SEND
+     - Grant of a new frame
+     - The frame gets sequence number N and N advances.
+     - SEND
+   * - SEND
+     - SDF or SBF of a frame goes out
+     - S takes its sequence number.
+     - SEND
+   * - any
+     - Matching ACK a
+     - Release frames A+1 to a and set A to a.
+     - same
+   * - any
+     - ACK that does not match
+     - Ignore it.
+     - same
+   * - any
+     - Matching NACK n, frames n+1 to H exist
+     - Release frames A+1 to n, set A, E and S to n, flip P, abort the frame
+       on the wire and prepare to resend n+1 to H.
+     - RESEND
+   * - any
+     - Matching NACK n, nothing after n has gone out
+     - Release frames A+1 to n, set A, E and S to n, flip P, send RETRY(P).
+     - SEND
+   * - any
+     - NACK that does not match
+     - Ignore it and count it as ignored.
+     - same
+   * - RESEND
+     - First resent frame ready at the framer, or waiting for credit
+     - Send RETRY(P). A ready frame's SDF or SBF follows at once.
+     - RESEND
+   * - RESEND
+     - SDF or SBF of a resent frame goes out
+     - S takes its sequence number.
+     - RESEND
+   * - RESEND
+     - End word of frame H goes out
+     - Resume granted and new frames, which carry P.
+     - SEND
+   * - any
+     - Link-up with resume, partner's last good ``{Q, G}``
+     - Release frames up to G, set A, E and S to G, set P to Q and resend G+1
+       to H. No RETRY is sent.
+     - RESEND or SEND
+   * - any
+     - Link-up with restart
+     - Drop every frame, set N to 0, P to 0 and A, E, S and H to 127.
+     - SEND
+
+A NACK at the acknowledged point frees nothing and resends every frame after it.
+A frame granted before the NACK whose SDF has not gone out keeps its sequence
+number and goes out after the resend as a first transmission with the new P.
+The retransmission starts within the time given in `Numbers`_, measured from the
+last symbol of the NACK at the PHY receive port to the first symbol of the
+resent frame's SDF at the PHY transmit port, for one to four lanes and any skew.
+
+A NACK reaches the sender twice, once from the lane it arrived on (the fast
+path) and once through deskew and the deframer, up to the skew plus 15 cycles
+later. Each copy is checked on its own. Once the first copy has been processed
+the second fails the polarity check and is counted as ignored, so the
+ignored-NACK count rises by about one for every processed NACK.
+
+Receiver
+~~~~~~~~
+
+An error is any of these: a code error or alignment error on a word, a control
+word with a bad CRC-8, an unknown type, a frame structure error (data word
+outside a frame, end word without a start, SDF or SBF inside a frame, SIF inside
+a frame, a data frame with 0 or more than 64 data words, a broadcast frame
+without exactly 2 data words), a frame with a bad CRC-16, and a credit violation
+(`Flow-control credits`_). A frame is good when its structure and CRC-16 are
+correct. The receiver acts on the polarity and sequence number in the end word
+of a good frame.
+
+The error action sends NACK(Q, G), that is the current Q in bit 7 and G in bits
+6 to 0, flips Q, discards the frame in progress, withdraws any ACK that is
+waiting and starts the repeat timer. The NACK goes out at once unless the
+hold-off below delays it. The switch is a good RETRY, a good frame or an SIF
+that carries the new polarity Q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 30 37 20
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - NORMAL
+     - Good frame, polarity Q, sequence G+1, credit present
+     - Accept and commit it, set G, count it for ACK.
+     - NORMAL
+   * - NORMAL
+     - Good frame with another polarity or sequence number
+     - Error action.
+     - WAIT
+   * - NORMAL
+     - Error
+     - Error action.
+     - WAIT
+   * - NORMAL
+     - SIF with polarity Q reporting G
+     - Send ACK(G) when ``ack_on_sif`` is set.
+     - NORMAL
+   * - NORMAL
+     - Other SIF
+     - Error action.
+     - WAIT
+   * - NORMAL
+     - RETRY
+     - Error action. A correct sender never sends RETRY to a receiver in
+       NORMAL.
+     - WAIT
+   * - WAIT
+     - Frame, SIF or RETRY with the old polarity
+     - Discard it silently.
+     - WAIT
+   * - WAIT
+     - Error, including a bad frame
+     - None, the NACK is already being repeated.
+     - WAIT
+   * - WAIT
+     - Repeat timer expires
+     - Send the same NACK again and restart the timer.
+     - WAIT
+   * - WAIT
+     - RETRY with polarity Q
+     - Stop repeating, discard the frame in progress.
+     - SWITCHED
+   * - WAIT or SWITCHED
+     - Good frame, polarity Q, sequence G+1, credit present
+     - Accept it.
+     - NORMAL
+   * - WAIT or SWITCHED
+     - Good frame, polarity Q, other sequence number
+     - Error action (a new episode).
+     - WAIT
+   * - WAIT or SWITCHED
+     - SIF with polarity Q reporting G
+     - Send ACK(G) when ``ack_on_sif`` is set.
+     - NORMAL
+   * - WAIT or SWITCHED
+     - SIF with polarity Q reporting another frame
+     - Error action.
+     - WAIT
+   * - SWITCHED
+     - Frame, SIF or RETRY with the old polarity
+     - Discard it silently.
+     - SWITCHED
+   * - SWITCHED
+     - Error
+     - Error action (a new episode).
+     - WAIT
+   * - SWITCHED
+     - RETRY with polarity Q
+     - Discard the frame in progress.
+     - SWITCHED
+   * - any
+     - Link-up with restart
+     - Set Q to 0 and G to 127, drop the frame in progress.
+     - NORMAL
+   * - any
+     - Link-up with resume
+     - Keep Q and G, drop the frame in progress, withdraw a NACK that has not
+       gone out.
+     - NORMAL
+
+The protocol model document checks these two state machines against loss and
+corruption of every word type, NACKs overtaking ACKs and each other, RETRY
+followed by an idle frame, credit resynchronization and sequence wrap with the
+window full. It also shows that a RETRY in NORMAL, and an old-polarity RETRY in
+WAIT, cannot occur with a correct sender.
+
+A frame counts as received only when its end word has been checked. Data words
+are written into the VC's receive buffer as they arrive and are committed when
+the frame is accepted, or dropped back to the last committed point when it is
+not. Only committed words reach the AXI4-Stream master.
+
+NACK hold-off and repeat
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fast path lets a NACK on an early lane overtake an older NACK on a late
+lane. To keep NACKs of the two polarities in order, the receiver never sends a
+NACK within the NACK hold-off of its last NACK of the other polarity, counted
+from the cycle that older NACK word went out. A new episode's NACK that falls
+inside the hold-off waits for its end. Repeats of the same NACK need no
+hold-off. The hold-off is longer than the lane skew plus the lag of the
+deframer's copy of a NACK behind the fast path, so with this rule every older
+NACK reaches the sender first. The sender can therefore act on each matching
+NACK at once and has no guard time of its own. A link partner must follow the
+same rule.
+
+While in WAIT the receiver sends the episode's NACK again every ``nack_repeat``
+cycles, counted from the last time it went out, so a lost NACK is repeated. It
+stops once it has seen the switch.
+
+ACK coalescing
+~~~~~~~~~~~~~~
+
+ACKs are cumulative and carry G. In NORMAL state the receiver asks for an ACK
+when the first of these happens:
+
+* ``ack_frames`` frames have been accepted since the last ACK went out,
+* ``ack_timer`` cycles have passed since the first accepted frame that no ACK
+  has covered yet,
+* an SIF with polarity Q reports G and ``ack_on_sif`` is set.
+
+The ACK carries G as it is when the word goes out. No ACK is sent in WAIT or
+SWITCHED, because the NACK releases the same frames. The SIF rule also repairs a
+lost ACK on an idle link, so clear ``ack_on_sif`` only in tests.
+
+Idle frames and SIF
+~~~~~~~~~~~~~~~~~~~
+
+SIF reports ``{P, S}``. After a NACK is processed S is the NACK's sequence
+number until the first resent frame's SDF goes out. An SIF that reports a frame
+the receiver has not accepted is an error, so a frame lost without trace (for
+example its SDF and end word both corrupted) is found at the next SIF.
+
+Release of frames
+~~~~~~~~~~~~~~~~~
+
+Released frames free their retry slots. The slot of a frame in the retry
+buffer is the low four bits of its sequence number.
+
+
+Link start-up
+-------------
+
+The link layer runs a handshake of INIT words before it carries frames. It runs
+it again after a loss of every lane in either direction, a link soft reset, a
+partner reset and a credit violation. Each side keeps a fresh flag, which block
+reset and link soft reset set and link-up clears.
+
+The link state machine has three states, DOWN, INIT and UP. Each side also
+keeps an exchange toggle T, which it sends in bit 11 of its INIT words, and the
+partner's toggle of the last handshake that went up, PT, which may be unset.
+Block reset clears T and leaves PT unset. Entering INIT flips T if a handshake
+has gone up with the current T, clears the handshake flags (partner seen,
+partner fresh, acknowledge received, acknowledge sent) and sends an INIT word
+at once. A side that enters INIT twice without going up therefore keeps its
+toggle. An INIT word whose toggle
+equals a set PT belongs to a handshake that has already gone up, and it is
+stale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 38 16
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - DOWN
+     - ``link_enable`` set and lanes up
+     - Enter INIT.
+     - INIT
+   * - INIT
+     - ``init_interval`` cycles since the last INIT
+     - Send INIT with fresh, acknowledge = partner seen, resync, T and last
+       good ``{Q, G}``. If its acknowledge bit is set, set acknowledge sent.
+     - INIT
+   * - INIT
+     - INIT received that is not stale
+     - Set partner seen, note its fresh bit in partner fresh and keep its last
+       good field and toggle. If its acknowledge bit is set, set acknowledge
+       received. If partner seen was clear, send INIT at once.
+     - INIT
+   * - INIT
+     - Stale INIT received
+     - Ignore it.
+     - INIT
+   * - INIT
+     - Acknowledge received and acknowledge sent
+     - Set PT to the partner's toggle. Restart if this side or the partner is
+       fresh, otherwise resume. Clear fresh and resync.
+     - UP
+   * - INIT
+     - INIT time-out since entering INIT or since the last time-out
+     - Flip T, unset PT and clear the handshake flags, so the next INIT starts
+       a new exchange with acknowledge 0.
+     - INIT
+   * - UP
+     - INIT received that is not stale
+     - The partner has started a new handshake. Enter INIT and take the INIT
+       as received, so the INIT sent at once has acknowledge 1.
+     - INIT
+   * - UP
+     - Stale INIT received
+     - Ignore it. It is the tail of the handshake just finished.
+     - UP
+   * - UP
+     - Credit violation
+     - Set resync and enter INIT.
+     - INIT
+   * - any
+     - Lanes lost, or ``link_enable`` cleared
+     - None. Fresh is kept.
+     - DOWN
+   * - any
+     - Link soft reset
+     - Set fresh and enter INIT (DOWN if the lanes are not up).
+     - INIT
+
+The lanes are up when the transmit map holds at least one usable lane and at
+least one lane of the partner's announced map is locked (see `Multi-lane`_).
+Outside UP the deframer passes on INIT words only and ignores every other word
+without counting errors. The resync bit of an INIT tells the partner that the
+handshake was started by a credit violation. It changes nothing else, because
+every link-up resynchronizes the credits.
+
+A side that went up may still see a few INIT words from the partner, sent just
+before the partner went up, and a side that has started a new handshake may
+still see INIT words of the last one. Their toggle equals PT, so they are
+ignored and can neither end a new handshake nor start one. This rule comes from
+a counterexample in the protocol model document, in which a repeated INIT
+answer of one exchange ended the next. The INIT time-out covers the loss of the
+last INIT word of a handshake, and a toggle that happens to match PT after a
+block reset of the partner. The side left behind starts a new exchange, which
+the other side then joins. The time-out must exceed a round trip plus two INIT
+intervals, which the default INIT interval allows for one-way channel latencies
+up to about 400 cycles.
+
+Restart
+~~~~~~~
+
+A restart happens at link-up when either side is fresh, so both sides restart
+together. It loses the data in flight. A packet that lay wholly in frames not
+yet acknowledged is lost, and a packet that those frames cut is ended with EEP.
+On a restart:
+
+* the sender drops every frame in the retry buffer, the next frame gets
+  sequence number 0, P is 0 and SIF reports ``{0, 127}``,
+* the receiver sets Q to 0 and G to 127, enters NORMAL and drops any frame it
+  has not committed,
+* the credits restart as described in `Credit resynchronization`_, with no
+  frame to charge,
+* each VC transmit buffer keeps the whole packets not yet sent. A packet that
+  was partly sent is cut. Its remainder is dropped at the sender, including
+  beats still to arrive at the AXI4-Stream port up to its ``tlast``, and the
+  receiver ends it with EEP on its last delivered beat,
+* each VC receiver delivers the packets it has committed and ends a packet that
+  it has only partly received with ``tuser`` set on the beat it holds back,
+* broadcasts already granted are dropped, and queued broadcasts are kept.
+
+Resume
+~~~~~~
+
+A resume happens at link-up when neither side is fresh. The sender takes the
+partner's last good field ``{Q, G}`` from its INIT, which does not change while
+the partner is in INIT. It releases frames up to G if G lies in its window, sets
+P to Q and resends every frame after G, without a RETRY because the partner's
+receiver has dropped its frame in progress at link-up. The
+receiver keeps Q and G and returns to NORMAL, because every word of the old
+polarity reached it before the handshake. Then the credits are resynchronized. No data
+is lost when every lane drops and comes back, unless a side is reset.
+
+Credit resynchronization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A credit violation means that the two sides disagree about a VC's credits, for
+example after an upset in a credit counter. Resending the frame would fail
+again, so the violation also sends the link through the INIT handshake, which
+resumes it. Sequence numbers, polarity and the retry buffer are kept.
+
+Every link-up resynchronizes the credits, on both sides and for both
+directions.
+
+* Each VC receiver zeroes its FCT count and its count of frames received
+  against it, then promises only its real free space.
+* The MAC zeroes its FCT counts. After the resume has released the frames up
+  to the partner's G, it charges every data frame still unacknowledged in the
+  retry buffer to its VC's new count, before it grants a new frame.
+* The charged frames of a VC are taken in sequence order. A data frame of that
+  VC, resent or new, may go only when the VC's FCT count covers the charges of
+  every frame up to and including it. The first resend can therefore go as
+  soon as one credit arrives, even when more frames were charged than the
+  partner's buffer can promise at once. In normal operation this rule always
+  holds.
+
+No FCT is sent or taken outside UP, so every FCT that the MAC sees after its
+link-up carries a count of the new epoch. The frames the sender charges are
+exactly those after the partner's G, which are the frames the partner's
+receiver will count in its new epoch. The same buffer space is therefore never
+promised twice and no credit is lost. The protocol model document shows the
+second credit violation that follows when the charge is left out. A side sends its acknowledging INIT as
+soon as it sees the partner and goes up only after that, so in a handshake
+without losses each side is up before the partner's first FCT arrives. An FCT
+lost in any other way comes again with the refresh.
+
+
+Flow-control credits
+--------------------
+
+A credit is 64 words of space in a VC receive buffer, enough for one frame of
+any length. Each VC receiver keeps a cumulative 8-bit FCT count. The count
+starts at zero at every link-up, and rises by one whenever the free space that
+has not yet been promised reaches 64 words, so an empty 256-word buffer promises
+four credits. An accepted frame releases its 64-word
+promise and occupies its real length. Its space is promised again as the sink
+drains it.
+
+The receiver sends an FCT with a VC's count whenever the count changes. A count
+of zero after a wrap is sent and taken like any other. It sends
+the latest count again when none has gone for that VC for the FCT refresh
+interval, so a lost FCT cannot stall the link. The refresh timers are
+staggered by the FCT refresh stagger, so they never fall due together. FCTs are
+idempotent and never resent by retry.
+
+The sender's credit for a VC is its latest FCT count minus the frames it has
+granted on that VC, modulo 256, and a VC is eligible only with a credit from 1
+to 127. A grant takes one credit. A frame cancelled by a tick gives it back.
+
+Credit invariant
+~~~~~~~~~~~~~~~~
+
+At every moment, for each VC, the words in the receive buffer plus 64 for each
+promised frame not yet received never exceed 256. Only an accepted frame uses a
+promise, so a frame discarded for an error keeps it and its resend needs no new
+credit. A frame that the receiver would otherwise accept, arriving when every
+promised credit has been used, is a credit violation. It is discarded,
+counted and NACKed, and it starts a credit resynchronization. A receive buffer
+can therefore never overflow.
+
+Channel latency that one VC can fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four credits cover four frames, 4 x 68.25 = 273 cycles of link time at one
+word per cycle (64 data words, SDF, EDF and about one and a quarter words of
+FCT and ACK per frame). One VC alone keeps the link full only while a credit
+returns within that time. The credit loop, from an SDF leaving the framer to
+the SDF of the frame that the same credit later allows, adds up as follows,
+with c the one-way channel latency and s the lane skew.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Striper and lane transmit to the PHY
+     - 6
+   * - Channel
+     - c
+   * - Lane receive, alignment and word check
+     - 6
+   * - Deskew
+     - s
+   * - Frame body, SDF to end word
+     - 65
+   * - CRC check and commit
+     - 2
+   * - Sink drains 64 words, with the RAM read
+     - 66
+   * - FCT request to the framer
+     - 2
+   * - Striper and lane transmit of the FCT
+     - 6
+   * - Channel
+     - c
+   * - Lane receive
+     - 6
+   * - Deskew
+     - s
+   * - Deframer dispatch and credit update
+     - 3
+   * - Arbiter pipeline and grant
+     - 4
+   * - Fill start, retry RAM read and ECC to the framer
+     - 9
+   * - Total
+     - 175 + 2s + 2c
+
+At the 32 cycles of skew that the deskew allows, the loop is 239 + 2c cycles,
+which stays within 273 cycles up to c = 17. One VC alone therefore fills the
+link up to 17 cycles of one-way channel latency at full skew, and each cycle
+of skew less allows one more cycle of channel latency. Beyond that a single VC
+gets 273 / (239 + 2c) of the link, and several VCs together still fill it.
+
+
+MAC
+---
+
+The MAC decides which frame goes out next and how long it is. It grants at
+most one frame per cycle.
+
+Eligibility and frame length
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A VC is eligible when all of these hold:
+
+* its ``vc_enable`` bit is set and the link is up,
+* it has a credit,
+* the current schedule slot allows it,
+* its buffer holds at least its maximum frame length in words, or an EOP or EEP
+  word, or its oldest word not yet granted has waited ``wait_timeout`` cycles,
+* it was not granted in the last few cycles (a VC just granted is masked until
+  its buffer and credit state have been recomputed).
+
+The frame length is the smallest of 64, the VC's ``vc_max_frame`` and the
+words in its buffer at the grant. ``vc_max_frame`` holds 1 to 64 and 0 is taken
+as 64. A frame does not stop at a packet end.
+
+A waiting broadcast frame goes ahead of every VC. It ignores the schedule and
+credits. The MAC grants a broadcast frame only when ``bc_tx_interval`` cycles
+have passed since the last broadcast grant, which bounds the link time that
+broadcasts can take from the VCs.
+
+Precedence
+~~~~~~~~~~
+
+Among eligible VCs the one with the highest precedence wins. Precedence is the
+priority ``vc_priority`` (0 to 7, 7 highest), then the whole-word part of the
+bandwidth credit counter (higher wins). VCs equal in both go round-robin, in VC
+order starting after the VC last granted at that priority.
+
+Pacing and retry slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+The MAC grants the next frame only when no granted frame is waiting to start
+and the frame being sent, new or resent, has at most the grant lookahead of
+words left. The retry slots therefore hold sent frames awaiting their ACK and at
+most one frame being filled. A broadcast or a higher-priority frame waits for
+at most the frame on the wire and the one already granted.
+
+The grant stage is the only place that allocates a retry slot. It keeps one
+count of free slots, shared by VCs and broadcasts, from 0 to 16. A grant takes
+one, a release returns them, and no grant is made at zero, so at most 16 frames
+are ever outstanding. A VC buffer releases a frame's words only when the
+frame's SDF first goes out, so a cancelled grant only rewinds.
+
+Bandwidth credit counters
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each VC has a bandwidth credit counter as in Quality of Service for High-Speed
+Interconnection Networks Onboard Spacecraft, section 7.3.2.1, without a
+multiplier. The counter is a saturating signed 24-bit number in units of 2^-16
+word, so it spans -128 to just under +128 words, and it is zero after block
+reset. Its reservation ``vc_bandwidth`` is a 16-bit fraction of the link in
+the same units (``2000`` is one eighth).
+
+For every data word of a first transmission of a data frame that the send side
+passes to the framer, every counter adds its own reservation and the counter of
+the frame's VC subtracts one word (``10000``). SDF, end words, resent frames and
+broadcast frames do not change the counters. A counter at its lower limit marks a babbling VC, which shows in a status bit and sets an interrupt
+status bit.
+
+Each VC's share of the data words stays within 2% of its reservation over
+100,000 words when the reservations add up to one and every VC is saturated,
+provided each VC's ``vc_max_frame`` keeps one frame within 1% of its share of
+that window (32 words for a 2% VC, 64 words from 6.4% up).
+
+Schedule table
+~~~~~~~~~~~~~~
+
+The schedule table has 256 entries, each an 8-bit VC mask in which bit v allows
+VC v. ``sched_slots`` sets the number of slots in use, 1 to 256. The current
+slot is 0 after block reset. Each tick advances it by one and it wraps from
+``sched_slots`` - 1 to 0. A slot number that is already past a new, smaller
+``sched_slots`` wraps to 0 at the next tick. After reset every entry is ``FF``,
+so the schedule allows every VC until you program it.
+
+A VC frame never starts after the tick that ends its slot. In the cycle of a
+tick the MAC makes no grant and discards its pipelined decision. If a granted
+VC frame has not sent its SDF and the new slot does not allow its VC, the tick
+cancels it and gives back its retry slot, its sequence number and its credit.
+A frame whose SDF has gone out runs to its end. Broadcast frames are never
+cancelled.
+
+
+Broadcast
+---------
+
+A broadcast is 8 bytes with an 8-bit channel, a LATE flag and a 3-bit type. On
+the link it is a broadcast frame, SBF with the channel, LATE and type in its
+field, then the two data words (``tdata[31:0]`` first, byte 0 in
+``tdata[7:0]``), then EBF. Broadcast frames are sequenced and resent like data
+frames but take no flow-control credits.
+
+Acceptance
+~~~~~~~~~~
+
+Local broadcasts and broadcasts from the link pass one acceptance filter. This
+follows Review of the SpaceFibre standard draft, broadcast mechanism. The port
+of arrival is the link or the local port. For each of the 256 channels the
+filter keeps whether a broadcast was ever accepted, the port of the last
+accepted one and its time. A broadcast is accepted when any of these holds:
+
+* it is the first on its channel since block reset,
+* it came from the same port as the last accepted one and its channel's age is
+  at least ``bc_min_interval``,
+* its channel's age is at least ``bc_timeout``.
+
+The age of a channel is the number of broadcast time units, counted from block
+reset, since its last accepted broadcast. It saturates, so a channel left idle
+for any length of time never wraps into a false rejection. Because of the time unit, a test should allow one unit of
+uncertainty on both limits.
+
+The LATE flag is carried from input to output and never filtered. Rejected
+broadcasts are counted. An accepted local broadcast is queued for the link. A
+broadcast from the link reaches the filter once the retry receiver has accepted
+its frame, and if the filter accepts it too it is queued for ``o_bc_rx``.
+
+Queues and rate limit
+~~~~~~~~~~~~~~~~~~~~~
+
+``o_bc_tx_tready`` is high while the transmit queue has room. A local
+broadcast that the filter rejects is still taken from the port and then
+dropped. Broadcasts have no flow control on the link, so the receive queue
+drops a broadcast that arrives when it is full and counts it.
+
+The broadcast rate limit works per channel through the filter's minimum
+interval, and a minimum interval of zero sets no limit. A local source cannot
+place more than one broadcast per channel in each ``bc_min_interval``, so a
+babbling source cannot flood the link on one channel. The MAC's
+``bc_tx_interval`` (see `MAC`_) bounds the broadcast traffic of all channels
+together.
+
+
+Lanes
+-----
+
+Each lane unit handles one PHY lane. It aligns the received symbols into words,
+runs the lane state machine with the partner's lane, counts errors and drives
+the standby handshake.
+
+Alignment
+~~~~~~~~~
+
+The receiver looks for a comma symbol (``BC``, ``3C`` or ``FC`` with K set).
+A comma always sits in byte 0. The receiver is aligned once it has seen commas
+on the same symbol phase in two consecutive words without a code error. While
+aligned, a comma in byte 1, 2 or 3 is an alignment error, which is counted like
+any other lane error. The receiver gives up its alignment when the error count
+reaches the threshold or signal detect falls.
+
+Lane state machine
+~~~~~~~~~~~~~~~~~~
+
+The lane states are DISABLED, WAKING, ALIGNING, STARTED and ACTIVE. LANE_STATE
+words carry the lane number and state, so each side learns how far the
+partner's lane has come and finds lanes that are crossed between the two ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 44 18
+
+   * - State
+     - Lane sends
+     - Event
+     - Next state
+   * - DISABLED
+     - Nothing, both standby requests high
+     - ``lane_enable`` set for the lane (block reset leaves every lane enabled)
+     - WAKING
+   * - WAKING
+     - Nothing, both standby requests low
+     - Both acknowledges low
+     - ALIGNING
+   * - ALIGNING
+     - LANE_STATE(ALIGNING)
+     - Receiver aligned and a good LANE_STATE received with this lane's number
+     - STARTED
+   * - STARTED
+     - LANE_STATE(STARTED)
+     - A good LANE_STATE reporting STARTED or ACTIVE, or a good ALIGN word
+     - ACTIVE
+   * - ACTIVE
+     - Words from the multi-lane unit, IDLE when it has none
+     - While the receiver is aligned, the error count reaches the threshold or
+       signal detect falls. At any time, a good LANE_STATE reporting ALIGNING
+       arrives.
+     - ALIGNING
+   * - any
+     - 
+     - ``lane_enable`` cleared
+     - DISABLED
+
+A LANE_STATE word whose lane number differs from the receiving lane's number
+shows a crossed lane. It is counted as an alignment error and does not let the
+lane leave ALIGNING. A lane that returns to ALIGNING wakes both of its
+directions and initializes again. A lane is active only while it is in ACTIVE,
+and only an active lane carries words of the multi-lane unit.
+
+Once a lane is ACTIVE each of its directions can sleep and wake on its own
+(see `Sleep and wake`_) while the lane stays ACTIVE. A receiver that has just
+woken aligns again on the words that arrive. Until it is aligned it counts no
+errors and reports the lane unhealthy, and it does not move the lane out of
+ACTIVE.
+
+Error counting
+~~~~~~~~~~~~~~
+
+Each lane counts errors in a leaky bucket. A received word with a code error on
+any byte, an alignment error, or a bad CRC on an ALIGN, LANE_STATE or STANDBY
+word adds one (at most one per word). Every ``error_leak`` received words the
+count falls by one if it is above zero, and an ``error_leak`` of zero stops the
+leak. When the count reaches ``error_threshold`` the lane is unhealthy, gives
+up its alignment and returns to ALIGNING, and the count clears. Errors are
+counted only while the receiver is aligned. Each error kind is also counted in
+the lane's statistics.
+
+
+Multi-lane
+----------
+
+Each direction has its own transmit lane map, chosen by its transmitter. The
+multi-lane transmitter stripes link words over the mapped lanes and the
+multi-lane receiver merges them back into one word stream.
+
+Rows and striping
+~~~~~~~~~~~~~~~~~
+
+The transmitter works in rows of four cycles. In a row each active lane
+sends one word, byte 0 in the first cycle of the row, and every lane starts its
+word in the same cycle. With m mapped lanes the transmitter takes m words from
+the framer per row and gives them to the mapped lanes in ascending lane order,
+the first word to the lowest mapped lane. An active lane that is not mapped
+(the hot spare or a waking lane) sends an ALIGN word in every row, so the
+receiver can lock it without disturbing the data lanes. The row counter counts
+every row, and an ALIGN word carries its row's count modulo 32.
+
+ALIGN rows
+~~~~~~~~~~
+
+In an ALIGN row every active lane sends an ALIGN word and no framer word is
+sent. The transmitter sends one when 255 rows have gone since the last ALIGN
+row, so one row in 256 is an ALIGN row, and at the next row whenever the map, its
+own receive health bitmap or its wake intent changes. Every ALIGN word of a row
+carries the same field. The row after an ALIGN row uses the map that the ALIGN
+row announced.
+
+Health and usable lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bit k of a side's receive health bitmap is set while lane k is active, aligned,
+below the error threshold and locked by deskew. Each side sends it in every
+ALIGN word on every active lane. A transmitter treats lane k as usable only
+while lane k is enabled and active, its transmitter is awake and not waiting
+for its join (see `Sleep and wake`_), and the partner's latest bitmap marks k healthy or the lane
+is within its join grace. A break in one direction is therefore seen by the
+sender even while the other direction works, which covers the one-way break of
+a hot redundant lane raised in Review of the SpaceFibre standard draft,
+multilane. Until the first good ALIGN word
+from the partner arrives, the partner's bitmap is taken as the set of active
+lanes.
+
+Deskew
+~~~~~~
+
+The receiver keeps a 16-word deskew FIFO per lane. It locks each lane by the row
+index of its ALIGN words and tolerates up to 32 cycles of skew between lanes.
+It follows the partner's map as announced in ALIGN rows, merges each row back in
+ascending lane order over that map, drops ALIGN words, and delivers at most one
+word per cycle. A word that arrives with a lane error is passed on marked as an
+error.
+
+Lane maps, promotion and degraded operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are rules the block follows. The transmitter maps the m lowest-numbered
+usable lanes, where m is the lane count (see `Lane-count policy`_). When fewer
+than m lanes are usable and an enabled lane's transmitter sleeps, it wakes the
+lowest-numbered such lane and maps it at its join, using the lanes it has in the
+meantime. At start-up every enabled lane is awake, lanes 0 to 3 form the map and
+lane 4 is the hot spare.
+
+When a mapped lane becomes unusable, the transmitter sends an ALIGN row whose
+map holds the spare in its place, so the receiver knows the exact row from which
+the spare carries data. This is the promotion of the spare, announced
+explicitly as Review of the SpaceFibre standard draft, multilane, asks for hot
+redundant lanes. When the spare
+cannot be used either, the map shrinks to the usable lanes, for example to three
+lanes (degraded operation), and striping continues over them. Words lost during
+a change are recovered by retry. A lane that becomes usable again rejoins the
+map at an ALIGN row, and the spare returns to being the spare.
+
+Lane-count policy
+~~~~~~~~~~~~~~~~~
+
+These are rules the block follows. When ``lane_count_fixed`` is set, the lane
+count is ``lane_count`` (1 to 4, 0 taken as 4). When it is clear, the policy
+chooses the count between 1 and ``lane_count`` from the transmit demand. It
+counts the frame words sent in each window of ``lane_window`` cycles and
+compares them with the capacity of the current count m, which is m words per 4
+cycles.
+
+* It adds one lane when the words in a window exceed ``lane_up_threshold`` / 256
+  of the capacity of m lanes.
+* It removes one lane when the words in a window are below
+  ``lane_down_threshold`` / 256 of the capacity of m - 1 lanes.
+* It changes the count at most once in ``lane_dwell`` cycles.
+
+A lane that is neither mapped nor the hot spare is put to sleep. The spare is
+kept awake only when four lanes are mapped.
+
+Sleep and wake
+~~~~~~~~~~~~~~
+
+These are rules the block follows. Sleep and wake work on one direction of one
+lane while the lane stays ACTIVE.
+
+To put a lane's transmitter to sleep, the transmitter removes the lane from the
+map with an ALIGN row, sends one STANDBY word on the lane and then raises its
+transmit standby request. When the partner's lane receives STANDBY, it raises
+its receive standby request. A lane receiver that sleeps counts no errors and
+reports the lane unhealthy, which is expected.
+
+To wake a lane, the transmitter drops its transmit standby request and sends an
+ALIGN row with the lane set in the wake intent. The partner's lane receivers
+read the intent before deskew, and the partner drops its receive standby
+request for that lane. Both PHYs then wake in parallel, and the block assumes
+the two ends' PHYs take the same wake time. Once the transmit acknowledge has
+fallen, the lane sends an ALIGN word in every row. After ``wake_lead`` such rows
+the transmitter sends the ALIGN row that adds the lane to the map and clears its
+intent bit. This map-changing ALIGN row is the join, and the lane carries data
+from the next row. Both sides switch at that row without waiting for a round
+trip.
+
+ALIGN and data words on the lane see the same PHY latency and skew, so the lead
+covers only the partner's wake, alignment and deskew lock. The default lead is
+13 rows (52 cycles): 4 cycles for the intent to be read and the receiver wake
+to be asked, 32 cycles of skew in case the lane that carried the intent is the
+late one, 8 cycles to align on two ALIGN words and 8 cycles for deskew lock.
+The controller's part of the wake, measured at the transmitter's PHY port from
+the wake request to the first data word on the lane less the PHY wake time, is
+then about 60 cycles.
+
+After a join, the transmitter ignores the lane's unhealthy bit in the partner's
+bitmap for ``join_guard`` rows, which must exceed the worst round trip of an
+ALIGN row. If the bit is still clear when that time ends, the lane was not
+locked in time. The transmitter withdraws it with an ALIGN row, and retry
+recovers its words.
+
+Recovery when no lane is left
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wake intent travels only on awake lanes, so two more rules keep a link from
+being stranded when its last lane breaks.
+
+* A receiver that has no healthy lane in the partner's announced map wakes every
+  enabled lane receiver that sleeps, without an intent.
+* A transmitter that has no usable lane wakes every enabled lane transmitter
+  that sleeps. Once awake, each of these lanes sends ALIGN in every row, and the
+  transmitter maps the lanes the partner reports healthy.
+
+The lane-count policy puts the lanes it does not need back to sleep once the
+link is up again.
+
+
+Clock tolerance
+---------------
+
+The block assumes that both ends run from a common reference frequency, and that
+each PHY delivers and takes exactly one symbol per cycle on ``i_clk``. No skip
+word is defined, and the block never adds or drops a word to absorb a
+frequency difference. A link between ends on different references needs a PHY
+elastic buffer that adds or drops a whole IDLE word outside frames. Such a
+buffer must keep ``i_phy_rx_valid`` high, because a gap in a lane's symbols
+shifts that lane against the others.
+
+
+Memory errors and upsets
+------------------------
+
+Every RAM carries SECDED. A single-bit error is corrected and counted. A
+double-bit error is counted and sets an interrupt status bit, and the packet
+that holds the bad word ends with EEP at the receiver while the rest of that
+packet is dropped. Other packets are not affected.
+
+An upset in any other control register is repaired by the protocol. Retry
+repairs the data, the FCT refresh and the credit resynchronization repair the
+credits, the periodic ALIGN rows repeat the map, and a lane realigns itself.
+The sequence, polarity and sent-frame registers of the retry units are tripled
+with majority voting, because the protocol cannot tell an upset in them from a
+lost frame.
+
+
+Resets
+------
+
+The block has one reset input. A link soft reset and a partner reset restart
+only the link layer. No port accepts a transfer while the logic behind it is in
+reset. The first cycle after reset is the cycle that follows the first rising
+edge of ``i_clk`` at which ``i_rst_n`` is sampled high.
+
+Block reset
+~~~~~~~~~~~
+
+Every register, buffer pointer, credit and counter returns to its reset value,
+and the fresh flag is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - During reset
+     - First cycle after reset
+   * - PHY transmit symbol and K
+     - Zero
+     - Zero, until the lane's transmitter is awake
+   * - PHY standby requests
+     - High
+     - Still high or falling. Those of enabled lanes fall within 4 cycles.
+   * - VC transmit ``tready``
+     - Low
+     - High, the buffers are empty
+   * - VC receive ``tvalid``
+     - Low
+     - Low
+   * - Broadcast ``tready``
+     - Low
+     - High
+   * - Broadcast receive ``tvalid``
+     - Low
+     - Low
+   * - ``i_tick``
+     - Ignored
+     - Counted
+   * - APB ``pready``
+     - Low, no access completes
+     - High. An access whose setup phase is in this cycle completes in the next
+       and sees reset values.
+   * - APB ``prdata``, ``pslverr``
+     - Zero
+     - Zero outside an access phase
+   * - ``o_irq``
+     - Low
+     - Low
+
+Link soft reset
+~~~~~~~~~~~~~~~
+
+Writing ``link_soft_reset`` sends the link back to INIT with the fresh flag set.
+The link layer restarts at the next link-up as described in `Restart`_, and the
+partner learns of it from the fresh flag in INIT. Lanes, multi-lane, buffers,
+registers, statistics, the schedule and the broadcast filter are not reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - Until the link is up again
+     - First cycle after link-up
+   * - PHY lanes
+     - Keep running. The framer sends INIT and idle frames.
+     - Frames may start.
+   * - VC transmit
+     - Keeps taking beats while the buffer has room.
+     - The rest of a cut packet is dropped, and its beats still to come are
+       taken and dropped up to its ``tlast``.
+   * - VC receive
+     - Keeps delivering committed packets. A packet only partly received waits
+       on its held beat.
+     - The partly received packet ends with ``tuser`` set on the held beat.
+   * - Broadcast
+     - Queues keep their contents. The transmit side stops sending.
+     - Granted broadcasts not yet acknowledged are dropped.
+   * - ``i_tick``, APB, ``o_irq``
+     - Unchanged
+     - Unchanged
+
+Partner reset
+~~~~~~~~~~~~~
+
+A partner that was reset, or that had a link soft reset, sends INIT with fresh
+set and acknowledge clear. The block then behaves as after its own link soft
+reset, from the cycle that INIT is received, except that its own fresh flag
+stays clear (the partner's fresh flag forces the restart).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - From the INIT until the link is up again
+     - First cycle after link-up
+   * - PHY lanes
+     - Keep running. A partner lane that was reset returns to ALIGNING, and this
+       side's lane follows the lane state machine.
+     - Frames may start.
+   * - VC transmit, VC receive, broadcast, ``i_tick``, APB, ``o_irq``
+     - As for a link soft reset
+     - As for a link soft reset
+
+
+Requests that meet
+------------------
+
+This table gives the outcome wherever two requests can meet on one resource in
+the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests
+     - Outcome
+   * - Two VCs eligible when one retry slot is free
+     - At most one grant per cycle. The grant takes the slot and the count
+       reaches zero, so the other VC waits for a release.
+   * - A grant and a release of slots
+     - Both apply. The count changes by the released number minus one.
+   * - A broadcast and a VC waiting
+     - The broadcast is granted first.
+   * - ACK and NACK in one cycle
+     - The NACK is processed first. The ACK is then checked against the new
+       window and ignored if it is not after the new acknowledged point.
+   * - Fast-path NACK and the same NACK from the deframer
+     - Whichever comes first is processed. The other fails the polarity check
+       and is counted as ignored. In one cycle, the lanes are taken in
+       ascending order and the deframer last.
+   * - A tick and a grant in one cycle
+     - The tick wins. No grant is made in that cycle.
+   * - A tick and a granted frame whose SDF has not gone out
+     - The frame is cancelled if the new slot excludes its VC, and its slot,
+       sequence number and credit are returned.
+   * - A tick and the SDF of a granted frame in one cycle
+     - The SDF wins and the frame runs to its end.
+   * - An APB write to the schedule table and a tick
+     - The tick reads the table as it was before the write.
+   * - FCT refresh due and a new count for the same VC
+     - One FCT goes, with the new count, and the refresh timer restarts.
+   * - FCT received and a grant on the same VC
+     - The grant is charged and the new count is taken, both in that cycle.
+   * - Two control words waiting for one framer slot
+     - Priority order RETRY, NACK, ACK, FCT, INIT. The other waits.
+   * - RETRY sent and another control word waiting
+     - The resent SDF goes next and the other word follows it.
+   * - ALIGN row due and a RETRY waiting for its SDF
+     - The ALIGN row waits until the SDF has gone.
+   * - Map change and a periodic ALIGN row due
+     - One ALIGN row carries the new map.
+   * - Credit violation and a NACK episode
+     - The violating frame is rejected and starts a NACK episode like any
+       error, and the link enters INIT in the same cycle. The NACK cannot go
+       out before link-up and is withdrawn there, because the resume moves the
+       sender to the receiver's polarity and the receiver returns to NORMAL. A
+       violation in WAIT or SWITCHED also sends the link to INIT.
+   * - Link soft reset and an INIT received in the same cycle
+     - The soft reset wins and that INIT is dropped. The handshake goes on
+       with the partner's next INIT.
+   * - APB write and a hardware update of the same statistics counter
+     - The write wins. The event of that cycle is lost.
+   * - APB write clearing an interrupt status bit and a new cause of that bit
+     - The cause wins and the bit stays set, so no interrupt is lost.
+   * - Link and local broadcast at the filter
+     - The link broadcast is filtered first.
+
+
+Register access
+---------------
+
+Every register is 32 bits wide and aligned on a 4-byte boundary. A write
+changes only the bytes whose ``pstrb`` bit is set. Every access completes with
+zero wait states. An access to an address that the map does not name sets
+``pslverr``, and such a write changes nothing and such a read returns zero.
+Interrupt status bits are set by hardware and cleared by writing one to them,
+and ``o_irq`` is high while any status bit is set together with its enable bit.
+A write clears a statistics counter.
+
+.. include:: registers.rst
+
+
+Numbers
+-------
+
+This table holds every number a test needs. Register defaults are the reset
+values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Parameter
+     - Value
+     - Source
+   * - Clock
+     - 575 MHz (1,739 ps)
+     - fixed
+   * - Lanes, data lanes at start-up, spare lane
+     - 5, lanes 0 to 3, lane 4
+     - fixed
+   * - Virtual channels
+     - 8
+     - fixed
+   * - Link word
+     - 36 bits (4 bytes, 4 K flags)
+     - fixed
+   * - VC transmit and receive buffer
+     - 256 words per VC
+     - fixed
+   * - Data words per data frame
+     - 1 to 64
+     - fixed
+   * - Data words per broadcast frame
+     - 2
+     - fixed
+   * - Retry buffer
+     - 1,024 words, 16 slots of 64
+     - fixed
+   * - Outstanding frames
+     - at most 16
+     - fixed
+   * - Sequence number
+     - 7 bits, modulo 128
+     - fixed
+   * - Credit
+     - 64 words
+     - fixed
+   * - FCT count
+     - 8 bits, modulo 256
+     - fixed
+   * - Credits of an empty receive buffer
+     - 4
+     - fixed
+   * - FCT refresh interval
+     - 1,024 cycles per VC
+     - fixed
+   * - FCT refresh stagger
+     - VC v's timer starts at v x 128 cycles after reset
+     - fixed
+   * - SIF interval
+     - 64 IDLE words
+     - fixed
+   * - NACK hold-off
+     - 48 cycles
+     - fixed
+   * - NACK repeat
+     - 512 cycles
+     - ``nack_repeat``
+   * - ACK after accepted frames
+     - 4
+     - ``ack_frames`` (1 to 7, 0 taken as 1)
+   * - ACK timer
+     - 256 cycles
+     - ``ack_timer``
+   * - ACK on matching SIF
+     - on
+     - ``ack_on_sif``
+   * - Deframer NACK behind the fast path
+     - at most skew + 15 cycles
+     - fixed
+   * - INIT interval
+     - 64 cycles
+     - ``init_interval``
+   * - INIT time-out
+     - 16 INIT intervals
+     - fixed
+   * - Link enable
+     - on
+     - ``link_enable``
+   * - Grant lookahead
+     - 16 words
+     - fixed
+   * - Partial frame wait
+     - 256 cycles
+     - ``wait_timeout``
+   * - Maximum frame length
+     - 64 words per VC
+     - ``vc_max_frame``
+   * - VC enable, priority
+     - all enabled, priority 0
+     - ``vc_enable``, ``vc_priority``
+   * - Bandwidth reservation
+     - ``2000`` (1/8) per VC
+     - ``vc_bandwidth``
+   * - Bandwidth credit counter
+     - 24-bit signed, units of 2^-16 word
+     - fixed
+   * - Schedule slots
+     - 256, every entry ``FF``
+     - ``sched_slots``, schedule table
+   * - Broadcast time unit
+     - 256 cycles
+     - fixed
+   * - Broadcast minimum interval
+     - 0 units
+     - ``bc_min_interval``
+   * - Broadcast time-out
+     - 1,024 units
+     - ``bc_timeout``
+   * - Broadcast grant interval
+     - 64 cycles
+     - ``bc_tx_interval``
+   * - Broadcast transmit queue
+     - 4 broadcasts
+     - fixed
+   * - Broadcast receive queue
+     - 8 broadcasts
+     - fixed
+   * - Standby requests of enabled lanes fall after reset
+     - within 4 cycles
+     - fixed
+   * - Lane enable
+     - all five
+     - ``lane_enable``
+   * - Lane count
+     - 4
+     - ``lane_count``
+   * - Fixed lane count (policy off)
+     - set
+     - ``lane_count_fixed``
+   * - Policy window
+     - 4,096 cycles
+     - ``lane_window``
+   * - Policy add threshold
+     - 230 / 256 of the current capacity
+     - ``lane_up_threshold``
+   * - Policy remove threshold
+     - 205 / 256 of the capacity with one lane fewer
+     - ``lane_down_threshold``
+   * - Policy dwell
+     - 16,384 cycles
+     - ``lane_dwell``
+   * - Lane error threshold
+     - 16
+     - ``error_threshold``
+   * - Lane error leak
+     - one per 64 received words
+     - ``error_leak``
+   * - Alignment
+     - commas in 2 consecutive words
+     - fixed
+   * - ALIGN row period
+     - 1 row in 256
+     - fixed
+   * - Row index
+     - 5 bits, modulo 32
+     - fixed
+   * - Deskew FIFO
+     - 16 words per lane
+     - fixed
+   * - Lane skew
+     - up to 32 cycles
+     - fixed
+   * - Wake lead
+     - 13 rows
+     - ``wake_lead``
+   * - Join grace
+     - 128 rows (512 cycles)
+     - ``join_guard``
+   * - Goodput, eight saturated VCs, 64-word frames, no errors
+     - at least 92% of 18.4 Gbit/s
+     - target
+   * - VC share over 100,000 words
+     - within 2% of the reservation
+     - target
+   * - NACK to resent SDF at the PHY
+     - at most 24 cycles
+     - target
+   * - Lane-cycles in standby at 25% offered load
+     - at least half, all five lanes, both directions
+     - target
+   * - Controller's part of a wake
+     - at most 64 cycles
+     - target
+   * - One-way channel latency that one VC fills
+     - 17 cycles at 32 cycles of skew
+     - derived above
