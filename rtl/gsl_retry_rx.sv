@@ -47,12 +47,14 @@ module gsl_retry_rx
     ST_SWITCHED = 2'd2
   } state_e;
 
+  localparam int unsigned STATE_W = $bits(state_e);
   localparam int unsigned HOLDOFF_W = $clog2(NACK_HOLDOFF_CYCLES);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_LOAD = HOLDOFF_W'(NACK_HOLDOFF_CYCLES - 1);
   localparam int unsigned UNACKED_W = 4;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
 
   // Polarity state machine
+  logic [STATE_W-1:0]       state_q;
   state_e                   state_r;
   state_e                   state_nxt;
   logic                     q_r;
@@ -232,14 +234,55 @@ module gsl_retry_rx
     end
   end
 
-  // Registers
+  // Triple the state, Q, the last good frame and the NACK being repeated. An upset in them
+  // looks to the protocol like a lost frame or an out-of-window NACK, so one flipped bit
+  // would lose a frame without an error or hang the link.
+  gsl_tmr_reg #(
+    .WIDTH       (STATE_W),
+    .RESET_VALUE (STATE_W'(ST_NORMAL))
+  ) u_state (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (state_nxt),
+    .o_q     (state_q)
+  );
+
+  assign state_r = state_e'(state_q);
+
+  gsl_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (q_nxt),
+    .o_q     (q_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE (SEQ_LAST)
+  ) u_last_good (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (last_good_nxt),
+    .o_q     (last_good_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_FIELD_W),
+    .RESET_VALUE ('0)
+  ) u_nack_field (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (nack_field_nxt),
+    .o_q     (nack_field_r)
+  );
+
+  // Other registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= ST_NORMAL;
-      q_r            <= 1'b0;
-      last_good_r    <= SEQ_LAST;
       nack_pending_r <= 1'b0;
-      nack_field_r   <= '0;
       sent_pol_r     <= 1'b0;
       holdoff_r      <= '0;
       repeat_r       <= '0;
@@ -249,11 +292,7 @@ module gsl_retry_rx
       ack_timing_r   <= 1'b0;
       ack_timer_r    <= '0;
     end else begin
-      state_r        <= state_nxt;
-      q_r            <= q_nxt;
-      last_good_r    <= last_good_nxt;
       nack_pending_r <= nack_pending_nxt;
-      nack_field_r   <= nack_field_nxt;
       sent_pol_r     <= sent_pol_nxt;
       holdoff_r      <= holdoff_nxt;
       repeat_r       <= repeat_nxt;

@@ -142,6 +142,14 @@ module gsl_retry_tx
   logic [SEQ_FIELD_W-1:0]                   nack_field;
   logic [SEQ_W-1:0]                         nack_seq;
   logic [SEQ_W-1:0]                         sent_span;
+  logic [NACK_SOURCES-1:0]                  early_match;
+  logic [NACK_SOURCES-1:0]                  early_pick;
+  logic [SEQ_W-1:0]                         early_field;
+  logic [SEQ_W-1:0]                         early_seq;
+  logic [SLOT_W-1:0]                        early_slot;
+  logic                                     early_collides;
+  logic                                     early_en;
+  logic                                     early_hit;
 
   // ACK, resume and release
   logic [SEQ_W-1:0]                     ack_seq;
@@ -160,8 +168,8 @@ module gsl_retry_tx
   logic                                 load_start;
   gsl_word_t                            load_word;
   logic                                 load_first;
+  logic                                 load_word0;
   logic [SEQ_W-1:0]                     load_seq;
-  logic [SLOT_W-1:0]                    load_slot;
   logic                                 load_exists;
   logic                                 load_filled;
   logic [SEQ_W-1:0]                     high_after_pop;
@@ -170,13 +178,14 @@ module gsl_retry_tx
   logic                                 retry_pending_r;
   logic                                 retry_pending_nxt;
   logic [SEQ_W-1:0]                     gen_seq;
+  logic [NUM_VC-1:0]                    vc_hold_r;
+  logic [NUM_VC-1:0]                    vc_hold_nxt;
+  logic                                 pop_first_start;
   logic [SLOT_W-1:0]                    gen_slot;
   logic                                 gen_exists;
   logic [FRAME_LEN_W-1:0]               gen_avail;
   logic                                 gen_first;
   gsl_word_t                            gen_start_word;
-  logic [SLOT_W-1:0]                    head_slot;
-  logic                                 head_hold;
   logic [SEQ_W-1:0]                     frame_seq;
   logic                                 pop;
   gsl_frame_item_e                      pop_kind;
@@ -229,6 +238,28 @@ module gsl_retry_tx
   assign nack_take = (|nack_match) && !i_restart && !i_resume_valid;
   assign nack_seq  = nack_field[SEQ_W-1:0];
 
+  // Read word 0 of the first resent frame while the window is still being checked. The
+  // lowest source with polarity P names the frame, and the read is used only when that
+  // source is also the one taken. Starting the read here saves the cycle that the first
+  // data word would otherwise lag behind the resent START.
+  always_comb begin
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      early_match[src] = i_link_up && nack_in_valid[src] &&
+                         (nack_in_field[src][SEQ_POL_BIT] == pol_r);
+    end
+    early_pick  = early_match & (~early_match + 1'b1);
+    early_field = '0;
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      if (early_pick[src]) early_field = nack_in_field[src][SEQ_W-1:0];
+    end
+  end
+
+  assign early_seq      = early_field + 1'b1;
+  assign early_slot     = early_seq[SLOT_W-1:0];
+  assign early_collides = ram_we && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
+  assign early_en       = (|early_match) && !early_collides;
+  assign early_hit      = |(early_pick & nack_match);
+
   // Check an ACK against the window after A up to E
   assign ack_seq  = i_ack_seq[SEQ_W-1:0];
   assign ack_take = i_link_up && i_ack_valid && !nack_take && !i_restart && !i_resume_valid &&
@@ -269,28 +300,35 @@ module gsl_retry_tx
   // Resend after a NACK or resume only when a frame after its point has gone out. The
   // resent START is built from slot flops and loaded straight into the item FIFO, so RETRY
   // can be requested in the next cycle while the first data word is still being read.
-  assign high_after_pop = (pop && (pop_kind == FI_START) && pop_first) ? pop_seq : high_r;
-  assign resend_base    = i_resume_valid ? resume_base : nack_seq;
-  assign resend         = (i_resume_valid || nack_take) && !i_restart &&
-                          (resend_base != high_after_pop);
+  // A first START popped in this cycle always lies after the NACK's window, so the pop
+  // enters the resend decision in one gate at its end.
+  assign pop_first_start = pop && (pop_kind == FI_START) && pop_first;
+  assign high_after_pop  = pop_first_start ? pop_seq : high_r;
+  assign resend_base     = i_resume_valid ? resume_base : nack_seq;
+  assign resend          = (i_resume_valid || nack_take) && !i_restart &&
+                           ((resend_base != high_r) || pop_first_start);
   assign load_seq       = resend_base + 1'b1;
-  assign load_slot      = load_seq[SLOT_W-1:0];
   assign load_exists    = load_seq != next_seq_r;
   assign load_filled    = (load_seq != fill_seq_r) || (fill_count_r != '0);
   assign load_first     = 1'b0;
-  assign load_word      = start_word(slot_bcast_r[load_slot], slot_field_r[load_slot],
-                                     slot_crc_r[load_slot]);
+  assign load_word      = start_word(slot_bcast_r[early_slot], slot_field_r[early_slot],
+                                     slot_crc_r[early_slot]);
 
+  // Load the resent START from the early slot only when the early read names the frame. A
+  // resume, or a NACK beside a lower source of the same polarity, sends the START
+  // through the pipeline instead, which costs three cycles.
   always_comb begin
     flush      = 1'b0;
     flush_seq  = load_seq;
     load_start = 1'b0;
+    load_word0 = 1'b0;
     if (i_restart) begin
       flush     = 1'b1;
       flush_seq = '0;
     end else if (resend) begin
       flush      = 1'b1;
-      load_start = load_exists && load_filled;
+      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled;
+      load_word0 = load_start;
     end
   end
 
@@ -302,10 +340,16 @@ module gsl_retry_tx
   assign gen_start_word = start_word(slot_bcast_r[gen_slot], slot_field_r[gen_slot],
                                      slot_crc_r[gen_slot]);
 
-  // Hold a frame's START after a credit resync until its VC has credit
-  assign head_hold = !slot_bcast_r[head_slot] && hold_r[slot_field_r[head_slot][VC_W-1:0]] &&
-                     !i_vc_credit_ok[slot_field_r[head_slot][VC_W-1:0]];
-  assign pop_slot  = pop_seq[SLOT_W-1:0];
+  // Hold a frame's START after a credit resync until its VC has credit. The hold is
+  // registered to keep the MAC's credit compare off the frame valid, and every VC is held
+  // in the cycle after a resync or resume, while the MAC's credit is being recharged.
+  always_comb begin
+    vc_hold_nxt = hold_nxt & ~i_vc_credit_ok;
+    if (i_resync || i_resume_valid) vc_hold_nxt = '1;
+    if (i_restart) vc_hold_nxt = '0;
+  end
+
+  assign pop_slot = pop_seq[SLOT_W-1:0];
 
   // Fill the slot of the oldest granted frame. A broadcast grant streams its SBF word
   // first, which is kept in the slot flops and not in the RAM. The frame ends after the
@@ -430,35 +474,103 @@ module gsl_retry_tx
     if (i_restart) hold_nxt = '0;
   end
 
-  // Sequence and slot registers
+  // Triple the sequence, polarity and fill pointers. The protocol cannot tell an upset in
+  // them from a lost frame, so one flipped bit would lose a frame or hang the link.
+  gsl_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_pol (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (pol_nxt),
+    .o_q     (pol_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE (SEQ_LAST)
+  ) u_acked (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (acked_nxt),
+    .o_q     (acked_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE (SEQ_LAST)
+  ) u_high (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (high_nxt),
+    .o_q     (high_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE ('0)
+  ) u_next_seq (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (next_seq_nxt),
+    .o_q     (next_seq_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE (SEQ_LAST)
+  ) u_last_sent (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (last_sent_nxt),
+    .o_q     (last_sent_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE (SEQ_LAST)
+  ) u_done (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (done_nxt),
+    .o_q     (done_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE ('0)
+  ) u_fill_seq (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (fill_seq_nxt),
+    .o_q     (fill_seq_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (FRAME_LEN_W),
+    .RESET_VALUE ('0)
+  ) u_fill_count (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (fill_count_nxt),
+    .o_q     (fill_count_r)
+  );
+
+  // Other sequence and slot registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pol_r           <= 1'b0;
-      acked_r         <= SEQ_LAST;
-      high_r          <= SEQ_LAST;
-      next_seq_r      <= '0;
-      last_sent_r     <= SEQ_LAST;
-      done_r          <= SEQ_LAST;
       words_left_r    <= '0;
       retry_pending_r <= 1'b0;
       hold_r          <= '0;
+      vc_hold_r       <= '0;
       slot_valid_r    <= '0;
-      fill_seq_r      <= '0;
-      fill_count_r    <= '0;
       fill_header_r   <= 1'b0;
     end else begin
-      pol_r           <= pol_nxt;
-      acked_r         <= acked_nxt;
-      high_r          <= high_nxt;
-      next_seq_r      <= next_seq_nxt;
-      last_sent_r     <= last_sent_nxt;
-      done_r          <= done_nxt;
       words_left_r    <= words_left_nxt;
       retry_pending_r <= retry_pending_nxt;
       hold_r          <= hold_nxt;
+      vc_hold_r       <= vc_hold_nxt;
       slot_valid_r    <= slot_valid_nxt;
-      fill_seq_r      <= fill_seq_nxt;
-      fill_count_r    <= fill_count_nxt;
       fill_header_r   <= fill_header_nxt;
     end
   end
@@ -532,17 +644,24 @@ module gsl_retry_tx
     .i_load_start     (load_start),
     .i_load_word      (load_word),
     .i_load_first     (load_first),
+    .i_load_holdable  (!slot_bcast_r[early_slot]),
+    .i_load_vc        (slot_field_r[early_slot][VC_W-1:0]),
+    .i_load_word0     (load_word0),
+    .i_load_len       (slot_len_r[early_slot]),
+    .i_early_en       (early_en),
+    .i_early_slot     (early_slot),
     .o_gen_seq        (gen_seq),
     .i_gen_exists     (gen_exists),
     .i_gen_len        (slot_len_r[gen_slot]),
     .i_gen_avail      (gen_avail),
     .i_gen_start_word (gen_start_word),
     .i_gen_first      (gen_first),
+    .i_gen_holdable   (!slot_bcast_r[gen_slot]),
+    .i_gen_vc         (slot_field_r[gen_slot][VC_W-1:0]),
     .o_rd_en          (ram_re),
     .o_rd_addr        (ram_raddr),
     .i_rd_data        (ram_rdata),
-    .o_head_slot      (head_slot),
-    .i_head_hold      (head_hold),
+    .i_vc_hold        (vc_hold_r),
     .o_frame_valid    (o_frame_valid),
     .o_frame_kind     (o_frame_kind),
     .o_frame_word     (o_frame_word),
@@ -597,8 +716,12 @@ module gsl_retry_tx
   a_grant_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant_valid |-> (i_grant_len != '0) && (i_grant_len <= FRAME_LEN_W'(MAX_FRAME_WORDS)));
 
+  // An early read may name a freed slot, and its word is then dropped
   a_read_owned_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ram_re |-> slot_valid_r[ram_raddr[RETRY_ADDR_W-1:SLOT_WORD_W]]);
+    ram_re && !early_en |-> slot_valid_r[ram_raddr[RETRY_ADDR_W-1:SLOT_WORD_W]]);
+
+  a_early_read_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_word0 |-> slot_valid_r[early_slot] && (early_seq == load_seq));
 
   // Frame item and RETRY handshakes
   a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)

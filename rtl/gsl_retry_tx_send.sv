@@ -14,6 +14,14 @@ module gsl_retry_tx_send
   input  logic                    i_load_start,
   input  gsl_word_t               i_load_word,
   input  logic                    i_load_first,
+  input  logic                    i_load_holdable,
+  input  logic [VC_W-1:0]         i_load_vc,
+  input  logic                    i_load_word0,
+  input  logic [FRAME_LEN_W-1:0]  i_load_len,
+
+  // Early read of word 0 of a NACK's first resent frame
+  input  logic                    i_early_en,
+  input  logic [SLOT_W-1:0]       i_early_slot,
 
   // Frame being generated
   output logic [SEQ_W-1:0]        o_gen_seq,
@@ -22,6 +30,8 @@ module gsl_retry_tx_send
   input  logic [FRAME_LEN_W-1:0]  i_gen_avail,
   input  gsl_word_t               i_gen_start_word,
   input  logic                    i_gen_first,
+  input  logic                    i_gen_holdable,
+  input  logic [VC_W-1:0]         i_gen_vc,
 
   // Retry buffer read port
   output logic                    o_rd_en,
@@ -29,8 +39,7 @@ module gsl_retry_tx_send
   input  logic [CODEWORD_W-1:0]   i_rd_data,
 
   // Frame items
-  output logic [SLOT_W-1:0]       o_head_slot,
-  input  logic                    i_head_hold,
+  input  logic [NUM_VC-1:0]       i_vc_hold,
   output logic                    o_frame_valid,
   output gsl_frame_item_e         o_frame_kind,
   output gsl_word_t               o_frame_word,
@@ -47,11 +56,13 @@ module gsl_retry_tx_send
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned KIND_W = $bits(gsl_frame_item_e);
   localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
 
-  // Generator
+  // Generator, tripled because it points into the retry buffer
   logic [SEQ_W-1:0]         gen_seq_r;
   logic [SEQ_W-1:0]         gen_seq_nxt;
+  logic [KIND_W-1:0]        gen_kind_q;
   gsl_frame_item_e          gen_kind_r;
   gsl_frame_item_e          gen_kind_nxt;
   logic [SLOT_WORD_W-1:0]   gen_index_r;
@@ -62,22 +73,27 @@ module gsl_retry_tx_send
 
   // Read stage and decode stage
   logic                     read_valid_r;
+  logic                     read_valid_nxt;
   gsl_frame_item_e          read_kind_r;
   logic [SEQ_W-1:0]         read_seq_r;
   logic                     read_first_r;
   gsl_word_t                read_word_r;
+  logic                     read_holdable_r;
+  logic [VC_W-1:0]          read_vc_r;
   logic                     decode_valid_r;
   gsl_frame_item_e          decode_kind_r;
   logic [SEQ_W-1:0]         decode_seq_r;
   logic                     decode_first_r;
   gsl_word_t                decode_word_r;
+  logic                     decode_holdable_r;
+  logic [VC_W-1:0]          decode_vc_r;
   gsl_word_t                decode_item_word;
   gsl_word_t                decoded;
   logic                     decoder_valid;
   logic                     decode_single;
   logic                     decode_double;
 
-  // Item FIFO, entry 0 is the head
+  // Item FIFO, entry 0 is the head and drives the framer
   logic [COUNT_W-1:0]                     count_r;
   logic [COUNT_W-1:0]                     count_nxt;
   gsl_frame_item_e [DEPTH-1:0]            fifo_kind_r;
@@ -88,44 +104,53 @@ module gsl_retry_tx_send
   logic [DEPTH-1:0]                       fifo_first_nxt;
   gsl_word_t [DEPTH-1:0]                  fifo_word_r;
   gsl_word_t [DEPTH-1:0]                  fifo_word_nxt;
-  logic                                   fifo_empty;
+  logic [DEPTH-1:0]                       fifo_holdable_r;
+  logic [DEPTH-1:0]                       fifo_holdable_nxt;
+  logic [DEPTH-1:0][VC_W-1:0]             fifo_vc_r;
+  logic [DEPTH-1:0][VC_W-1:0]             fifo_vc_nxt;
   logic                                   head_valid;
-  gsl_frame_item_e                        head_kind;
-  logic [SEQ_W-1:0]                       head_seq;
-  logic                                   head_first;
-  gsl_word_t                              head_word;
   logic                                   pop;
   logic                                   push;
   logic [COUNT_W-1:0]                     count_after_pop;
 
-  // Issue one item per cycle while the FIFO has room for everything in flight
+  // Issue from the registered occupancy, counting the items in the read and decode stages.
+  // A frame item pops only the FIFO, so the read port never waits on the framer.
   assign space = (COUNT_W'(count_r) + COUNT_W'(read_valid_r) + COUNT_W'(decode_valid_r)) <
                  COUNT_W'(DEPTH);
   assign gen_last_word = ({1'b0, gen_index_r} + 1'b1) >= i_gen_len;
 
+  // Give the read port to the early read in its cycle
   always_comb begin
     issue = 1'b0;
     if (space) begin
       case (gen_kind_r)
         FI_START: issue = i_gen_exists && (i_gen_avail != '0);
-        FI_DATA:  issue = {1'b0, gen_index_r} < i_gen_avail;
+        FI_DATA:  issue = ({1'b0, gen_index_r} < i_gen_avail) && !i_early_en;
         default:  issue = 1'b1;
       endcase
     end
   end
 
-  assign o_rd_en   = issue && (gen_kind_r == FI_DATA) && !i_flush;
-  assign o_rd_addr = {gen_seq_r[SLOT_W-1:0], gen_index_r};
+  assign o_rd_en   = i_early_en || (issue && (gen_kind_r == FI_DATA));
+  assign o_rd_addr = i_early_en ? {i_early_slot, SLOT_WORD_W'(0)} :
+                                  {gen_seq_r[SLOT_W-1:0], gen_index_r};
 
-  // Step through START, data words and END
+  // Step through START, data words and END. A flush whose word 0 was read early goes on
+  // with word 1, or with END for a frame of one word.
   always_comb begin
     gen_seq_nxt   = gen_seq_r;
     gen_kind_nxt  = gen_kind_r;
     gen_index_nxt = gen_index_r;
     if (i_flush) begin
       gen_seq_nxt   = i_flush_seq;
-      gen_kind_nxt  = i_load_start ? FI_DATA : FI_START;
+      gen_kind_nxt  = FI_START;
       gen_index_nxt = '0;
+      if (i_load_word0) begin
+        gen_kind_nxt  = (i_load_len == FRAME_LEN_W'(1)) ? FI_END : FI_DATA;
+        gen_index_nxt = SLOT_WORD_W'(1);
+      end else if (i_load_start) begin
+        gen_kind_nxt = FI_DATA;
+      end
     end else if (issue) begin
       case (gen_kind_r)
         FI_START: begin
@@ -143,6 +168,38 @@ module gsl_retry_tx_send
       endcase
     end
   end
+
+  gsl_tmr_reg #(
+    .WIDTH       (SEQ_W),
+    .RESET_VALUE ('0)
+  ) u_gen_seq (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (gen_seq_nxt),
+    .o_q     (gen_seq_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (KIND_W),
+    .RESET_VALUE (KIND_W'(FI_START))
+  ) u_gen_kind (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (gen_kind_nxt),
+    .o_q     (gen_kind_q)
+  );
+
+  assign gen_kind_r = gsl_frame_item_e'(gen_kind_q);
+
+  gsl_tmr_reg #(
+    .WIDTH       (SLOT_WORD_W),
+    .RESET_VALUE ('0)
+  ) u_gen_index (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (gen_index_nxt),
+    .o_q     (gen_index_r)
+  );
 
   // Correct a data word. An uncorrectable word goes out as an EEP word, so the receiver
   // ends the packet with an error instead of delivering bad data.
@@ -162,49 +219,50 @@ module gsl_retry_tx_send
     if (decode_kind_r == FI_DATA) decode_item_word = decode_double ? EEP_WORD : decoded;
   end
 
-  // Present the FIFO head, or the decode stage when the FIFO is empty. The bypass lets
-  // the first data word follow a RETRY and its START without an IDLE on four lanes.
-  assign fifo_empty = count_r == '0;
-  assign head_valid = !fifo_empty || decode_valid_r;
-  assign head_kind  = fifo_empty ? decode_kind_r : fifo_kind_r[0];
-  assign head_seq   = fifo_empty ? decode_seq_r : fifo_seq_r[0];
-  assign head_first = fifo_empty ? decode_first_r : fifo_first_r[0];
-  assign head_word  = fifo_empty ? decode_item_word : fifo_word_r[0];
-
-  assign o_frame_valid = head_valid && !((head_kind == FI_START) && i_head_hold);
+  // Present the FIFO head only
+  assign head_valid    = count_r != '0;
+  assign o_frame_valid = head_valid && !(fifo_holdable_r[0] && i_vc_hold[fifo_vc_r[0]]);
   assign pop           = o_frame_valid && i_frame_ready;
-  assign push          = decode_valid_r && !(fifo_empty && pop);
-  assign count_after_pop = count_r - COUNT_W'(pop && !fifo_empty);
+  assign push          = decode_valid_r;
+  assign count_after_pop = count_r - COUNT_W'(pop);
 
   // Shift out the head, append the decode stage, or restart after a flush
   always_comb begin
-    fifo_kind_nxt  = fifo_kind_r;
-    fifo_seq_nxt   = fifo_seq_r;
-    fifo_first_nxt = fifo_first_r;
-    fifo_word_nxt  = fifo_word_r;
-    count_nxt      = count_r;
+    fifo_kind_nxt     = fifo_kind_r;
+    fifo_seq_nxt      = fifo_seq_r;
+    fifo_first_nxt    = fifo_first_r;
+    fifo_word_nxt     = fifo_word_r;
+    fifo_holdable_nxt = fifo_holdable_r;
+    fifo_vc_nxt       = fifo_vc_r;
+    count_nxt         = count_r;
     if (i_flush) begin
-      fifo_kind_nxt[0]  = FI_START;
-      fifo_seq_nxt[0]   = i_flush_seq;
-      fifo_first_nxt[0] = i_load_first;
-      fifo_word_nxt[0]  = i_load_word;
-      count_nxt         = COUNT_W'(i_load_start);
+      fifo_kind_nxt[0]     = FI_START;
+      fifo_seq_nxt[0]      = i_flush_seq;
+      fifo_first_nxt[0]    = i_load_first;
+      fifo_word_nxt[0]     = i_load_word;
+      fifo_holdable_nxt[0] = i_load_holdable;
+      fifo_vc_nxt[0]       = i_load_vc;
+      count_nxt            = COUNT_W'(i_load_start);
     end else begin
-      if (pop && !fifo_empty) begin
+      if (pop) begin
         for (int entry = 0; entry < DEPTH - 1; entry++) begin
-          fifo_kind_nxt[entry]  = fifo_kind_r[entry+1];
-          fifo_seq_nxt[entry]   = fifo_seq_r[entry+1];
-          fifo_first_nxt[entry] = fifo_first_r[entry+1];
-          fifo_word_nxt[entry]  = fifo_word_r[entry+1];
+          fifo_kind_nxt[entry]     = fifo_kind_r[entry+1];
+          fifo_seq_nxt[entry]      = fifo_seq_r[entry+1];
+          fifo_first_nxt[entry]    = fifo_first_r[entry+1];
+          fifo_word_nxt[entry]     = fifo_word_r[entry+1];
+          fifo_holdable_nxt[entry] = fifo_holdable_r[entry+1];
+          fifo_vc_nxt[entry]       = fifo_vc_r[entry+1];
         end
       end
       if (push) begin
         for (int entry = 0; entry < DEPTH; entry++) begin
           if (COUNT_W'(entry) == count_after_pop) begin
-            fifo_kind_nxt[entry]  = decode_kind_r;
-            fifo_seq_nxt[entry]   = decode_seq_r;
-            fifo_first_nxt[entry] = decode_first_r;
-            fifo_word_nxt[entry]  = decode_item_word;
+            fifo_kind_nxt[entry]     = decode_kind_r;
+            fifo_seq_nxt[entry]      = decode_seq_r;
+            fifo_first_nxt[entry]    = decode_first_r;
+            fifo_word_nxt[entry]     = decode_item_word;
+            fifo_holdable_nxt[entry] = decode_holdable_r;
+            fifo_vc_nxt[entry]       = decode_vc_r;
           end
         end
       end
@@ -212,20 +270,17 @@ module gsl_retry_tx_send
     end
   end
 
+  // Load the early read into the read stage at a flush
+  assign read_valid_nxt = i_flush ? i_load_word0 : issue;
+
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_seq_r      <= '0;
-      gen_kind_r     <= FI_START;
-      gen_index_r    <= '0;
       read_valid_r   <= 1'b0;
       decode_valid_r <= 1'b0;
       count_r        <= '0;
     end else begin
-      gen_seq_r      <= gen_seq_nxt;
-      gen_kind_r     <= gen_kind_nxt;
-      gen_index_r    <= gen_index_nxt;
-      read_valid_r   <= issue && !i_flush;
+      read_valid_r   <= read_valid_nxt;
       decode_valid_r <= read_valid_r && !i_flush;
       count_r        <= count_nxt;
     end
@@ -233,29 +288,41 @@ module gsl_retry_tx_send
 
   // Datapath registers are qualified by the valid bits and count_r
   always_ff @(posedge i_clk) begin
-    read_kind_r    <= gen_kind_r;
-    read_seq_r     <= gen_seq_r;
-    read_first_r   <= i_gen_first;
-    read_word_r    <= i_gen_start_word;
-    decode_kind_r  <= read_kind_r;
-    decode_seq_r   <= read_seq_r;
-    decode_first_r <= read_first_r;
-    decode_word_r  <= read_word_r;
-    fifo_kind_r    <= fifo_kind_nxt;
-    fifo_seq_r     <= fifo_seq_nxt;
-    fifo_first_r   <= fifo_first_nxt;
-    fifo_word_r    <= fifo_word_nxt;
+    if (i_flush) begin
+      read_kind_r     <= FI_DATA;
+      read_seq_r      <= i_flush_seq;
+      read_first_r    <= i_load_first;
+      read_holdable_r <= 1'b0;
+    end else begin
+      read_kind_r     <= gen_kind_r;
+      read_seq_r      <= gen_seq_r;
+      read_first_r    <= i_gen_first;
+      read_holdable_r <= i_gen_holdable && (gen_kind_r == FI_START);
+    end
+    read_word_r       <= i_gen_start_word;
+    read_vc_r         <= i_gen_vc;
+    decode_kind_r     <= read_kind_r;
+    decode_seq_r      <= read_seq_r;
+    decode_first_r    <= read_first_r;
+    decode_word_r     <= read_word_r;
+    decode_holdable_r <= read_holdable_r;
+    decode_vc_r       <= read_vc_r;
+    fifo_kind_r       <= fifo_kind_nxt;
+    fifo_seq_r        <= fifo_seq_nxt;
+    fifo_first_r      <= fifo_first_nxt;
+    fifo_word_r       <= fifo_word_nxt;
+    fifo_holdable_r   <= fifo_holdable_nxt;
+    fifo_vc_r         <= fifo_vc_nxt;
   end
 
-  assign o_head_slot  = head_seq[SLOT_W-1:0];
-  assign o_frame_kind = head_kind;
-  assign o_frame_word = head_word;
-  assign o_frame_seq  = head_seq;
+  assign o_frame_kind = fifo_kind_r[0];
+  assign o_frame_word = fifo_word_r[0];
+  assign o_frame_seq  = fifo_seq_r[0];
   assign o_gen_seq    = gen_seq_r;
   assign o_pop        = pop;
-  assign o_pop_kind   = head_kind;
-  assign o_pop_seq    = head_seq;
-  assign o_pop_first  = head_first;
+  assign o_pop_kind   = fifo_kind_r[0];
+  assign o_pop_seq    = fifo_seq_r[0];
+  assign o_pop_first  = fifo_first_r[0];
   assign o_ecc_single = decode_valid_r && (decode_kind_r == FI_DATA) && decode_single;
   assign o_ecc_double = decode_valid_r && (decode_kind_r == FI_DATA) && decode_double;
 
@@ -268,6 +335,13 @@ module gsl_retry_tx_send
 
   a_decoder_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decode_valid_r && (decode_kind_r == FI_DATA) |-> decoder_valid);
+
+  a_head_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && !pop && !i_flush |=>
+      head_valid && $stable(fifo_kind_r[0]) && $stable(fifo_word_r[0]) && $stable(fifo_seq_r[0]));
+
+  a_early_word_loaded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load_word0 |-> i_flush && i_load_start && i_early_en);
 `endif
 
 endmodule

@@ -3,6 +3,9 @@
 module tb_retry_rx;
   import gsl_pkg::*;
 
+  timeunit 1ns;
+  timeprecision 100ps;
+
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned HOLDOFF = NACK_HOLDOFF_CYCLES;
 
@@ -399,6 +402,43 @@ module tb_retry_rx;
     else $display("[%0d]   ok: %s", cycle, what);
   endtask
 
+  // Flip one bit of one copy of a tripled register, as a single-event upset would. The
+  // vote must hide it and the next edge must repair the copy.
+  `define TB_FLIP_COPY(PATH, WIDTH) \
+    begin \
+      int b; \
+      b = bit_index % (WIDTH); \
+      voted = 32'(PATH.o_q); \
+      case (copy) \
+        0: PATH.g_copy[0].u_copy.value_r[b] = !PATH.g_copy[0].u_copy.value_r[b]; \
+        1: PATH.g_copy[1].u_copy.value_r[b] = !PATH.g_copy[1].u_copy.value_r[b]; \
+        default: PATH.g_copy[2].u_copy.value_r[b] = !PATH.g_copy[2].u_copy.value_r[b]; \
+      endcase \
+      #0.1; \
+      if (32'(PATH.o_q) != voted) fail($sformatf("upset of copy %0d bit %0d of %s not out-voted", copy, b, `"PATH`")); \
+      @(posedge clk); \
+      #0.1; \
+      if ((PATH.g_copy[0].u_copy.value_r != PATH.g_copy[1].u_copy.value_r) || \
+          (PATH.g_copy[1].u_copy.value_r != PATH.g_copy[2].u_copy.value_r)) \
+        fail($sformatf("copy %0d of %s not repaired", copy, `"PATH`")); \
+    end
+
+  localparam int unsigned UPSET_TARGETS = 4;
+
+  int upset_count;
+
+  task automatic upset(input int target, input int copy, input int bit_index);
+    int voted;
+    #0.2;
+    case (target)
+      0: `TB_FLIP_COPY(u_dut.u_q, 1)
+      1: `TB_FLIP_COPY(u_dut.u_last_good, SEQ_W)
+      2: `TB_FLIP_COPY(u_dut.u_state, 2)
+      default: `TB_FLIP_COPY(u_dut.u_nack_field, SEQ_FIELD_W)
+    endcase
+    upset_count++;
+  endtask
+
   // Wait for the NACK to go out, return the cycle
   task automatic wait_nack(output int at, input int limit = 2000);
     int start;
@@ -617,6 +657,91 @@ module tb_retry_rx;
     expect_true(accepted_count > 10_000, "frames accepted in random traffic");
     expect_true(episode_count > 100, "episodes in random traffic");
     expect_true(holdoff_wait_count > 0, "hold-off exercised");
+
+    // The lost-frame case: G is 10 and one copy of it flips to 11 before frame 11
+    $display("[%0d] test: upset of last good 10 to 11 before frame 11", cycle);
+    do_restart();
+    upset_count = 0;
+    for (int i = 0; i <= 10; i++) send_frame(1'b0, 7'(i));
+    for (int copy = 0; copy < 3; copy++) begin
+      t0 = accepted_count;
+      @(negedge clk);
+      upset(1, copy, 0);
+      send_frame(1'b0, 7'(11 + 2 * copy));
+      send_frame(1'b0, 7'(12 + 2 * copy));
+      expect_true(accepted_count == t0 + 2 && !error_state,
+                  $sformatf("copy %0d: frames %0d and %0d accepted, no NACK", copy, 11 + 2 * copy,
+                            12 + 2 * copy));
+    end
+
+    // The hang case: bit 6 of G flips, so NACK(74) would fall outside the sender's window
+    $display("[%0d] test: upset of bit 6 of last good before an error", cycle);
+    do_restart();
+    for (int i = 0; i <= 10; i++) send_frame(1'b0, 7'(i));
+    @(negedge clk);
+    upset(1, 2, 6);
+    send_error();
+    step(2);
+    wait_nack(t0);
+    expect_true(t0 >= 0 && nack_field == 8'h0A, $sformatf("NACK field %h is {0, 10}", nack_field));
+    @(negedge clk);
+    upset(3, 1, 6);
+    send_retry(1'b1);
+    send_frame(1'b1, 7'd11);
+    expect_true(last_good == 8'h8B && !error_state, "resent frame 11 accepted after the switch");
+
+    // Protocol model counterexample: repeated INIT request ends a later exchange. The
+    // receiver is left in NORMAL with the new Q while the sender still uses the old P.
+    $display("[%0d] test: repeated INIT request ends a later exchange", cycle);
+    do_restart();
+    for (int i = 0; i <= 3; i++) send_frame(1'b0, 7'(i));
+    send_error();
+    send_sif(1'b1, 7'd3);
+    expect_true(!error_state && polarity == 1'b1, "NORMAL with the new Q after a matching SIF");
+    t0 = episode_count;
+    send_frame(1'b0, 7'd4);
+    expect_true(episode_count == t0 + 1 && error_state && polarity == 1'b0 &&
+                nack_field == 8'h83, "old-polarity frame in NORMAL starts an episode with NACK(1, 3)");
+    send_frame(1'b0, 7'd4);
+    expect_true(!error_state && last_good == 8'h04, "the old-polarity sender's frame 4 is then accepted");
+
+    // Protocol model counterexample: hold-off removed. A new episode's NACK must not
+    // overtake the repeat of the old one, so it waits out the hold-off after that repeat.
+    $display("[%0d] test: hold-off removed", cycle);
+    do_restart();
+    pull_percent = 100;
+    nack_repeat  = 16'd30;
+    for (int i = 0; i <= 3; i++) send_frame(1'b0, 7'(i));
+    send_error();
+    wait_nack(t0);
+    wait_nack(t1);
+    expect_true(t0 >= 0 && t1 > t0 && nack_field == 8'h03, "NACK(0, 3) sent and repeated");
+    send_retry(1'b1);
+    send_error();
+    wait_nack(t2);
+    expect_true(t2 - t1 >= int'(HOLDOFF) && nack_field == 8'h83,
+                $sformatf("NACK(1, 3) sent %0d cycles after the repeat of NACK(0, 3)", t2 - t1));
+    nack_repeat = 16'd200;
+
+    // Random upsets of each tripled register in mid traffic, checked against the model
+    $display("[%0d] test: single upsets of the tripled registers in random traffic", cycle);
+    do_restart();
+    sender_reset();
+    model_reset();
+    t1 = accepted_count;
+    t2 = episode_count;
+    upset_count = 0;
+    random_mode = 1'b1;
+    for (int round = 0; round < 400; round++) begin
+      step(int'($urandom_range(5, 120)));
+      upset(round % UPSET_TARGETS, int'($urandom_range(0, 2)), int'($urandom_range(0, 7)));
+    end
+    random_mode = 1'b0;
+    clear_inputs();
+    step(10);
+    expect_true(upset_count == 400 && accepted_count - t1 > 2_000 && episode_count > t2,
+                $sformatf("%0d upsets, %0d frames accepted, %0d episodes, model agrees",
+                          upset_count, accepted_count - t1, episode_count - t2));
 
     step(10);
     $display("tb_retry_rx: %0d cycles, %0d checks, %0d failures", cycle, checks, errors);

@@ -3,5 +3,7 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/gsl_ram_1r1w.sv
 rtl/gsl_secded_enc.sv
 rtl/gsl_secded_dec.sv
+rtl/gsl_tmr_copy.sv
+rtl/gsl_tmr_reg.sv
 rtl/gsl_retry_tx_send.sv
 rtl/gsl_retry_tx.sv

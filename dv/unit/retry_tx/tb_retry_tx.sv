@@ -793,8 +793,54 @@ module tb_retry_tx;
     wait_drained();
   endtask
 
+  // Flip one bit of one copy of a tripled register, as a single-event upset would. The
+  // vote must hide it and the next edge must repair the copy.
+  `define TB_FLIP_COPY(PATH, WIDTH) \
+    begin \
+      int b; \
+      b = bit_index % (WIDTH); \
+      voted = 32'(PATH.o_q); \
+      case (copy) \
+        0: PATH.g_copy[0].u_copy.value_r[b] = !PATH.g_copy[0].u_copy.value_r[b]; \
+        1: PATH.g_copy[1].u_copy.value_r[b] = !PATH.g_copy[1].u_copy.value_r[b]; \
+        default: PATH.g_copy[2].u_copy.value_r[b] = !PATH.g_copy[2].u_copy.value_r[b]; \
+      endcase \
+      #0.1; \
+      if (32'(PATH.o_q) != voted) fail($sformatf("upset of copy %0d bit %0d of %s not out-voted", copy, b, `"PATH`")); \
+      @(posedge clk); \
+      #0.1; \
+      if ((PATH.g_copy[0].u_copy.value_r != PATH.g_copy[1].u_copy.value_r) || \
+          (PATH.g_copy[1].u_copy.value_r != PATH.g_copy[2].u_copy.value_r)) \
+        fail($sformatf("copy %0d of %s not repaired", copy, `"PATH`")); \
+    end
+
+  localparam int unsigned UPSET_TARGETS = 11;
+
+  int upset_count;
+
+  task automatic upset(input int target, input int copy, input int bit_index);
+    int voted;
+    @(negedge clk);
+    #0.3;
+    case (target)
+      0: `TB_FLIP_COPY(u_dut.u_pol, 1)
+      1: `TB_FLIP_COPY(u_dut.u_acked, SEQ_W)
+      2: `TB_FLIP_COPY(u_dut.u_high, SEQ_W)
+      3: `TB_FLIP_COPY(u_dut.u_next_seq, SEQ_W)
+      4: `TB_FLIP_COPY(u_dut.u_last_sent, SEQ_W)
+      5: `TB_FLIP_COPY(u_dut.u_done, SEQ_W)
+      6: `TB_FLIP_COPY(u_dut.u_fill_seq, SEQ_W)
+      7: `TB_FLIP_COPY(u_dut.u_fill_count, FRAME_LEN_W)
+      8: `TB_FLIP_COPY(u_dut.u_send.u_gen_seq, SEQ_W)
+      9: `TB_FLIP_COPY(u_dut.u_send.u_gen_kind, 2)
+      default: `TB_FLIP_COPY(u_dut.u_send.u_gen_index, SLOT_WORD_W)
+    endcase
+    upset_count++;
+  endtask
+
   // Measure NACK to RETRY and to the resent START
   task automatic measure_retry(input int lane_count, input string label);
+    int bubbles_before;
     lanes           = lane_count;
     mac_len_mode    = 0;
     corrupt_per_mille = 0;
@@ -807,12 +853,15 @@ module tb_retry_tx;
     t_retry_req     = -1;
     t_resent_start  = -1;
     measuring       = 1'b1;
+    bubbles_before  = bubbles;
     partner_error();
     step(60);
     measuring = 1'b0;
     expect_true(t_nack_in > 0 && t_retry_req > 0 && t_resent_start > 0,
                 $sformatf("%s: NACK in at %0d, RETRY requested +%0d, resent START +%0d cycles",
                           label, t_nack_in, t_retry_req - t_nack_in, t_resent_start - t_nack_in));
+    expect_true(bubbles == bubbles_before,
+                $sformatf("%s: no idle word inside the resent frame", label));
     mac_enable = 1'b0;
     wait_drained();
   endtask
@@ -1049,7 +1098,37 @@ module tb_retry_tx;
     wait_drained();
     expect_true(errors == 0, "delivery exactly once across resumes");
 
-    // Credit resync hold on the frame that the NACK sends back
+    // Protocol model counterexample: repeated INIT request ends a later exchange. The
+    // sender resumes a second time from a last good field that has gone stale.
+    $display("[%0d] test: repeated INIT request ends a later exchange", cycle);
+    mac_enable = 1'b1;
+    mac_len_mode = 1;
+    for (int round = 0; round < 4; round++) begin
+      step(int'($urandom_range(200, 600)));
+      field = {p_q, p_g};
+      for (int exchange = 0; exchange < 2; exchange++) begin
+        @(negedge clk);
+        link_up = 1'b0;
+        rev_slow = {};
+        rev_fast = {};
+        in_frame = 1'b0;
+        idle_open = 1'b0;
+        p_in_frame = 1'b0;
+        step(int'($urandom_range(5, 30)));
+        @(negedge clk);
+        resume_valid = 1'b1;
+        resume_field = field;
+        @(negedge clk);
+        resume_valid = 1'b0;
+        link_up = 1'b1;
+        step(int'($urandom_range(10, 120)));
+      end
+    end
+    mac_enable = 1'b0;
+    wait_drained();
+    expect_true(errors == 0, "stale second resume: every frame delivered once and in order");
+
+    // Credit resync hold on the frame that the NACK sends back    // Credit resync hold on the frame that the NACK sends back
     $display("[%0d] test: credit resync hold", cycle);
     mac_enable = 1'b1;
     mac_len_mode = 0;
@@ -1121,6 +1200,34 @@ module tb_retry_tx;
                nack_ignored_count, stale_acks, bubbles);
     end
     loss_per_mille = 0;
+
+    // Single upsets of every tripled register in mid traffic with errors
+    $display("[%0d] test: single upsets of the tripled registers", cycle);
+    upset_count = 0;
+    t0 = p_delivered;
+    count_before = p_episodes;
+    for (int phase = 0; phase < 4; phase++) begin
+      lanes             = (phase == 1) ? 1 : 4;
+      mac_len_mode      = phase % 3;
+      rev_latency       = 10;
+      rev_spread        = 20;
+      corrupt_per_mille = 3;
+      mac_enable        = 1'b1;
+      for (int round = 0; round < 2 * int'(UPSET_TARGETS); round++) begin
+        step(int'($urandom_range(20, 400)));
+        upset(round % int'(UPSET_TARGETS), int'($urandom_range(0, 2)),
+              int'($urandom_range(0, 7)));
+      end
+      mac_enable        = 1'b0;
+      corrupt_per_mille = 0;
+      wait_drained(40_000);
+      $display("[%0d]   phase %0d lanes %0d: %0d upsets, delivered %0d, episodes %0d", cycle,
+               phase, lanes, upset_count, p_delivered, p_episodes);
+    end
+    expect_true(upset_count == 8 * int'(UPSET_TARGETS) && p_delivered - t0 > 300 &&
+                p_episodes > count_before && errors == 0,
+                $sformatf("%0d upsets, %0d frames delivered once and in order, %0d episodes",
+                          upset_count, p_delivered - t0, p_episodes - count_before));
 
     // Restart in mid traffic
     $display("[%0d] test: restart in mid traffic", cycle);
