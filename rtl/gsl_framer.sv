@@ -260,13 +260,18 @@ module gsl_framer
     $onehot0({o_frame_ready, o_retry_sent, o_nack_sent, o_ack_sent, o_fct_sent, o_init_sent}))
     else $error("two sources served by one pull");
 
-  a_nack_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_nack_req && !o_nack_sent |=> i_nack_req && $stable(i_nack_field))
-    else $error("NACK request dropped or changed before it was sent");
+  // The retry receiver withdraws a waiting NACK at the switch, a restart or a resume, and
+  // replaces it when a new episode starts, so only the NACK word itself is checked
+  a_nack_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_nack_sent |=> gsl_ctrl_type(o_word) == CW_NACK &&
+                    o_word.d[23:16] == $past(i_nack_field))
+    else $error("NACK word does not carry the requested field");
 
-  a_ack_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ack_req && !o_ack_sent |=> i_ack_req && $stable(i_ack_field))
-    else $error("ACK request dropped or changed before it was sent");
+  // An ACK waiting for a slot carries the newest good frame and is withdrawn by an error
+  a_ack_forward : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ack_req && !o_ack_sent && i_link_up |=>
+      !i_ack_req || ((SEQ_W'(i_ack_field) - SEQ_W'($past(i_ack_field))) <= SEQ_W'(RETRY_SLOTS)))
+    else $error("ACK request moved backwards before it was sent");
 
   a_fct_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fct_req && !o_fct_sent |=> i_fct_req && $stable(i_fct_vc) && $stable(i_fct_count))

@@ -72,10 +72,12 @@ module gsl_vc_tx
   logic [VC_COUNT_W-1:0]     grant_ptr_r;
   logic [VC_COUNT_W-1:0]     stream_ptr_r;
   logic [VC_COUNT_W-1:0]     release_ptr_r;
+  logic [VC_COUNT_W-1:0]     free_ptr_r;
   logic [VC_COUNT_W-1:0]     wr_ptr_nxt;
   logic [VC_COUNT_W-1:0]     grant_ptr_nxt;
   logic [VC_COUNT_W-1:0]     stream_ptr_nxt;
   logic [VC_COUNT_W-1:0]     release_ptr_nxt;
+  logic [VC_COUNT_W-1:0]     free_ptr_nxt;
   logic [VC_COUNT_W-1:0]     used_nxt;
   logic [VC_COUNT_W-1:0]     used;
 
@@ -213,10 +215,18 @@ module gsl_vc_tx
       grant_ptr_nxt  = release_ptr_nxt;
       stream_ptr_nxt = release_ptr_nxt;
     end
-    used_nxt = wr_ptr_nxt - release_ptr_nxt;
+    used_nxt = wr_ptr_nxt - free_ptr_r;
   end
 
-  assign used = wr_ptr_r - release_ptr_r;
+  // Free released words only once they have been read. The send side may start a frame
+  // while the fill is still reading it, so the release point can run ahead of the reads.
+  always_comb begin
+    free_ptr_nxt = release_ptr_r;
+    if ((release_ptr_r - free_ptr_r) > (stream_ptr_r - free_ptr_r)) free_ptr_nxt = stream_ptr_r;
+    if (i_restart || purging) free_ptr_nxt = release_ptr_nxt;
+  end
+
+  assign used = wr_ptr_r - free_ptr_r;
   assign room = (32'(used_nxt) + ROOM_SLACK <= CAPACITY);
 
   // Track the latest packet end against the grant and release points
@@ -246,6 +256,7 @@ module gsl_vc_tx
       grant_ptr_r      <= '0;
       stream_ptr_r     <= '0;
       release_ptr_r    <= '0;
+      free_ptr_r       <= '0;
       last_end_r       <= '0;
       end_pending_r    <= 1'b0;
       end_live_r       <= 1'b0;
@@ -258,6 +269,7 @@ module gsl_vc_tx
       grant_ptr_r   <= grant_ptr_nxt;
       stream_ptr_r  <= stream_ptr_nxt;
       release_ptr_r <= release_ptr_nxt;
+      free_ptr_r    <= free_ptr_nxt;
       last_end_r    <= last_end_nxt;
       end_pending_r <= end_pending_nxt;
       end_live_r    <= end_live_nxt;
@@ -313,7 +325,8 @@ module gsl_vc_tx
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((grant_ptr_r - release_ptr_r) <= (wr_ptr_r - release_ptr_r)) &&
-    ((stream_ptr_r - release_ptr_r) <= (grant_ptr_r - release_ptr_r)));
+    ((release_ptr_r - free_ptr_r) <= (grant_ptr_r - free_ptr_r)) &&
+    ((stream_ptr_r - free_ptr_r) <= (grant_ptr_r - free_ptr_r)));
 
   a_grant_within_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

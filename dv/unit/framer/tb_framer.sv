@@ -260,6 +260,8 @@ module tb_framer;
   int          detected;
   int          must_detect;
   int          init_withdrawn;
+  int          ack_moved;
+  int          nack_withdrawn;
   int          last_progress_cycle;
 
   function automatic void fail(input string msg);
@@ -526,6 +528,7 @@ module tb_framer;
   bit fct_drop;
   bit init_drop;
   bit init_gap;
+  bit ack_gap;
 
   // Source and requesters, driven away from the sampling edge
   always @(negedge clk) begin
@@ -550,6 +553,20 @@ module tb_framer;
         fct_count = $urandom();
       end
       if (init_drop) init_req = 1'b0;
+
+      // The retry receiver moves a waiting ACK on to the newest good frame or withdraws it
+      // on an error, and withdraws a waiting NACK at the switch, a restart or a resume
+      ack_gap = 1'b0;
+      if (ack_req && !ack_drop && $urandom_range(19, 0) == 0) begin
+        ack_gap = ($urandom_range(3, 0) == 0);
+        if (ack_gap) ack_req = 1'b0;
+        else ack_field = {ack_field[7], 7'(ack_field[6:0] + 7'($urandom_range(4, 1)))};
+        ack_moved++;
+      end
+      if (nack_req && !nack_drop && $urandom_range(49, 0) == 0) begin
+        nack_req = 1'b0;
+        nack_withdrawn++;
+      end
 
       // Link control withdraws an INIT of an abandoned handshake now and then
       init_gap = 1'b0;
@@ -607,7 +624,7 @@ module tb_framer;
         nack_req = 1'b1;
         nack_field = $urandom();
       end
-      if (!ack_req && $urandom_range(rate_ack, 0) == 0) begin
+      if (!ack_req && !ack_gap && $urandom_range(rate_ack, 0) == 0) begin
         ack_req = 1'b1;
         ack_field = $urandom();
       end
@@ -1253,7 +1270,8 @@ module tb_framer;
     $display("[%0d]   RETRY %0d NACK %0d ACK %0d FCT %0d INIT %0d sent (%0d withdrawn), SIF %0d,",
              cycle, ctrl_sent[T_RETRY], ctrl_sent[T_NACK], ctrl_sent[T_ACK], ctrl_sent[T_FCT],
              ctrl_sent[T_INIT], init_withdrawn, sif_seen);
-    $display("[%0d]   IDLE inside frames %0d", cycle, idle_in_frame);
+    $display("[%0d]   IDLE inside frames %0d, waiting ACKs moved %0d, NACKs withdrawn %0d", cycle,
+             idle_in_frame, ack_moved, nack_withdrawn);
   endtask
 
   // Directed frames of the specification's worked examples
@@ -1329,6 +1347,8 @@ module tb_framer;
     must_detect = 0;
     detected = 0;
     init_withdrawn = 0;
+    ack_moved = 0;
+    nack_withdrawn = 0;
     max_gap = 20;
     rate_nack = 400;
     rate_ack = 150;
@@ -1465,6 +1485,7 @@ module tb_framer;
     pull_on = 1'b0;
     wait_cycles(100);
     if (chan.size() > 0) fail("channel not drained");
+    if (ack_moved == 0 || nack_withdrawn == 0) fail("no waiting ACK moved or NACK withdrawn");
     report("final");
     $display("PASS: tb_framer");
     $finish;

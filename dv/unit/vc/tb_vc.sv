@@ -414,6 +414,7 @@ module tb_vc;
   int          frames_sent;
   int          frames_rejected;
   int          frames_aborted;
+  int          early_releases;
 
   frame_c      sending;
   int          send_index;
@@ -748,7 +749,28 @@ module tb_vc;
         send_state = SEND_IDLE;
       end
     endcase
+
+    // Start a frame on the link while its fill is still streaming, as cut-through does
+    if (!sdf_driven && (filling != null) && !filling.sent_once && ($urandom_range(0, 3) == 0) &&
+        !unsent_before(filling.vc)) begin
+      sdf_driven = 1'b1;
+      sdf_sent  <= 1'b1;
+      sdf_first <= 1'b1;
+      sdf_bcast <= 1'b0;
+      sdf_vc    <= VC_W'(filling.vc);
+      released_words[filling.vc] += grants[0].len;
+      filling.sent_once = 1'b1;
+      early_releases++;
+    end
   endtask
+
+  // Frames of a VC are released in grant order, so an early start waits for older frames
+  function automatic bit unsent_before(input int vc);
+    foreach (link_queue[i]) begin
+      if ((link_queue[i].vc == vc) && !link_queue[i].rogue && !link_queue[i].sent_once) return 1;
+    end
+    return 0;
+  endfunction
 
   // Bit-error injection straight into the RAM arrays
   logic                  inject_valid;
@@ -820,7 +842,7 @@ module tb_vc;
         automatic packet_c packet;
         if (on_rx) region = int'(rx_commit_ptr[vc] - rx_read_ptr[vc]) & 9'h1FF;
         else region = int'(tx_write_ptr[vc] - tx_stream_ptr[vc]) & 9'h1FF;
-        make_double = ($urandom_range(0, 9) == 0) && (cycle < DOUBLE_LAST_CYCLE) &&
+        make_double = ($urandom_range(0, on_rx ? 3 : 9) == 0) && (cycle < DOUBLE_LAST_CYCLE) &&
           (on_rx ? (rx_doubles_done < RX_DOUBLES) : (tx_doubles_done < TX_DOUBLES));
         if (region > 3) begin
           offset   = $urandom_range(2, region - 1);
@@ -971,6 +993,7 @@ module tb_vc;
     frames_sent       = 0;
     frames_rejected   = 0;
     frames_aborted    = 0;
+    early_releases    = 0;
     stable_cycles     = 0;
     restart_request   = 1'b0;
     restart_done      = 1'b0;
@@ -1013,6 +1036,11 @@ module tb_vc;
              fct_longest_gap);
     $display("Longest fill start %0d cycles, credit violations %0d", fill_max_latency,
              violation_events);
+    $display("Frames started while still filling %0d", early_releases);
+    if (early_releases == 0) begin
+      errors++;
+      $display("FAIL: no frame started while its fill was streaming");
+    end
     for (int vc = 0; vc < NUM_VC; vc++) begin
       if (expected[vc].size() != 0) begin
         errors++;
