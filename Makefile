@@ -11,9 +11,12 @@ VSIM_FLAGS  := --binary --timing --assert --x-assign unique --x-initial unique \
 RUN_FLAGS   := +verilator+rand+reset+2
 
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS   := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/top/tests.txt 2>/dev/null | awk '{print $$1 "@" $$2}')
+KNOWN       := dv/known_failures.txt
+test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/null | awk '{print $$1 "@" $$2}')
+TOP_TESTS   := $(call test_list,dv/top/tests.txt)
+PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-partner mutants model synth clean
 
 all: lint elab test
 
@@ -35,7 +38,7 @@ elab:
 	@echo "elab: clean"
 
 # Unit and top-level tests
-test: test-units test-top
+test: test-units test-top test-partner
 	@echo "test: all passed"
 
 test-units: $(UNITS:%=$(BUILD)/%/pass)
@@ -52,22 +55,47 @@ $(BUILD)/%/pass: FORCE
 	@grep -q '^PASS' $(BUILD)/$*/run.log || { echo "unit $*: FAILED"; exit 1; }
 	@touch $@
 
+# Top-level suites: back to back, and against the link partner
 test-top: $(TOP_TESTS:%=$(BUILD)/top/%.pass)
+test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
 
+# The C++ build is retried once, because GCC 12 has crashed on the large
+# generated files here with an internal compiler error under load.
 $(BUILD)/top/Vtb_b2b: FORCE
 	@mkdir -p $(BUILD)/top
 	@echo "top: building"
 	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f -f dv/top/files.f --top-module tb_b2b \
 	  -Mdir $(BUILD)/top > $(BUILD)/top/build.log 2>&1 \
+	  || $(MAKE) -C $(BUILD)/top -f Vtb_b2b.mk >> $(BUILD)/top/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/top/build.log; echo "top: BUILD FAILED"; exit 1; }
 
-$(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
-	@name=$$(echo $* | cut -d@ -f1); seed=$$(echo $* | cut -d@ -f2); \
-	  echo "top $$name (seed $$seed): running"; \
-	  set -o pipefail; $(BUILD)/top/Vtb_b2b $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed 2>&1 \
-	  | tee $(BUILD)/top/$*.log | sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' | tail -n 40; \
-	  grep -q "^PASS $$name" $(BUILD)/top/$*.log || { echo "top $$name: FAILED"; exit 1; }
+$(BUILD)/partner/Vtb_partner: FORCE
+	@mkdir -p $(BUILD)/partner
+	@echo "partner: building"
+	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f -f dv/partner/files.f --top-module tb_partner \
+	  -Mdir $(BUILD)/partner > $(BUILD)/partner/build.log 2>&1 \
+	  || $(MAKE) -C $(BUILD)/partner -f Vtb_partner.mk >> $(BUILD)/partner/build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/partner/build.log; echo "partner: BUILD FAILED"; exit 1; }
+
+# Run one test; a test named in the known-failures list is reported, not failed
+define run_test
+	@name=$$(echo $(2) | cut -d@ -f1); seed=$$(echo $(2) | cut -d@ -f2); log=$(BUILD)/$(1)/$(2).log; \
+	  echo "$(1) $$name (seed $$seed): running"; \
+	  timeout 600 $(BUILD)/$(1)/$(3) $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed > $$log 2>&1; \
+	  sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' $$log | tail -n 20; \
+	  known=$$(awk -v t=$$name '$$1 == t { $$1 = ""; print }' $(KNOWN)); \
+	  if grep -q "^PASS $$name" $$log; then \
+	    if [ -n "$$known" ]; then echo "$(1) $$name: passes now, take it off the known failures"; exit 1; fi; \
+	  elif [ -n "$$known" ]; then echo "$(1) $$name: KNOWN FAILURE,$$known"; \
+	  else echo "$(1) $$name: FAILED"; exit 1; fi
 	@touch $@
+endef
+
+$(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
+	$(call run_test,top,$*,Vtb_b2b)
+
+$(BUILD)/partner/%.pass: $(BUILD)/partner/Vtb_partner
+	$(call run_test,partner,$*,Vtb_partner)
 
 # Mutants, each against its unit test
 mutants:

@@ -950,9 +950,13 @@ Block reset clears T and leaves PT unset. Entering INIT flips T if a handshake
 has gone up with the current T, clears the handshake flags (partner seen,
 partner fresh, acknowledge received, acknowledge sent) and sends an INIT word
 at once. A side that enters INIT twice without going up therefore keeps its
-toggle. An INIT word whose toggle
-equals a set PT belongs to a handshake that has already gone up, and it is
-stale.
+toggle. An INIT word whose toggle equals a set PT belongs to a handshake that
+has already gone up, and it is stale, with two exceptions. An INIT with
+acknowledge 0 is never stale, and neither is a later INIT whose toggle matches
+one already taken in the current exchange. Words arrive in order, so neither
+can be the tail of an old handshake, and without the first exception a partner
+whose block reset happened to give it the toggle in PT would go up on your
+acknowledges while you ignore its fresh INIT words.
 
 .. list-table::
    :header-rows: 1
@@ -989,13 +993,25 @@ stale.
    * - INIT
      - INIT time-out since entering INIT or since the last time-out
      - Flip T, unset PT and clear the handshake flags, so the next INIT starts
-       a new exchange with acknowledge 0.
+       a new exchange with acknowledge 0. If partner fresh was set, set fresh,
+       because the partner may already have restarted.
+     - INIT
+   * - INIT
+     - INIT with fresh 0 from a partner that was fresh in this exchange
+     - The partner has already gone up and restarted. Handle it as a time-out
+       and set fresh, so both sides restart again.
      - INIT
    * - UP
-     - INIT received that is not stale
+     - INIT with acknowledge 0 received that is not stale
      - The partner has started a new handshake. Enter INIT and take the INIT
        as received, so the INIT sent at once has acknowledge 1.
      - INIT
+   * - UP
+     - INIT with acknowledge 1 and a new toggle
+     - Ignore it. Only an INIT with acknowledge 0 starts a new handshake,
+       because two time-outs that cross would otherwise make both sides go up
+       and start again forever.
+     - UP
    * - UP
      - Stale INIT received
      - Ignore it. It is the tail of the handshake just finished.
@@ -1006,7 +1022,8 @@ stale.
      - INIT
    * - any
      - Lanes lost, or ``link_enable`` cleared
-     - None. Fresh is kept.
+     - Fresh is kept, and set if partner fresh was set in the exchange given
+       up.
      - DOWN
    * - any
      - Link soft reset

@@ -327,9 +327,10 @@ module gsl_framer
     i_pull && out_in_frame_r |-> !out_is_sif)
     else $error("SIF sent inside a frame");
 
+  // With nothing to resend, or a resend held for credit, idle words follow RETRY
   a_retry_then_start : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    i_pull && out_after_retry_r |-> out_is_start)
-    else $error("RETRY not followed by the resent START");
+    i_pull && out_after_retry_r |-> out_is_start || out_is_ctrl)
+    else $error("RETRY followed by a word of an aborted frame");
 
   c_idle_in_frame : cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_pull && out_in_frame_r && out_is_idle);
@@ -339,7 +340,8 @@ module gsl_framer
     else $error("frame item out of order");
 
   a_start_after_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pull && i_link_up && resend_due_r |-> o_frame_ready && i_frame_kind == FI_START)
+    i_pull && i_link_up && resend_due_r && i_frame_valid |->
+      o_frame_ready && i_frame_kind == FI_START)
     else $error("RETRY not followed by the resent START");
 
   a_retry_arms_resend : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,8 +33,8 @@ module gsl_link_ctrl
   output logic                    o_resync
 );
 
-  localparam int unsigned INIT_TIMEOUT_INTERVALS = 16;
-  localparam int unsigned TIMEOUT_W = $clog2(INIT_TIMEOUT_INTERVALS + 1);
+  localparam int unsigned TIMEOUT_SHIFT = 4;
+  localparam int unsigned TIMEOUT_W = TIMER_W + TIMEOUT_SHIFT;
 
   typedef enum logic [1:0] {
     ST_DOWN,
@@ -50,6 +50,16 @@ module gsl_link_ctrl
   logic                      resync_r;
   logic                      resync_nxt;
 
+  // Exchange toggles
+  logic                      toggle_r;
+  logic                      toggle_nxt;
+  logic                      toggle_used_r;
+  logic                      toggle_used_nxt;
+  logic                      up_toggle_valid_r;
+  logic                      up_toggle_valid_nxt;
+  logic                      up_toggle_r;
+  logic                      up_toggle_nxt;
+
   // Handshake flags
   logic                      seen_r;
   logic                      seen_nxt;
@@ -61,6 +71,8 @@ module gsl_link_ctrl
   logic                      ack_tx_nxt;
   logic [SEQ_FIELD_W-1:0]    partner_good_r;
   logic [SEQ_FIELD_W-1:0]    partner_good_nxt;
+  logic                      partner_toggle_r;
+  logic                      partner_toggle_nxt;
 
   // INIT requests and timers
   logic                      req_r;
@@ -69,6 +81,7 @@ module gsl_link_ctrl
   logic [CTRL_FIELD_W-1:0]   req_field_nxt;
   logic                      send_now_r;
   logic                      send_now_nxt;
+  logic                      send_now_keep;
   logic [TIMER_W-1:0]        timer_r;
   logic [TIMER_W-1:0]        timer_nxt;
   logic [TIMEOUT_W-1:0]      timeout_r;
@@ -85,67 +98,99 @@ module gsl_link_ctrl
   logic                      lanes_ok;
   logic                      rx_fresh;
   logic                      rx_ack;
+  logic                      rx_toggle;
+  logic                      rx_stale;
+  logic                      rx_live;
+  logic                      rx_new;
   logic                      sent_now;
-  logic                      new_episode;
-  logic                      take_init;
-  logic                      periodic_due;
-  logic                      timeout_step;
+  logic                      sent_ack;
+  logic                      timeout_due;
+  logic                      complete;
+  logic                      enter;
+  logic                      take;
   logic                      timeout_hit;
+  logic                      go_up;
+  logic                      restart_due;
 
-  assign lanes_ok = i_link_enable && i_lanes_up;
-  assign rx_fresh = i_init_field[INIT_FRESH_BIT];
-  assign rx_ack   = i_init_field[INIT_ACK_BIT];
-  assign sent_now = req_r && i_init_sent;
+  assign lanes_ok  = i_link_enable && i_lanes_up;
+  assign rx_fresh  = i_init_field[INIT_FRESH_BIT];
+  assign rx_ack    = i_init_field[INIT_ACK_BIT];
+  assign rx_toggle = i_init_field[INIT_TOGGLE_BIT];
+  assign sent_now  = req_r && i_init_sent;
+  assign sent_ack  = sent_now && req_field_r[INIT_ACK_BIT];
 
-  // Count INIT intervals while the partner is seen
-  assign periodic_due = (timer_r == '0) && !sent_now;
-  assign timeout_step = (state_r == ST_INIT) && seen_r && !req_r && periodic_due &&
-                        (timeout_r != TIMEOUT_W'(INIT_TIMEOUT_INTERVALS));
-  assign timeout_hit  = (state_r == ST_INIT) && !new_episode && seen_r && !take_init &&
-                        (timeout_r == TIMEOUT_W'(INIT_TIMEOUT_INTERVALS));
+  // Flag INIT words of a handshake that has already gone up. Words arrive in order, so every
+  // word with acknowledge 0 of such a handshake arrived before its acknowledges. A word with
+  // acknowledge 0 is therefore never stale, and neither is a later word with the toggle of one
+  // taken in this exchange. This lets a partner whose block reset gave it the toggle in PT
+  // through at once.
+  assign rx_stale = up_toggle_valid_r && (rx_toggle == up_toggle_r) && rx_ack &&
+                    !(state_r == ST_INIT && seen_r && (rx_toggle == partner_toggle_r));
+  assign rx_live  = i_init_valid && !rx_stale;
+
+  // Start a new handshake in UP only on acknowledge 0. Taking an acknowledge there would send
+  // one back and go up at once with a flipped toggle, which the partner takes the same way, so
+  // two sides whose time-outs crossed would pass the link between them forever.
+  assign rx_new = i_init_valid && !rx_ack;
+
+  // Treat a fresh partner that turns up not fresh as a time-out, because it has restarted
+  assign timeout_due = (state_r == ST_INIT) &&
+                       ((timeout_r == '0) || (rx_live && partner_fresh_r && !rx_fresh));
+  assign complete    = (ack_rx_r || (rx_live && rx_ack)) && (ack_tx_r || sent_ack);
 
   // Build an INIT field
-  function automatic logic [CTRL_FIELD_W-1:0] init_field(input logic resync, input logic ack,
-                                                          input logic fresh,
+  function automatic logic [CTRL_FIELD_W-1:0] init_field(input logic toggle, input logic resync,
+                                                          input logic ack, input logic fresh,
                                                           input logic [SEQ_FIELD_W-1:0] good);
     logic [CTRL_FIELD_W-1:0] field;
     field                  = CTRL_FIELD_W'(good);
     field[INIT_FRESH_BIT]  = fresh;
     field[INIT_ACK_BIT]    = ack;
     field[INIT_RESYNC_BIT] = resync;
+    field[INIT_TOGGLE_BIT] = toggle;
     return field;
   endfunction
 
-  // Link state machine
+  // Pick the events of this cycle
   always_comb begin
     state_nxt   = state_r;
-    fresh_nxt   = fresh_r;
     resync_nxt  = resync_r;
-    new_episode = 1'b0;
-    take_init   = 1'b0;
+    enter       = 1'b0;
+    take        = 1'b0;
+    timeout_hit = 1'b0;
+    go_up       = 1'b0;
 
     unique case (state_r)
       ST_DOWN: begin
         if (lanes_ok) begin
-          state_nxt   = ST_INIT;
-          new_episode = 1'b1;
+          state_nxt = ST_INIT;
+          enter     = 1'b1;
         end
       end
 
       ST_INIT: begin
-        take_init = i_init_valid;
+        if (complete && !timeout_due) begin
+          go_up = 1'b1;
+          take  = rx_live;
+        end else if (timeout_due) begin
+          // The time-out unsets the partner's toggle, so no INIT of this cycle is stale
+          timeout_hit = 1'b1;
+          take        = i_init_valid;
+        end else begin
+          take = rx_live;
+        end
       end
 
       ST_UP: begin
         if (i_credit_violation) begin
-          resync_nxt  = 1'b1;
-          state_nxt   = ST_INIT;
-          new_episode = 1'b1;
-        end else if (i_init_valid && !rx_ack) begin
-          // The partner started a new handshake, so join it with this INIT already taken
-          state_nxt   = ST_INIT;
-          new_episode = 1'b1;
-          take_init   = 1'b1;
+          resync_nxt = 1'b1;
+          state_nxt  = ST_INIT;
+          enter      = 1'b1;
+          take       = rx_new;
+        end else if (rx_new) begin
+          state_nxt = ST_INIT;
+          enter     = 1'b1;
+          take      = 1'b1;
         end
       end
 
@@ -154,133 +199,179 @@ module gsl_link_ctrl
       end
     endcase
 
-    // Soft reset wins over an INIT received in the same cycle
+    // Let a soft reset win over an INIT and a completion in the same cycle
     if (i_soft_reset) begin
-      fresh_nxt = 1'b1;
-      take_init = 1'b0;
-      if (state_r != ST_DOWN) begin
-        state_nxt   = ST_INIT;
-        new_episode = 1'b1;
-      end
+      take        = 1'b0;
+      go_up       = 1'b0;
+      timeout_hit = 1'b0;
+      state_nxt   = ST_INIT;
+      enter       = 1'b1;
     end
 
     if (!lanes_ok) begin
       state_nxt   = ST_DOWN;
-      new_episode = 1'b0;
-      take_init   = 1'b0;
+      enter       = 1'b0;
+      take        = 1'b0;
+      go_up       = 1'b0;
+      timeout_hit = 1'b0;
     end
+
+    if (go_up) state_nxt = ST_UP;
   end
 
-  // Handshake flags
+  // Update toggles and handshake flags
   always_comb begin
-    seen_nxt          = seen_r;
-    partner_fresh_nxt = partner_fresh_r;
-    ack_rx_nxt        = ack_rx_r;
-    ack_tx_nxt        = ack_tx_r || (sent_now && req_field_r[INIT_ACK_BIT]);
-    partner_good_nxt  = partner_good_r;
-    send_now_nxt      = send_now_r && !sent_now;
-    timeout_nxt       = timeout_r + TIMEOUT_W'(timeout_step);
+    fresh_nxt           = fresh_r || i_soft_reset;
+    toggle_nxt          = toggle_r;
+    toggle_used_nxt     = toggle_used_r;
+    up_toggle_valid_nxt = up_toggle_valid_r;
+    up_toggle_nxt       = up_toggle_r;
+    seen_nxt            = seen_r;
+    partner_fresh_nxt   = partner_fresh_r;
+    ack_rx_nxt          = ack_rx_r;
+    ack_tx_nxt          = ack_tx_r || sent_ack;
+    partner_good_nxt    = partner_good_r;
+    partner_toggle_nxt  = partner_toggle_r;
+    send_now_nxt        = send_now_r;
+    restart_due         = 1'b0;
 
-    if (new_episode) begin
+    // A fresh partner may already have restarted when its handshake is abandoned or when its
+    // fresh bit drops, so turn fresh and make it restart again together with this side.
+    if (partner_fresh_r && (timeout_hit || state_nxt == ST_DOWN)) begin
+      fresh_nxt = 1'b1;
+    end
+
+    // Flip the toggle once a handshake went up with it
+    if (enter && toggle_used_r) begin
+      toggle_nxt      = !toggle_r;
+      toggle_used_nxt = 1'b0;
+    end
+
+    if (timeout_hit) begin
+      toggle_nxt          = !toggle_r;
+      toggle_used_nxt     = 1'b0;
+      up_toggle_valid_nxt = 1'b0;
+    end
+
+    // Clear the handshake and send at once on entry
+    if (enter || timeout_hit || state_nxt == ST_DOWN) begin
       seen_nxt          = 1'b0;
       partner_fresh_nxt = 1'b0;
       ack_rx_nxt        = 1'b0;
       ack_tx_nxt        = 1'b0;
-      send_now_nxt      = 1'b0;
-      timeout_nxt       = '0;
+      send_now_nxt      = enter;
     end
 
-    if (take_init) begin
-      seen_nxt          = 1'b1;
-      partner_fresh_nxt = partner_fresh_nxt || rx_fresh;
-      ack_rx_nxt        = ack_rx_nxt || rx_ack;
-      partner_good_nxt  = i_init_field[SEQ_FIELD_W-1:0];
-      if (!seen_r || new_episode) begin
-        send_now_nxt = 1'b1;
-        timeout_nxt  = '0;
-      end
+    // Take a received INIT
+    if (take) begin
+      if (!seen_nxt) send_now_nxt = 1'b1;
+      seen_nxt           = 1'b1;
+      partner_fresh_nxt  = partner_fresh_nxt || rx_fresh;
+      ack_rx_nxt         = ack_rx_nxt || rx_ack;
+      partner_good_nxt   = i_init_field[SEQ_FIELD_W-1:0];
+      partner_toggle_nxt = rx_toggle;
     end
 
-    // Give up a handshake whose last INIT was lost, so the partner joins a new one. A side
-    // that saw a fresh partner also turns fresh, because that partner may have restarted already.
-    if (timeout_hit) begin
-      seen_nxt     = 1'b0;
-      ack_rx_nxt   = 1'b0;
-      ack_tx_nxt   = 1'b0;
-      send_now_nxt = 1'b0;
-      timeout_nxt  = '0;
+    // Go up and remember the partner's toggle
+    if (go_up) begin
+      restart_due         = fresh_r || partner_fresh_nxt;
+      fresh_nxt           = 1'b0;
+      toggle_used_nxt     = 1'b1;
+      up_toggle_valid_nxt = 1'b1;
+      up_toggle_nxt       = partner_toggle_nxt;
+      partner_fresh_nxt   = 1'b0;
+      send_now_nxt        = 1'b0;
     end
   end
 
-  // Come up once acknowledges went both ways
+  assign restart_nxt = go_up && restart_due;
+  assign resume_nxt  = go_up && !restart_due;
+
+  // Count the INIT interval and the time-out
   always_comb begin
-    if (state_r == ST_INIT && state_nxt == ST_INIT && !new_episode && ack_rx_nxt && ack_tx_nxt &&
-        seen_nxt) begin
-      restart_nxt = fresh_r || partner_fresh_nxt;
-      resume_nxt  = !(fresh_r || partner_fresh_nxt);
-    end else begin
-      restart_nxt = 1'b0;
-      resume_nxt  = 1'b0;
+    timer_nxt   = timer_r;
+    timeout_nxt = timeout_r;
+
+    if (sent_now) begin
+      timer_nxt = i_init_interval;
+    end else if (timer_r != '0) begin
+      timer_nxt = timer_r - 1'b1;
+    end
+
+    if (enter || timeout_hit) begin
+      timeout_nxt = {i_init_interval, TIMEOUT_SHIFT'(0)};
+    end else if (state_r == ST_INIT && timeout_r != '0) begin
+      timeout_nxt = timeout_r - 1'b1;
     end
   end
 
-  // INIT requests, only in INIT and never across an episode
+  // Request INIT words, withdrawing one whose handshake was left
   always_comb begin
     req_nxt       = req_r && !i_init_sent;
     req_field_nxt = req_field_r;
-    timer_nxt     = timer_r;
 
-    if (timer_r != '0) timer_nxt = timer_r - 1'b1;
-    if (sent_now) timer_nxt = i_init_interval;
+    if (enter || timeout_hit || state_nxt != ST_INIT) begin
+      req_nxt = 1'b0;
+    end
 
-    if (new_episode || timeout_hit || state_nxt != ST_INIT || restart_nxt || resume_nxt) begin
-      // Withdraw an INIT not yet sent, because its fields belong to the old handshake
-      req_nxt   = 1'b0;
-      timer_nxt = '0;
-    end else if (!req_nxt && (periodic_due || send_now_nxt)) begin
+    // A withdrawn word must leave the request low for a cycle before the next field
+    if (state_nxt == ST_INIT && (!req_r || i_init_sent) &&
+        (send_now_nxt || (timer_r == '0 && !sent_now))) begin
       req_nxt       = 1'b1;
-      req_field_nxt = init_field(resync_r, seen_nxt, fresh_r, i_last_good);
+      req_field_nxt = init_field(toggle_nxt, resync_nxt, seen_nxt, fresh_nxt, i_last_good);
     end
   end
 
+  // Clear the at-once request when it is formed
+  assign send_now_keep = send_now_nxt && !(req_nxt && (!req_r || i_init_sent));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= ST_DOWN;
-      fresh_r         <= 1'b1;
-      resync_r        <= 1'b0;
-      seen_r          <= 1'b0;
-      partner_fresh_r <= 1'b0;
-      ack_rx_r        <= 1'b0;
-      ack_tx_r        <= 1'b0;
-      partner_good_r  <= '0;
-      req_r           <= 1'b0;
-      req_field_r     <= '0;
-      send_now_r      <= 1'b0;
-      timer_r         <= '0;
-      timeout_r       <= '0;
-      restart_r       <= 1'b0;
-      resume_r        <= 1'b0;
-      resync_pulse_r  <= 1'b0;
-      link_up_r       <= 1'b0;
+      state_r           <= ST_DOWN;
+      fresh_r           <= 1'b1;
+      resync_r          <= 1'b0;
+      toggle_r          <= 1'b0;
+      toggle_used_r     <= 1'b0;
+      up_toggle_valid_r <= 1'b0;
+      up_toggle_r       <= 1'b0;
+      seen_r            <= 1'b0;
+      partner_fresh_r   <= 1'b0;
+      ack_rx_r          <= 1'b0;
+      ack_tx_r          <= 1'b0;
+      partner_good_r    <= '0;
+      partner_toggle_r  <= 1'b0;
+      req_r             <= 1'b0;
+      req_field_r       <= '0;
+      send_now_r        <= 1'b0;
+      timer_r           <= '0;
+      timeout_r         <= '0;
+      restart_r         <= 1'b0;
+      resume_r          <= 1'b0;
+      resync_pulse_r    <= 1'b0;
+      link_up_r         <= 1'b0;
     end else begin
-      state_r         <= (restart_nxt || resume_nxt) ? ST_UP : state_nxt;
-      fresh_r         <= (restart_nxt || resume_nxt) ? 1'b0 :
-                         fresh_nxt || (timeout_hit && partner_fresh_r);
-      resync_r        <= (restart_nxt || resume_nxt) ? 1'b0 : resync_nxt;
-      seen_r          <= seen_nxt;
-      partner_fresh_r <= partner_fresh_nxt;
-      ack_rx_r        <= ack_rx_nxt;
-      ack_tx_r        <= ack_tx_nxt;
-      partner_good_r  <= partner_good_nxt;
-      req_r           <= req_nxt;
-      req_field_r     <= req_field_nxt;
-      send_now_r      <= send_now_nxt;
-      timer_r         <= timer_nxt;
-      timeout_r       <= timeout_nxt;
-      restart_r       <= restart_nxt;
-      resume_r        <= resume_nxt;
-      resync_pulse_r  <= (restart_r || resume_r) && (state_nxt == ST_UP);
-      link_up_r       <= (state_nxt == ST_UP) && (link_up_r || resync_pulse_r);
+      state_r           <= state_nxt;
+      fresh_r           <= fresh_nxt;
+      resync_r          <= go_up ? 1'b0 : resync_nxt;
+      toggle_r          <= toggle_nxt;
+      toggle_used_r     <= toggle_used_nxt;
+      up_toggle_valid_r <= up_toggle_valid_nxt;
+      up_toggle_r       <= up_toggle_nxt;
+      seen_r            <= seen_nxt;
+      partner_fresh_r   <= partner_fresh_nxt;
+      ack_rx_r          <= ack_rx_nxt;
+      ack_tx_r          <= ack_tx_nxt;
+      partner_good_r    <= partner_good_nxt;
+      partner_toggle_r  <= partner_toggle_nxt;
+      req_r             <= req_nxt;
+      req_field_r       <= req_field_nxt;
+      send_now_r        <= send_now_keep;
+      timer_r           <= timer_nxt;
+      timeout_r         <= timeout_nxt;
+      restart_r         <= restart_nxt;
+      resume_r          <= resume_nxt;
+      resync_pulse_r    <= (restart_r || resume_r) && (state_nxt == ST_UP);
+      link_up_r         <= (state_nxt == ST_UP) && (link_up_r || resync_pulse_r);
     end
   end
 
@@ -307,17 +398,31 @@ module gsl_link_ctrl
     o_init_req |-> state_r == ST_INIT)
     else $error("INIT requested outside the INIT state");
 
-  // INIT state invariants
+  // INIT fields
   a_ack_needs_seen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_init_req && o_init_field[INIT_ACK_BIT] |-> seen_r)
     else $error("INIT acknowledges a partner not seen");
 
+  a_req_toggle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_req |-> o_init_field[INIT_TOGGLE_BIT] == toggle_r && !toggle_used_r)
+    else $error("INIT carries a toggle other than the current one");
+
+  a_stale_ignored : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init_valid && rx_stale && !timeout_hit |=> $stable(partner_good_r) && $stable(seen_r))
+    else $error("stale INIT taken");
+
+  // Toggle flips only on entry to INIT or at the time-out
+  a_toggle_flip : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    toggle_r != $past(toggle_r) |-> state_r == ST_INIT)
+    else $error("toggle flipped outside INIT entry or time-out");
+
+  // Link state invariants
   a_no_stale_handshake : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_INIT |-> !(ack_rx_r && ack_tx_r && seen_r))
+    state_r == ST_INIT |-> !(ack_rx_r && ack_tx_r))
     else $error("handshake complete but still in INIT");
 
   a_up_only_in_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_link_up |-> state_r == ST_UP)
+    o_link_up |-> state_r == ST_UP && up_toggle_valid_r && toggle_used_r)
     else $error("link up outside the UP state");
 
   a_restart_or_resume : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -108,6 +108,7 @@ package gsl_pkg;
   localparam int unsigned INIT_FRESH_BIT = 8;
   localparam int unsigned INIT_ACK_BIT = 9;
   localparam int unsigned INIT_RESYNC_BIT = 10;
+  localparam int unsigned INIT_TOGGLE_BIT = 11;
   localparam int unsigned LANE_STATE_LSB = 4;
 
   // Lane states carried in LANE_STATE words

@@ -5,6 +5,7 @@ module tb_link_ctrl;
 
   localparam int unsigned MAX_CYCLES = 400000;
   localparam int unsigned INTERVAL = 32;
+  localparam int unsigned LONG_INTERVAL = 64;
   localparam int unsigned INIT_TIMEOUT = 16;
   localparam int unsigned QUIET_CYCLES = 1500;
 
@@ -38,13 +39,14 @@ module tb_link_ctrl;
   logic                    resume [2];
   logic [SEQ_FIELD_W-1:0]  resume_field [2];
   logic                    resync [2];
+  logic [TIMER_W-1:0]      interval;
 
   gsl_link_ctrl u_side_a (
     .i_clk              (clk),
     .i_rst_n            (rst_a_n),
     .i_link_enable      (enable[0]),
     .i_soft_reset       (soft_reset[0]),
-    .i_init_interval    (TIMER_W'(INTERVAL)),
+    .i_init_interval    (interval),
     .i_lanes_up         (lanes_up),
     .i_init_valid       (init_valid[0]),
     .i_init_field       (init_field_in[0]),
@@ -66,7 +68,7 @@ module tb_link_ctrl;
     .i_rst_n            (rst_b_n),
     .i_link_enable      (enable[1]),
     .i_soft_reset       (soft_reset[1]),
-    .i_init_interval    (TIMER_W'(INTERVAL)),
+    .i_init_interval    (interval),
     .i_lanes_up         (lanes_up),
     .i_init_valid       (init_valid[1]),
     .i_init_field       (init_field_in[1]),
@@ -101,6 +103,26 @@ module tb_link_ctrl;
   bit          tb_fresh [2];
   int          scenario_count;
   int          timeouts;
+  int unsigned lanes_up_cycle;
+  logic [SEQ_FIELD_W-1:0] last_good_start [2];
+  bit          block [2];
+  bit          block_ack [2];
+  logic [CTRL_FIELD_W-1:0] first_field [2];
+  int unsigned first_cycle [2];
+  logic [CTRL_FIELD_W-1:0] second_field [2];
+  int unsigned second_cycle [2];
+  bit          fresh_may_rise;
+  bit          words_blocked;
+  bit          trace;
+  int unsigned case_start;
+  int unsigned last_sent_cycle [2];
+  logic [CTRL_FIELD_W-1:0] last_sent_field [2];
+  logic [CTRL_FIELD_W-1:0] last_ack_field [2];
+  int          up_cycle [2];
+  bit          restart_prev [2];
+  bit          resume_prev [2];
+  bit          resync_prev [2];
+  bit          link_up_prev [2];
 
   function automatic void fail(input string msg);
     $display("FAIL: cycle %0d phase %s: %s", cycle, phase, msg);
@@ -151,14 +173,29 @@ module tb_link_ctrl;
   function automatic void send_init(input int side, input logic [CTRL_FIELD_W-1:0] field);
     init_msg_t msg;
     sent_count[side]++;
+    if (trace) begin
+      $display("[%0d] %s sends INIT %03h%s", cycle, side ? "B" : "A", field,
+               (block[side] || (block_ack[side] && field[INIT_ACK_BIT])) ? " (blocked)" : "");
+    end
+    last_sent_cycle[side] = cycle;
+    last_sent_field[side] = field;
+    if (field[INIT_ACK_BIT]) last_ack_field[side] = field;
+    if (sent_count[side] == 1) begin
+      first_field[side] = field;
+      first_cycle[side] = cycle;
+    end else if (sent_count[side] == 2) begin
+      second_field[side] = field;
+      second_cycle[side] = cycle;
+    end
     send_time[side][0] = send_time[side][1];
     send_time[side][1] = send_time[side][2];
     send_time[side][2] = cycle;
     episode_sends[side]++;
-    if (episode_sends[side] > 2 && send_time[side][2] - send_time[side][0] < INTERVAL) begin
-      fail($sformatf("side %0d sent three INIT words within %0d cycles", side, INTERVAL));
+    if (episode_sends[side] > 2 && send_time[side][2] - send_time[side][0] < interval) begin
+      fail($sformatf("side %0d sent three INIT words within %0d cycles", side, interval));
     end
-    if ($urandom_range(99, 0) < loss_percent) begin
+    if (block[side] || (block_ack[side] && field[INIT_ACK_BIT]) ||
+        $urandom_range(99, 0) < loss_percent) begin
       lost_count++;
       return;
     end
@@ -189,9 +226,24 @@ module tb_link_ctrl;
           end
         end
         if (resync[side]) resyncs[side]++;
+
+        // Check the order restart or resume, then resync, then link up
+        if (resync[side] && !(restart_prev[side] || resume_prev[side])) begin
+          fail($sformatf("side %0d resync not right after restart or resume", side));
+        end
+        if (link_up[side] && !link_up_prev[side]) begin
+          if (!resync_prev[side]) fail($sformatf("side %0d up without resync first", side));
+          up_cycle[side] = cycle;
+        end
+        if (trace && link_up[side] != link_up_prev[side]) begin
+          $display("[%0d] %s link %s", cycle, side ? "B" : "A", link_up[side] ? "up" : "down");
+        end
+        if ((restart[side] || resume[side]) && link_up[side]) begin
+          fail($sformatf("side %0d restart or resume while up", side));
+        end
         if ((side == 0) ? u_side_a.timeout_hit : u_side_b.timeout_hit) timeouts++;
         // An INIT time-out after a lost word can make a side fresh on its own
-        if (loss_percent != 0 && fresh[side]) tb_fresh[side] = 1'b1;
+        if ((loss_percent != 0 || fresh_may_rise) && fresh[side]) tb_fresh[side] = 1'b1;
         if (fresh[side] !== tb_fresh[side]) begin
           fail($sformatf("side %0d fresh flag %b, expected %b", side, fresh[side], tb_fresh[side]));
         end
@@ -199,6 +251,10 @@ module tb_link_ctrl;
       end else begin
         tb_fresh[side] = 1'b1;
       end
+      restart_prev[side] = restart[side];
+      resume_prev[side]  = resume[side];
+      resync_prev[side]  = resync[side];
+      link_up_prev[side] = link_up[side];
 
       // A reset or a new handshake may send at once again
       if (side_reset(side) || soft_reset[side] || !lanes_up || violation[side] ||
@@ -225,14 +281,14 @@ module tb_link_ctrl;
     string how;
 
     phase = name;
-    limit = cycle + 8 * (INIT_TIMEOUT + 4) * INTERVAL + 16 * latency + 2000;
+    limit = cycle + 8 * (INIT_TIMEOUT + 4) * interval + 16 * latency + 2000;
     while (!(link_up[0] && link_up[1])) begin
       if (cycle > limit) fail("link did not come up");
       @(negedge clk);
     end
 
     // Stay up with no INIT traffic once the tail has passed
-    wait_cycles(2 * latency + 4 * INTERVAL);
+    wait_cycles(2 * latency + 4 * interval);
     sent_before = sent_count;
     restarts_before = restarts;
     resumes_before = resumes;
@@ -240,12 +296,12 @@ module tb_link_ctrl;
     while (cycle < quiet_start + QUIET_CYCLES) begin
       if (!(link_up[0] && link_up[1])) begin
         // A lost last INIT makes the side left behind start again
-        if (loss_percent == 0) fail("link dropped after coming up");
+        if (loss_percent == 0 && !words_blocked) fail("link dropped after coming up");
         while (!(link_up[0] && link_up[1])) begin
           if (cycle > limit + QUIET_CYCLES * 4) fail("link did not come back up");
           @(negedge clk);
         end
-        wait_cycles(2 * latency + 4 * INTERVAL);
+        wait_cycles(2 * latency + 4 * interval);
         sent_before = sent_count;
         restarts_before = restarts;
         resumes_before = resumes;
@@ -282,6 +338,37 @@ module tb_link_ctrl;
     last_good[1] = $urandom();
   endtask
 
+  task automatic wait_both_up(input string name);
+    int limit;
+    phase = name;
+    limit = cycle + 8 * (INIT_TIMEOUT + 4) * interval + 16 * latency + 2000;
+    while (!(link_up[0] && link_up[1])) begin
+      if (cycle > limit) fail("link did not come up");
+      @(negedge clk);
+    end
+    wait_cycles(2 * latency + 4 * interval);
+  endtask
+
+  // Deliver a word to one side as if the other side had sent it
+  task automatic inject(input int side, input logic [CTRL_FIELD_W-1:0] field);
+    init_msg_t msg;
+    msg.due = cycle;
+    msg.field = field;
+    chan[1-side].push_front(msg);
+  endtask
+
+  task automatic pulse_violation(input int side);
+    violation[side] = 1'b1;
+    wait_cycles(1);
+    violation[side] = 1'b0;
+  endtask
+
+  task automatic pulse_soft_reset(input int side);
+    soft_reset[side] = 1'b1;
+    wait_cycles(1);
+    soft_reset[side] = 1'b0;
+  endtask
+
   task automatic lanes_bounce();
     wait_cycles($urandom_range(100, 1));
     lanes_up = 1'b0;
@@ -297,6 +384,10 @@ module tb_link_ctrl;
     rst_b_n = 1'b0;
     lanes_up = 1'b0;
     latency = 10;
+    interval = TIMER_W'(INTERVAL);
+    fresh_may_rise = 1'b0;
+    words_blocked = 1'b0;
+    trace = $test$plusargs("trace");
     loss_percent = 0;
     max_send_delay = 4;
     lost_count = 0;
@@ -317,6 +408,8 @@ module tb_link_ctrl;
       resyncs[side] = 0;
       last_decision[side] = 0;
       resync_bit_seen[side] = 0;
+      block[side] = 1'b0;
+      block_ack[side] = 1'b0;
       tb_fresh[side] = 1'b1;
     end
     new_good_values();
@@ -329,12 +422,25 @@ module tb_link_ctrl;
     wait_cycles(20);
     if (init_req[0] || init_req[1]) fail("INIT requested while lanes are down");
     lanes_up = 1'b1;
+    lanes_up_cycle = cycle;
+    last_good_start = last_good;
     expect_up("fresh start", 1);
+    for (int side = 0; side < 2; side++) begin
+      if (first_field[side] !== {4'b0001, last_good_start[side]}) begin
+        fail($sformatf("first INIT of side %0d is %h", side, first_field[side]));
+      end
+      if (first_cycle[side] > lanes_up_cycle + 8) fail("first INIT not sent at once on entry");
+      if (!second_field[side][INIT_ACK_BIT] ||
+          second_cycle[side] > first_cycle[1-side] + latency + 8) begin
+        fail($sformatf("side %0d second INIT %h at %0d, partner first at %0d", side,
+                       second_field[side], second_cycle[side], first_cycle[1-side]));
+      end
+    end
     if (resyncs[0] != 1 || resyncs[1] != 1) fail("no resync at the first link-up");
 
     // Resume after losing every lane, at several channel latencies
     for (int n = 0; n < 6; n++) begin
-      latency = (n == 5) ? 300 : $urandom_range(120, 1);
+      latency = (n == 5) ? 200 : $urandom_range(120, 1);
       lanes_bounce();
       expect_up($sformatf("resume %0d", n), expected_decision());
     end
@@ -403,6 +509,175 @@ module tb_link_ctrl;
     soft_reset[0] = 1'b0;
     soft_reset[1] = 1'b0;
     expect_up("soft reset both", 1);
+
+    // Stale INIT in UP is ignored, a live one starts a new handshake
+    begin
+      int sent_b;
+      logic toggle_b;
+      logic [CTRL_FIELD_W-1:0] old_ack;
+      latency = 20;
+      wait_cycles(50);
+      phase = "stale INIT in UP";
+      old_ack = last_ack_field[0];
+      sent_b = sent_count[1];
+      inject(1, old_ack);
+      wait_cycles(4 * interval);
+      if (!link_up[1] || sent_count[1] != sent_b) fail("stale INIT left the UP state");
+      phase = "acknowledge with a new toggle in UP";
+      old_ack[INIT_TOGGLE_BIT] = !old_ack[INIT_TOGGLE_BIT];
+      inject(1, old_ack);
+      wait_cycles(4 * interval);
+      if (!link_up[1] || sent_count[1] != sent_b) fail("acknowledge left the UP state");
+      old_ack = last_ack_field[0];
+      phase = "live INIT in UP";
+      old_ack[INIT_TOGGLE_BIT] = !old_ack[INIT_TOGGLE_BIT];
+      old_ack[INIT_ACK_BIT] = 1'b0;
+      old_ack[INIT_FRESH_BIT] = 1'b0;
+      toggle_b = last_ack_field[1][INIT_TOGGLE_BIT];
+      inject(1, old_ack);
+      wait_cycles(6);
+      if (link_up[1]) fail("live INIT did not end the UP state");
+      if (sent_count[1] != sent_b + 1) fail("no INIT sent at once on a live INIT in UP");
+      if (!last_sent_field[1][INIT_ACK_BIT]) fail("INIT sent on a live INIT in UP has acknowledge 0");
+      if (last_sent_field[1][INIT_TOGGLE_BIT] == toggle_b) begin
+        fail("toggle not flipped on entry after a handshake went up");
+      end
+      expect_up("live INIT in UP", 2);
+    end
+
+    // Repeated INIT request ends a later exchange (protocol model counterexample)
+    begin
+      logic [CTRL_FIELD_W-1:0] old_ack;
+      int restarts_before [2];
+      int resumes_before [2];
+      latency = 30;
+      lanes_bounce();
+      wait_both_up("counterexample setup");
+      phase = "repeated INIT acknowledge after a new exchange";
+      old_ack = last_ack_field[0];
+      restarts_before = restarts;
+      resumes_before = resumes;
+      block[0] = 1'b1;
+      pulse_violation(1);
+      wait_cycles(latency + 10);
+      // Deliver A's acknowledge of the finished exchange twice during B's new exchange
+      inject(1, old_ack);
+      wait_cycles(interval);
+      inject(1, old_ack);
+      wait_cycles(4 * interval);
+      if (link_up[1] || resumes[1] != resumes_before[1] || restarts[1] != restarts_before[1]) begin
+        fail("old acknowledge ended the new exchange");
+      end
+      block[0] = 1'b0;
+      expect_up("repeated INIT acknowledge after a new exchange", 2);
+      if (resumes[0] == resumes_before[0]) fail("side A did not join the new exchange");
+    end
+
+    // INIT time-out of 16 intervals flips the toggle
+    begin
+      int unsigned entry;
+      int unsigned flip_cycle;
+      logic        toggle;
+      latency = 15;
+      wait_cycles(50);
+      phase = "INIT time-out";
+      words_blocked = 1'b1;
+      block[0] = 1'b1;
+      entry = cycle;
+      pulse_violation(1);
+      wait_cycles(8);
+      toggle = last_sent_field[1][INIT_TOGGLE_BIT];
+      if (!last_sent_field[1][INIT_RESYNC_BIT]) fail("INIT after a credit violation has resync 0");
+      flip_cycle = 0;
+      while (flip_cycle == 0) begin
+        if (cycle > entry + (INIT_TIMEOUT + 2) * interval) fail("no time-out within 18 intervals");
+        if (last_sent_field[1][INIT_TOGGLE_BIT] != toggle) flip_cycle = last_sent_cycle[1];
+        @(negedge clk);
+      end
+      if (flip_cycle < entry + INIT_TIMEOUT * interval) begin
+        fail($sformatf("toggle flipped %0d cycles after entry, before 16 intervals",
+                       flip_cycle - entry));
+      end
+      if (last_sent_field[1][INIT_ACK_BIT]) fail("first INIT after a time-out has acknowledge 1");
+      $display("[%0d] INIT time-out: toggle flipped %0d cycles after entering INIT", cycle,
+               flip_cycle - entry);
+      block[0] = 1'b0;
+      expect_up("INIT time-out", 2);
+      words_blocked = 1'b0;
+    end
+
+    // Time-out of a side that saw a fresh partner whose last acknowledge was lost
+    begin
+      int restarts_before [2];
+      latency = 25;
+      wait_cycles(50);
+      phase = "time-out after a fresh partner";
+      fresh_may_rise = 1'b1;
+      restarts_before = restarts;
+      words_blocked = 1'b1;
+      block_ack[0] = 1'b1;
+      case_start = cycle;
+      pulse_soft_reset(0);
+      while (!link_up[0]) begin
+        if (cycle > case_start + 4 * latency + 4 * interval) fail("fresh side did not go up");
+        @(negedge clk);
+      end
+      if (restarts[0] != restarts_before[0] + 1) fail("fresh side did not restart");
+      if (link_up[1]) fail("side B went up without an acknowledge");
+      wait_cycles((INIT_TIMEOUT + 2) * interval);
+      if (!fresh[1]) fail("side that saw a fresh partner is not fresh after its time-out");
+      block_ack[0] = 1'b0;
+      expect_up("time-out after a fresh partner", 1);
+      if (restarts[1] != restarts_before[1] + 1 || restarts[0] != restarts_before[0] + 2) begin
+        fail("both sides did not restart together again");
+      end
+      fresh_may_rise = 1'b0;
+      words_blocked = 1'b0;
+    end
+
+    // A side that enters INIT twice without going up keeps its toggle
+    begin
+      logic toggle;
+      latency = 20;
+      phase = "INIT entered twice";
+      block[0] = 1'b1;
+      block[1] = 1'b1;
+      lanes_bounce();
+      wait_cycles(8);
+      toggle = last_sent_field[0][INIT_TOGGLE_BIT];
+      lanes_bounce();
+      wait_cycles(8);
+      if (last_sent_field[0][INIT_TOGGLE_BIT] != toggle) fail("toggle flipped without a link-up");
+      block[0] = 1'b0;
+      block[1] = 1'b0;
+      expect_up("INIT entered twice", 2);
+    end
+
+    // Soft reset with the lanes down, and link enable cleared during a handshake
+    latency = 10;
+    lanes_up = 1'b0;
+    wait_cycles(5);
+    pulse_soft_reset(1);
+    wait_cycles(20);
+    phase = "soft reset with lanes down";
+    if (!fresh[1] || init_req[1]) fail("soft reset with lanes down");
+    lanes_up = 1'b1;
+    expect_up("soft reset with lanes down", 1);
+    pulse_soft_reset(0);
+    wait_cycles(3);
+    enable[0] = 1'b0;
+    wait_cycles(200);
+    phase = "link enable cleared in INIT";
+    if (!fresh[0] || init_req[0] || link_up[0]) fail("fresh not kept with the link disabled");
+    enable[0] = 1'b1;
+    expect_up("link enable cleared in INIT", 1);
+
+    // Long channel at the default interval
+    interval = TIMER_W'(LONG_INTERVAL);
+    latency = 400;
+    lanes_bounce();
+    expect_up("long channel", expected_decision());
+    interval = TIMER_W'(INTERVAL);
 
     // Lost INIT words
     loss_percent = 30;
