@@ -643,7 +643,10 @@ outside a frame, and sends another SIF in place of the next idle word once the
 SIF interval of IDLE words has gone since the last SIF. Embedded control words
 do not count as idle words.
 
-Before the link is up the framer sends only INIT words and idle frames. Frames
+Before the link is up the framer sends only INIT and IDLE words, and no SIF,
+because a partner that has already gone up would take the last-sent value of
+the previous link as an error. The first idle word after link-up is an SIF.
+The first word after block reset is IDLE. Frames
 and the other link control words wait for the link to come up.
 
 
@@ -1673,7 +1676,7 @@ registers, statistics, the schedule and the broadcast filter are not reset.
      - Until the link is up again
      - First cycle after link-up
    * - PHY lanes
-     - Keep running. The framer sends INIT and idle frames.
+     - Keep running. The framer sends INIT and IDLE words.
      - Frames may start.
    * - VC transmit
      - Keeps taking beats while the buffer has room.

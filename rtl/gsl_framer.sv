@@ -43,7 +43,6 @@ module gsl_framer
   localparam int unsigned IDLE_COUNT_W = $clog2(SIF_INTERVAL_WORDS + 1);
 
   // Restart value of the last-sent report, frame 127 of polarity 0
-  localparam logic [SEQ_FIELD_W-1:0] LAST_SENT_RESET = {1'b0, {SEQ_W{1'b1}}};
 
   typedef enum logic [2:0] {
     SEL_RETRY,
@@ -109,7 +108,10 @@ module gsl_framer
     end
   end
 
-  assign send_sif = !idle_open_r || (idle_count_r == IDLE_COUNT_W'(SIF_INTERVAL_WORDS));
+  // Send no SIF before link-up, because a partner that is already up would take
+  // the last-sent value of the previous link as an error
+  assign send_sif = i_link_up &&
+                    (!idle_open_r || (idle_count_r == IDLE_COUNT_W'(SIF_INTERVAL_WORDS)));
 
   // Build the control word
   always_comb begin
@@ -221,12 +223,14 @@ module gsl_framer
     if (!i_link_up) begin
       in_frame_nxt   = 1'b0;
       resend_due_nxt = 1'b0;
+      idle_open_nxt  = 1'b0;
+      idle_count_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_r       <= gsl_ctrl_word(CW_SIF, CTRL_FIELD_W'(LAST_SENT_RESET));
+      word_r       <= gsl_ctrl_word(CW_IDLE, '0);
       in_frame_r   <= 1'b0;
       resend_due_r <= 1'b0;
       crc_r        <= CRC16_INIT;

@@ -681,10 +681,10 @@ module tb_framer;
   logic [15:0] m_crc;
 
   function automatic void model_framer_reset();
-    m_word = ref_ctrl(4'd3, 12'h07F);
+    m_word = ref_ctrl(4'd0, 12'h000);
     m_in_frame = 1'b0;
     m_resend_due = 1'b0;
-    m_idle_open = 1'b1;
+    m_idle_open = 1'b0;
     m_idle_count = 0;
     m_crc = 16'hFFFF;
   endfunction
@@ -727,6 +727,8 @@ module tb_framer;
     if (!link_up) begin
       w_in_frame = 1'b0;
       w_after_retry = 1'b0;
+      w_idle_open = 1'b0;
+      w_idle_count = 0;
     end
 
     if (w_after_retry && tag != T_START) fail("RETRY not followed by START");
@@ -757,7 +759,10 @@ module tb_framer;
       T_SIF: begin
         if (!(is_ctrl && (kind == 4'd3 || kind == 4'd0))) fail("idle word is not SIF or IDLE");
         if (w_in_frame) fail("idle frame word inside a frame");
-        if (kind == 4'd3) begin
+        if (kind == 4'd3 && !link_up) fail("SIF before link-up");
+        if (!link_up) begin
+          // IDLE words only before link-up
+        end else if (kind == 4'd3) begin
           if (w_idle_open && w_idle_count != SIF_INTERVAL_WORDS) begin
             fail($sformatf("SIF after %0d IDLE words", w_idle_count));
           end
@@ -827,14 +832,17 @@ module tb_framer;
         end
         T_FILL: next = ref_ctrl(4'd0, 12'h0);
         default: begin
-          if (!m_idle_open || m_idle_count == SIF_INTERVAL_WORDS) begin
+          if (!link_up) begin
+            next = ref_ctrl(4'd0, 12'h0);
+            m_idle_count = 0;
+          end else if (!m_idle_open || m_idle_count == SIF_INTERVAL_WORDS) begin
             next = ref_ctrl(4'd3, {4'b0, last_sent});
             m_idle_count = 0;
           end else begin
             next = ref_ctrl(4'd0, 12'h0);
             m_idle_count++;
           end
-          m_idle_open = 1'b1;
+          m_idle_open = link_up;
         end
       endcase
 
@@ -848,6 +856,8 @@ module tb_framer;
     if (!link_up) begin
       m_in_frame = 1'b0;
       m_resend_due = 1'b0;
+      m_idle_open = 1'b0;
+      m_idle_count = 0;
       w_in_frame = 1'b0;
       w_after_retry = 1'b0;
     end
