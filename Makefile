@@ -12,11 +12,12 @@ RUN_FLAGS   := +verilator+rand+reset+2
 
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
 KNOWN       := dv/known_failures.txt
+FORMAL_SVA  := formal/gsl_formal_sva.sv
 test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/null | awk '{print $$1 "@" $$2}')
 TOP_TESTS   := $(call test_list,dv/top/tests.txt)
 PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-partner mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-partner formal mutants model synth clean
 
 all: lint elab test
 
@@ -64,7 +65,7 @@ test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
 $(BUILD)/top/Vtb_b2b: FORCE
 	@mkdir -p $(BUILD)/top
 	@echo "top: building"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f -f dv/top/files.f --top-module tb_b2b \
+	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/top/files.f --top-module tb_b2b \
 	  -Mdir $(BUILD)/top > $(BUILD)/top/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/top -f Vtb_b2b.mk >> $(BUILD)/top/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/top/build.log; echo "top: BUILD FAILED"; exit 1; }
@@ -72,7 +73,7 @@ $(BUILD)/top/Vtb_b2b: FORCE
 $(BUILD)/partner/Vtb_partner: FORCE
 	@mkdir -p $(BUILD)/partner
 	@echo "partner: building"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f -f dv/partner/files.f --top-module tb_partner \
+	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/partner/files.f --top-module tb_partner \
 	  -Mdir $(BUILD)/partner > $(BUILD)/partner/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/partner -f Vtb_partner.mk >> $(BUILD)/partner/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/partner/build.log; echo "partner: BUILD FAILED"; exit 1; }
@@ -96,6 +97,10 @@ $(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
 
 $(BUILD)/partner/%.pass: $(BUILD)/partner/Vtb_partner
 	$(call run_test,partner,$*,Vtb_partner)
+
+# SymbiYosys proofs
+formal:
+	$(MAKE) -C formal
 
 # Mutants, each against its unit test
 mutants:
