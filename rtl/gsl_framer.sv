@@ -277,7 +277,8 @@ module gsl_framer
       !i_ack_req || ((SEQ_W'(i_ack_field) - SEQ_W'($past(i_ack_field))) <= SEQ_W'(RETRY_SLOTS)))
     else $error("ACK request moved backwards before it was sent");
 
-  a_fct_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // The VC buffers drop a waiting FCT when the link leaves UP
+  a_fct_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_fct_req && !o_fct_sent |=> i_fct_req && $stable(i_fct_vc) && $stable(i_fct_count))
     else $error("FCT request dropped or changed before it was sent");
 

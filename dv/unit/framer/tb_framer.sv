@@ -30,7 +30,8 @@ module tb_framer;
     C_NONE,
     C_FLIP,
     C_ERROR,
-    C_DROP
+    C_DROP,
+    C_DUP
   } corrupt_e;
 
   typedef enum int {
@@ -875,7 +876,20 @@ module tb_framer;
     item.corrupt = C_NONE;
 
     // Inject one corruption at a time
-    if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up) begin
+    if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up && tag == T_END &&
+        $urandom_range(3, 0) == 0) begin
+      // Repeat an end word, so the copy arrives outside a frame
+      item.corrupt = C_DUP;
+      injected[C_DUP]++;
+      corrupt_spacing = $urandom_range(300, 150);
+      chan.push_back('{word, 1'b0, tag, C_NONE});
+      pending_detect = delivered + chan.size();
+      pending_deadline = pending_detect + DETECT_WINDOW;
+      pending_kind = C_DUP;
+      pending_tag = tag;
+      pending_end_seen = 1'b0;
+      must_detect++;
+    end else if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up) begin
       case ($urandom_range(2, 0))
         0: begin
           item.corrupt = C_FLIP;
@@ -1459,8 +1473,10 @@ module tb_framer;
     end
     corrupt_on = 1'b0;
     while (pending_detect >= 0) @(negedge clk);
-    $display("[%0d] corruptions: %0d flipped, %0d lane errors, %0d dropped, %0d of %0d detected",
-             cycle, injected[C_FLIP], injected[C_ERROR], injected[C_DROP], detected, must_detect);
+    $display("[%0d] corruptions: %0d flipped, %0d lane errors, %0d dropped, %0d end words repeated,",
+             cycle, injected[C_FLIP], injected[C_ERROR], injected[C_DROP], injected[C_DUP]);
+    $display("[%0d]   %0d of %0d detected", cycle, detected, must_detect);
+    if (injected[C_DUP] == 0) fail("no end word repeated");
     $display("[%0d]   %0d dropped frame words were in frames aborted by RETRY, %0d CRC-16 misses",
              cycle, moot_drops, crc_collisions);
     if (detected != must_detect) fail("corruption count mismatch");
