@@ -1,0 +1,3 @@
+rtl/gsl_pkg.sv
+rtl/gsl_mac_arb.sv
+rtl/gsl_mac.sv

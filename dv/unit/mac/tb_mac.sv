@@ -1,0 +1,883 @@
+// MAC testbench
+
+module tb_mac;
+
+  import gsl_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned STABLE_CYCLES = 5;
+  localparam int unsigned RECENT_GRANT_CYCLES = 6;
+  localparam int unsigned GRANT_DELAY = 3;
+  localparam int unsigned FILL_DELAY = 3;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                link_up;
+  logic                                restart;
+  logic                                resync;
+  logic [NUM_VC-1:0]                   vc_enable;
+  logic [NUM_VC-1:0][2:0]              vc_priority;
+  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  vc_max_frame;
+  logic [TIMER_W-1:0]                  wait_timeout;
+  logic                                tick;
+  logic [NUM_VC-1:0][VC_COUNT_W-1:0]   vc_words;
+  logic [NUM_VC-1:0]                   vc_has_end;
+  logic                                fct_valid;
+  logic [VC_W-1:0]                     fct_vc;
+  logic [FCT_COUNT_W-1:0]              fct_count;
+  logic                                release_valid;
+  logic [SLOT_W:0]                     release_count;
+  logic [NUM_VC-1:0][SLOT_W:0]         vc_outstanding;
+  logic                                grant_open;
+  logic                                grant_valid;
+  logic                                grant_bcast;
+  logic [VC_W-1:0]                     grant_vc;
+  logic [FRAME_LEN_W-1:0]              grant_len;
+  logic [NUM_VC-1:0]                   vc_credit_ok;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  tx_credit;
+
+  // Buffer model, words written and granted per VC and packet end positions
+  int unsigned written[NUM_VC];
+  int unsigned taken[NUM_VC];
+  int unsigned ends[NUM_VC][$];
+  bit          saturate[NUM_VC];
+  int unsigned packet_words[NUM_VC];
+
+  // Credit model
+  logic [FCT_COUNT_W-1:0] fct_model[NUM_VC];
+  logic [FCT_COUNT_W-1:0] granted_model[NUM_VC];
+
+  // Send side and retry slot model
+  int unsigned sent_order[$];
+  int unsigned pending_len[$];
+  int unsigned pending_age[$];
+  int          words_left;
+  int unsigned outstanding;
+  int unsigned acked_order[$];
+  bit          auto_release;
+  int unsigned release_delay;
+  int unsigned release_timer[$];
+  int          open_mode;
+
+  // One-shot requests from the tests
+  bit          fct_request;
+  int unsigned fct_request_vc;
+  int unsigned fct_request_count;
+  int unsigned release_request;
+  bit          resync_request;
+  bit          restart_request;
+
+  // History of what the DUT saw, index 0 is the current cycle
+  bit          eligible_history[HISTORY][NUM_VC];
+  int unsigned words_history[HISTORY][NUM_VC];
+  int unsigned limit_history[HISTORY][NUM_VC];
+  bit          open_history[HISTORY];
+  int unsigned priority_history[HISTORY][NUM_VC];
+
+  // State as the DUT saw it in the previous cycle, the decision cycle
+  int          decision_credit[NUM_VC];
+  bit          decision_enable[NUM_VC];
+  int unsigned decision_outstanding;
+  bit          decision_none_waiting;
+  int unsigned last_grant_cycle[NUM_VC];
+
+  // Results
+  int unsigned cycle;
+  int unsigned grants_total;
+  int unsigned grants_per_vc[NUM_VC];
+  int unsigned last_grant_len;
+  int unsigned last_grant_vc;
+  int unsigned grant_cycle;
+
+  gsl_mac dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_link_up        (link_up),
+    .i_restart        (restart),
+    .i_resync         (resync),
+    .i_vc_enable      (vc_enable),
+    .i_vc_priority    (vc_priority),
+    .i_vc_max_frame   (vc_max_frame),
+    .i_wait_timeout   (wait_timeout),
+    .i_tick           (tick),
+    .i_vc_words       (vc_words),
+    .i_vc_has_end     (vc_has_end),
+    .i_fct_valid      (fct_valid),
+    .i_fct_vc         (fct_vc),
+    .i_fct_count      (fct_count),
+    .i_release_valid  (release_valid),
+    .i_release_count  (release_count),
+    .i_vc_outstanding (vc_outstanding),
+    .i_grant_open     (grant_open),
+    .i_sdf_sent       (1'b0),
+    .i_sdf_first      (1'b0),
+    .i_sdf_bcast      (1'b0),
+    .i_sdf_vc         ('0),
+    .i_sdf_len        ('0),
+    .o_grant_valid    (grant_valid),
+    .o_grant_bcast    (grant_bcast),
+    .o_grant_vc       (grant_vc),
+    .o_grant_len      (grant_len),
+    .o_vc_credit_ok   (vc_credit_ok),
+    .o_tx_credit      (tx_credit)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL watchdog after %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    $display("FAIL %s (cycle %0d)", message, cycle);
+    $fatal(1, "FAIL tb_mac: %s", message);
+  endfunction
+
+  // Frame limit of the maximum frame length field, 0 and above 64 taken as 64
+  function automatic int unsigned frame_limit(input int unsigned vc);
+    if (vc_max_frame[vc] == 0 || vc_max_frame[vc] > 64) return 64;
+    return vc_max_frame[vc];
+  endfunction
+
+  function automatic int unsigned buffered(input int unsigned vc);
+    return written[vc] - taken[vc];
+  endfunction
+
+  function automatic bit has_end(input int unsigned vc);
+    foreach (ends[vc][i]) if (ends[vc][i] >= taken[vc] && ends[vc][i] < written[vc]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int credit_of(input int unsigned vc);
+    logic [FCT_COUNT_W-1:0] credit;
+    credit = fct_model[vc] - granted_model[vc];
+    return credit[7] ? int'(credit) - 256 : int'(credit);
+  endfunction
+
+  // Frame-ready part of eligibility, partial frames judged by the tests
+  function automatic bit full_or_end(input int unsigned vc);
+    return buffered(vc) >= frame_limit(vc) || (buffered(vc) != 0 && has_end(vc));
+  endfunction
+
+  function automatic bit model_eligible(input int unsigned vc);
+    return vc_enable[vc] && link_up && credit_of(vc) > 0 && full_or_end(vc);
+  endfunction
+
+  // Drive the inputs of this cycle from the models
+  task automatic drive();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      vc_words[vc]   = VC_COUNT_W'(buffered(vc));
+      vc_has_end[vc] = has_end(vc);
+    end
+
+    case (open_mode)
+      0: grant_open = link_up && pending_len.size() == 0 && words_left <= 16;
+      1: grant_open = 1'b1;
+      default: grant_open = 1'b0;
+    endcase
+
+    fct_valid = fct_request;
+    fct_vc    = VC_W'(fct_request_vc);
+    fct_count = FCT_COUNT_W'(fct_request_count);
+
+    release_valid = release_request != 0;
+    release_count = (SLOT_W + 1)'(release_request);
+    resync        = resync_request;
+    restart       = restart_request;
+    tick          = 1'($urandom_range(1));
+
+    vc_outstanding = '0;
+    foreach (sent_order[i]) vc_outstanding[sent_order[i]]++;
+    foreach (acked_order[i]) vc_outstanding[acked_order[i]]++;
+
+    // Keep the history for the precedence check
+    for (int age = HISTORY - 1; age > 0; age--) begin
+      eligible_history[age] = eligible_history[age-1];
+      words_history[age]    = words_history[age-1];
+      limit_history[age]    = limit_history[age-1];
+      open_history[age]     = open_history[age-1];
+      priority_history[age] = priority_history[age-1];
+    end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      eligible_history[0][vc] = model_eligible(vc);
+      words_history[0][vc]    = buffered(vc);
+      limit_history[0][vc]    = frame_limit(vc);
+      priority_history[0][vc] = vc_priority[vc];
+    end
+    open_history[0] = grant_open;
+  endtask
+
+  // Check a grant against the specification's rules
+  task automatic check_grant();
+    int unsigned vc;
+    int unsigned len;
+    int unsigned expected_len;
+    int unsigned words_then;
+    vc  = grant_vc;
+    len = grant_len;
+
+    if (grant_bcast) fail("broadcast grant without a broadcast");
+    if (!decision_enable[vc]) fail($sformatf("grant to disabled VC %0d", vc));
+    if (decision_credit[vc] <= 0) fail($sformatf("grant to VC %0d without credit", vc));
+    if (decision_outstanding >= RETRY_SLOTS) fail("grant with no free retry slot");
+    if (!open_history[1]) fail("grant while the send side was closed");
+    if (!decision_none_waiting) fail("grant while a granted frame waits to start");
+    if (len == 0 || len > 64 || len > buffered(vc)) begin
+      fail($sformatf("grant length %0d for VC %0d with %0d words", len, vc, buffered(vc)));
+    end
+
+    // Length is taken from the words seen when the decision started
+    words_then   = words_history[GRANT_DELAY][vc];
+    expected_len = words_then < limit_history[GRANT_DELAY][vc] ? words_then :
+                   limit_history[GRANT_DELAY][vc];
+    if (len != expected_len) begin
+      fail($sformatf("VC %0d length %0d, expected %0d", vc, len, expected_len));
+    end
+
+    // No VC of higher priority that was steadily eligible was passed over
+    for (int other = 0; other < NUM_VC; other++) begin
+      bit steady;
+      steady = 1'b1;
+      for (int age = 1; age <= STABLE_CYCLES; age++) begin
+        if (!eligible_history[age][other]) steady = 1'b0;
+      end
+      if (cycle - last_grant_cycle[other] <= RECENT_GRANT_CYCLES) steady = 1'b0;
+      if (steady && priority_history[GRANT_DELAY][other] > priority_history[GRANT_DELAY][vc])
+      begin
+        fail($sformatf("VC %0d (priority %0d) granted ahead of VC %0d (priority %0d)", vc,
+                       priority_history[GRANT_DELAY][vc], other,
+                       priority_history[GRANT_DELAY][other]));
+      end
+    end
+  endtask
+
+  // Observe the outputs of this cycle and advance the models
+  task automatic update();
+    if (grant_valid) begin
+      check_grant();
+      granted_model[grant_vc] = granted_model[grant_vc] + 1'b1;
+      taken[grant_vc] += grant_len;
+      outstanding++;
+      pending_len.push_back(grant_len);
+      pending_age.push_back(0);
+      sent_order.push_back(grant_vc);
+      grants_total++;
+      grants_per_vc[grant_vc]++;
+      last_grant_cycle[grant_vc] = cycle;
+      last_grant_len = grant_len;
+      last_grant_vc  = grant_vc;
+      grant_cycle    = cycle;
+    end
+
+    // Check the credit outputs
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (tx_credit[vc] !== fct_model[vc] - granted_model[vc]) begin
+        fail($sformatf("VC %0d credit %0d, expected %0d", vc, tx_credit[vc],
+                       FCT_COUNT_W'(fct_model[vc] - granted_model[vc])));
+      end
+      if (vc_credit_ok[vc] !== (credit_of(vc) >= 0)) begin
+        fail($sformatf("VC %0d credit ok %b with credit %0d", vc, vc_credit_ok[vc],
+                       credit_of(vc)));
+      end
+    end
+
+    // Keep what the DUT decides on in this cycle
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      decision_credit[vc] = credit_of(vc);
+      decision_enable[vc] = vc_enable[vc] && link_up;
+    end
+    decision_outstanding = outstanding;
+    decision_none_waiting = pending_len.size() == 0 || open_mode != 0;
+
+    // Apply this cycle's one-shot inputs
+    if (fct_request) fct_model[fct_request_vc] = FCT_COUNT_W'(fct_request_count);
+    fct_request = 1'b0;
+    if (release_request != 0) begin
+      repeat (release_request) begin
+        if (acked_order.size() == 0) begin
+          $display("  sent %0d pending %0d acked %0d left %0d outstanding %0d grants %0d req %0d", sent_order.size(), pending_len.size(), acked_order.size(), words_left, outstanding, grants_total, release_request);
+          fail("test released more frames than were sent");
+        end
+        void'(acked_order.pop_front());
+        void'(release_timer.pop_front());
+        outstanding--;
+      end
+    end
+    release_request = 0;
+    if (resync_request) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        fct_model[vc]     = '0;
+        granted_model[vc] = '0;
+      end
+      foreach (sent_order[i]) granted_model[sent_order[i]]++;
+      foreach (acked_order[i]) granted_model[acked_order[i]]++;
+    end
+    resync_request = 1'b0;
+    if (restart_request) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        fct_model[vc]     = '0;
+        granted_model[vc] = '0;
+      end
+      sent_order.delete();
+      acked_order.delete();
+      pending_len.delete();
+      pending_age.delete();
+      release_timer.delete();
+      words_left  = 0;
+      outstanding = 0;
+    end
+    restart_request = 1'b0;
+
+    // Send side, a granted frame starts after the fill delay and takes its
+    // words plus SDF and EDF
+    if (words_left > 0) words_left--;
+
+    // Frames move to acknowledged once sent, and release after a delay
+    if (sent_order.size() > pending_len.size() && words_left == 0) begin
+      acked_order.push_back(sent_order.pop_front());
+      release_timer.push_back(release_delay);
+    end
+
+    foreach (pending_age[i]) pending_age[i]++;
+    if (words_left == 0 && pending_len.size() != 0 && pending_age[0] >= FILL_DELAY) begin
+      words_left = pending_len.pop_front() + 2;
+      void'(pending_age.pop_front());
+    end
+    foreach (release_timer[i]) if (release_timer[i] != 0) release_timer[i]--;
+    if (auto_release && release_timer.size() != 0 && release_timer[0] == 0) begin
+      release_request = 1;
+    end
+
+    // Producers keep saturated VCs full
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (saturate[vc] && buffered(vc) < VC_BUF_DEPTH) begin
+        written[vc]++;
+        if (packet_words[vc] != 0 && written[vc] % packet_words[vc] == 0) begin
+          ends[vc].push_back(written[vc] - 1);
+        end
+      end
+      while (ends[vc].size() != 0 && ends[vc][0] < taken[vc]) void'(ends[vc].pop_front());
+    end
+  endtask
+
+  task automatic step(input int count = 1);
+    repeat (count) begin
+      drive();
+      update();
+      @(negedge clk);
+    end
+  endtask
+
+  // Send an FCT, a release, a resync or a restart in the next cycle
+  task automatic send_fct(input int unsigned vc, input int unsigned count);
+    fct_request       = 1'b1;
+    fct_request_vc    = vc;
+    fct_request_count = count;
+    step();
+  endtask
+
+  task automatic give_credit(input int unsigned vc, input int unsigned credits);
+    send_fct(vc, (granted_model[vc] + credits) % 256);
+  endtask
+
+  task automatic write_words(input int unsigned vc, input int unsigned count,
+                             input bit packet_end);
+    written[vc] += count;
+    if (packet_end) ends[vc].push_back(written[vc] - 1);
+  endtask
+
+  task automatic release_all();
+    auto_release = 1'b1;
+    release_delay = 0;
+    step(200);
+  endtask
+
+  task automatic drain_vc(input int unsigned vc);
+    taken[vc] = written[vc];
+    ends[vc].delete();
+  endtask
+
+  task automatic quiet();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      saturate[vc]     = 1'b0;
+      packet_words[vc] = 0;
+    end
+    link_up = 1'b0;
+    step(10);
+    for (int vc = 0; vc < NUM_VC; vc++) drain_vc(vc);
+    release_all();
+    for (int vc = 0; vc < NUM_VC; vc++) grants_per_vc[vc] = 0;
+    grants_total = 0;
+  endtask
+
+  task automatic expect_no_grant(input int cycles, input string why);
+    int unsigned grants_before;
+    grants_before = grants_total;
+    step(cycles);
+    if (grants_total != grants_before) fail($sformatf("unexpected grant: %s", why));
+  endtask
+
+  task automatic wait_grant(input int limit, input string why);
+    int unsigned grants_before;
+    int          waited;
+    grants_before = grants_total;
+    waited = 0;
+    while (grants_total == grants_before) begin
+      step();
+      waited++;
+      if (waited > limit) fail($sformatf("no grant within %0d cycles: %s", limit, why));
+    end
+  endtask
+
+  task automatic reset_block();
+    rst_n = 1'b0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      written[vc]       = 0;
+      taken[vc]         = 0;
+      ends[vc].delete();
+      saturate[vc]      = 1'b0;
+      packet_words[vc]  = 0;
+      fct_model[vc]     = '0;
+      granted_model[vc] = '0;
+      grants_per_vc[vc] = 0;
+      last_grant_cycle[vc] = 0;
+    end
+    sent_order.delete();
+    acked_order.delete();
+    pending_len.delete();
+    pending_age.delete();
+    release_timer.delete();
+    words_left      = 0;
+    outstanding     = 0;
+    auto_release    = 1'b1;
+    release_delay   = 20;
+    open_mode       = 0;
+    fct_request     = 1'b0;
+    release_request = 0;
+    resync_request  = 1'b0;
+    restart_request = 1'b0;
+    link_up         = 1'b0;
+    vc_enable       = '1;
+    vc_priority     = '0;
+    for (int vc = 0; vc < NUM_VC; vc++) vc_max_frame[vc] = 7'd64;
+    wait_timeout    = 16'd256;
+    repeat (3) @(negedge clk);
+    step(2);
+    rst_n = 1'b1;
+    grants_total = 0;
+  endtask
+
+  // Tests
+  task automatic test_first_cycle();
+    $display("test first cycle: grant path works right after reset");
+    reset_block();
+    link_up = 1'b1;
+    give_credit(0, 4);
+    write_words(0, 64, 1'b0);
+    wait_grant(20, "first frame after reset");
+    if (last_grant_vc != 0 || last_grant_len != 64) fail("wrong first grant");
+
+    // Reset in mid traffic, then an FCT in the first cycle after it
+    for (int vc = 0; vc < NUM_VC; vc++) saturate[vc] = 1'b1;
+    for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 3);
+    step(150);
+    reset_block();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (tx_credit[vc] !== 8'd0 || vc_credit_ok[vc] !== 1'b1) fail("credit after reset");
+    end
+    if (grant_valid !== 1'b0) fail("grant after reset");
+    link_up = 1'b1;
+    give_credit(5, 1);
+    write_words(5, 64, 1'b0);
+    wait_grant(20, "first frame after a reset in mid traffic");
+    if (last_grant_vc != 5 || last_grant_len != 64) fail("wrong grant after reset");
+    expect_no_grant(200, "one credit only");
+  endtask
+
+  task automatic test_priority();
+    int unsigned order[NUM_VC];
+    $display("test priority: the highest priority VC takes every grant while ready");
+    reset_block();
+    link_up = 1'b1;
+    order = '{3, 6, 0, 7, 1, 5, 2, 4};
+    for (int vc = 0; vc < NUM_VC; vc++) vc_priority[vc] = 3'(order[vc]);
+    for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 100);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      write_words(vc, VC_BUF_DEPTH, 1'b0);
+      saturate[vc] = 1'b1;
+    end
+    step(3000);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (vc != 3 && grants_per_vc[vc] != 0) fail($sformatf("VC %0d granted", vc));
+    end
+    if (grants_per_vc[3] < 30) fail("priority 7 VC starved");
+    $display("  priority 7 VC got %0d grants of %0d", grants_per_vc[3], grants_total);
+
+    // Lower the top VC's credit to zero, the next priority takes over
+    for (int vc = 0; vc < NUM_VC; vc++) grants_per_vc[vc] = 0;
+    send_fct(3, granted_model[3]);
+    step(2000);
+    if (grants_per_vc[3] > 1) fail("VC without credit granted");
+    if (grants_per_vc[1] < 20) fail("priority 6 VC not granted");
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (!(vc inside {1, 3}) && grants_per_vc[vc] != 0) fail("lower priority granted");
+    end
+    quiet();
+  endtask
+
+  task automatic test_round_robin();
+    int unsigned low;
+    int unsigned high;
+    $display("test round robin: equal shares within one priority level");
+    reset_block();
+    for (int vc = 0; vc < NUM_VC; vc++) vc_priority[vc] = (vc inside {1, 2, 5, 6}) ? 3'd4 : 3'd2;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      write_words(vc, VC_BUF_DEPTH, 1'b0);
+      saturate[vc] = 1'b1;
+    end
+    for (int round = 0; round < 40; round++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 100);
+      link_up = 1'b1;
+      step(1000);
+    end
+    low  = grants_per_vc[1];
+    high = grants_per_vc[1];
+    foreach (grants_per_vc[vc]) begin
+      if (vc inside {1, 2, 5, 6}) begin
+        if (grants_per_vc[vc] < low) low = grants_per_vc[vc];
+        if (grants_per_vc[vc] > high) high = grants_per_vc[vc];
+      end else if (grants_per_vc[vc] != 0) begin
+        foreach (grants_per_vc[v]) $display("  VC %0d: %0d grants", v, grants_per_vc[v]);
+        fail("lower level granted while the upper level was ready");
+      end
+    end
+    $display("  four VCs at one level: %0d to %0d grants each", low, high);
+    if (high - low > 1) fail("round robin unfair");
+
+    // All eight at one level
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      vc_priority[vc]   = 3'd0;
+      grants_per_vc[vc] = 0;
+    end
+    for (int round = 0; round < 40; round++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 100);
+      step(1000);
+    end
+    low  = grants_per_vc[0];
+    high = grants_per_vc[0];
+    foreach (grants_per_vc[vc]) begin
+      if (grants_per_vc[vc] < low) low = grants_per_vc[vc];
+      if (grants_per_vc[vc] > high) high = grants_per_vc[vc];
+    end
+    $display("  eight VCs at one level: %0d to %0d grants each", low, high);
+    if (high - low > 1) fail("round robin unfair with eight VCs");
+    quiet();
+  endtask
+
+  task automatic test_credit();
+    $display("test credits: exhaustion and FCT refresh");
+    reset_block();
+    link_up = 1'b1;
+    saturate[2] = 1'b1;
+    send_fct(2, 4);
+    step(1000);
+    if (grants_per_vc[2] != 4) fail($sformatf("%0d grants on four credits", grants_per_vc[2]));
+    if (tx_credit[2] !== 8'd0 || vc_credit_ok[2] !== 1'b1) fail("credit not zero");
+    expect_no_grant(300, "credit exhausted");
+    send_fct(2, 6);
+    step(1000);
+    if (grants_per_vc[2] != 6) fail("FCT refresh did not give two more grants");
+
+    // A repeated FCT with the same count gives nothing
+    send_fct(2, 6);
+    expect_no_grant(300, "repeated FCT");
+
+    // Credit across the count wrap, 400 frames in steps of 100 credits
+    for (int round = 0; round < 4; round++) begin
+      give_credit(2, 100);
+      step(7500);
+    end
+    if (grants_per_vc[2] != 406) fail($sformatf("%0d grants across the wrap", grants_per_vc[2]));
+    if (tx_credit[2] !== 8'd0) fail("credit after the wrap");
+    quiet();
+  endtask
+
+  task automatic test_free_slots();
+    $display("test free slots: 15 outstanding and two VCs ready together");
+    reset_block();
+    link_up      = 1'b1;
+    auto_release = 1'b0;
+    vc_enable    = 8'b0000_0001;
+    give_credit(0, 100);
+    give_credit(3, 100);
+    give_credit(5, 100);
+    saturate[0] = 1'b1;
+    while (grants_total < 15) step();
+    saturate[0]  = 1'b0;
+    vc_enable    = 8'b0010_1000;
+    step(200);
+    if (grants_total != 15) fail("grant while the VCs were held back");
+
+    // Both become ready in the same cycle
+    write_words(3, 64, 1'b0);
+    write_words(5, 64, 1'b0);
+    step(300);
+    if (grants_total != 16) fail($sformatf("%0d grants with one free slot", grants_total - 15));
+    if (outstanding != 16) fail("outstanding count");
+    expect_no_grant(200, "no free slot");
+
+    // One release gives exactly one more grant
+    release_request = 1;
+    step(300);
+    if (grants_total != 17) fail("release did not give one grant");
+    expect_no_grant(100, "slots used up again");
+
+    // Two releases give two grants
+    release_request = 2;
+    step(300);
+    if (grants_total != 17) fail("both VCs should be drained");
+    write_words(3, 64, 1'b0);
+    write_words(5, 64, 1'b0);
+    step(300);
+    if (grants_total != 19) fail("two releases did not give two grants");
+    quiet();
+  endtask
+
+  task automatic test_pacing();
+    $display("test pacing: no grant while the send side is closed");
+    reset_block();
+    link_up   = 1'b1;
+    open_mode = 2;
+    give_credit(6, 120);
+    saturate[6] = 1'b1;
+    expect_no_grant(200, "send side closed");
+    open_mode = 0;
+    wait_grant(10, "send side opened");
+
+    // Grants follow the send side, one frame on the wire and one waiting
+    for (int vc = 0; vc < NUM_VC; vc++) grants_per_vc[vc] = 0;
+    step(5000);
+    $display("  %0d grants of 64 words in 5,000 cycles", grants_per_vc[6]);
+    if (grants_per_vc[6] < 5000 / 70 || grants_per_vc[6] > 5000 / 66 + 1) begin
+      fail("pacing rate");
+    end
+
+    // The link going down stops grants
+    link_up = 1'b0;
+    expect_no_grant(200, "link down");
+    link_up = 1'b1;
+    quiet();
+  endtask
+
+  task automatic test_wait_timeout();
+    int unsigned start;
+    $display("test wait time-out: partial frames");
+    reset_block();
+    link_up      = 1'b1;
+    wait_timeout = 16'd100;
+    give_credit(1, 20);
+    write_words(1, 10, 1'b0);
+    start = cycle;
+    wait_grant(200, "partial frame after time-out");
+    $display("  partial frame granted %0d cycles after its words", grant_cycle - start);
+    if (grant_cycle - start < 100 || grant_cycle - start > 106) fail("time-out timing");
+    if (last_grant_len != 10) fail("partial frame length");
+
+    // A packet end makes a partial frame ready at once
+    write_words(1, 7, 1'b1);
+    start = cycle;
+    wait_grant(12, "packet end");
+    if (last_grant_len != 7) fail("packet end frame length");
+
+    // A zero time-out sends any word at once
+    wait_timeout = 16'd0;
+    write_words(1, 3, 1'b0);
+    wait_grant(12, "zero time-out");
+    if (last_grant_len != 3) fail("zero time-out length");
+
+    // The longest time-out holds a partial frame back
+    wait_timeout = 16'hFFFF;
+    write_words(1, 5, 1'b0);
+    expect_no_grant(2000, "long time-out");
+    quiet();
+  endtask
+
+  task automatic test_max_frame();
+    $display("test maximum frame length");
+    reset_block();
+    link_up = 1'b1;
+    give_credit(4, 50);
+    vc_max_frame[4] = 7'd16;
+    write_words(4, 40, 1'b0);
+    wait_grant(20, "16-word frames");
+    if (last_grant_len != 16) fail("frame not cut at 16 words");
+    wait_grant(20, "second 16-word frame");
+    if (last_grant_len != 16) fail("second frame not cut at 16 words");
+    expect_no_grant(200, "8 words below the limit");
+
+    vc_max_frame[4] = 7'd0;
+    write_words(4, 100, 1'b0);
+    wait_grant(20, "limit 0 taken as 64");
+    if (last_grant_len != 64) fail("limit 0 not taken as 64");
+    vc_max_frame[4] = 7'd100;
+    wait_grant(300, "limit 100 taken as 64, then time-out");
+    if (last_grant_len != 44) fail("remaining words");
+
+    vc_max_frame[4] = 7'd1;
+    write_words(4, 3, 1'b0);
+    for (int n = 0; n < 3; n++) begin
+      wait_grant(100, "one-word frames");
+      if (last_grant_len != 1) fail("one-word frame");
+    end
+    quiet();
+  endtask
+
+  task automatic test_resync();
+    $display("test credit resync: outstanding frames charged to the new credit");
+    reset_block();
+    link_up      = 1'b1;
+    auto_release = 1'b0;
+    give_credit(4, 10);
+    write_words(4, 192, 1'b0);
+    step(400);
+    if (grants_per_vc[4] != 3) fail("setup grants");
+    resync_request = 1'b1;
+    step();
+    step();
+    if (tx_credit[4] !== 8'd253 || vc_credit_ok[4] !== 1'b0) begin
+      fail($sformatf("after resync credit %0d ok %b", tx_credit[4], vc_credit_ok[4]));
+    end
+    write_words(4, 192, 1'b0);
+    send_fct(4, 2);
+    expect_no_grant(200, "credit still negative");
+    if (vc_credit_ok[4] !== 1'b0) fail("credit ok while negative");
+    send_fct(4, 3);
+    if (vc_credit_ok[4] !== 1'b1) fail("credit ok low at zero credit");
+    expect_no_grant(200, "credit zero");
+    send_fct(4, 5);
+    step(400);
+    if (grants_per_vc[4] != 5) fail($sformatf("%0d grants after resync", grants_per_vc[4]));
+    if (tx_credit[4] !== 8'd0) fail("credit after resync grants");
+
+    // A resync in the cycle of a grant charges that grant too
+    give_credit(4, 8);
+    write_words(4, 256, 1'b0);
+    while (!grant_valid) step();
+    resync_request = 1'b1;
+    step();
+    step();
+    if (credit_of(4) >= 0) fail("resync with a grant on the port");
+    send_fct(4, granted_model[4] + 1);
+    wait_grant(200, "one credit after the resync");
+    expect_no_grant(300, "resync credit used");
+
+    // Restart returns every slot and clears the credits
+    link_up = 1'b0;
+    step();
+    restart_request = 1'b1;
+    step(2);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (tx_credit[vc] !== 8'd0) fail("credit after restart");
+    end
+    auto_release = 1'b0;
+    drain_vc(4);
+    link_up = 1'b1;
+    saturate[4] = 1'b1;
+    send_fct(4, 100);
+    step(4000);
+    if (outstanding != 16) fail("restart did not give back 16 slots");
+    quiet();
+  endtask
+
+  task automatic test_random();
+    $display("test random traffic with precedence and credit checks");
+    reset_block();
+    link_up = 1'b1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      vc_priority[vc]  = 3'($urandom_range(3));
+      vc_max_frame[vc] = 7'($urandom_range(100));
+      packet_words[vc] = $urandom_range(1, 300);
+    end
+    wait_timeout = 16'd40;
+    for (int round = 0; round < 60; round++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        saturate[vc] = 1'($urandom_range(1));
+        if ($urandom_range(2) == 0) give_credit(vc, $urandom_range(0, 12));
+        if ($urandom_range(7) == 0) vc_enable[vc] = !vc_enable[vc];
+      end
+      auto_release  = 1'($urandom_range(4) != 0);
+      release_delay = $urandom_range(0, 100);
+      open_mode     = $urandom_range(9) == 0 ? 1 : 0;
+      if ($urandom_range(19) == 0) resync_request = 1'b1;
+      step($urandom_range(50, 600));
+    end
+    $display("  %0d grants checked", grants_total);
+    if (grants_total < 150) fail("too few grants in random traffic");
+    open_mode = 0;
+    vc_enable = '1;
+    quiet();
+  endtask
+
+  initial begin
+    rst_n           = 1'b0;
+    link_up         = 1'b0;
+    restart         = 1'b0;
+    resync          = 1'b0;
+    vc_enable       = '0;
+    vc_priority     = '0;
+    vc_max_frame    = '0;
+    wait_timeout    = '0;
+    tick            = 1'b0;
+    vc_words        = '0;
+    vc_has_end      = '0;
+    fct_valid       = 1'b0;
+    fct_vc          = '0;
+    fct_count       = '0;
+    release_valid   = 1'b0;
+    release_count   = '0;
+    vc_outstanding  = '0;
+    grant_open      = 1'b0;
+    cycle           = 0;
+    grants_total    = 0;
+    grant_cycle     = 0;
+    last_grant_len  = 0;
+    last_grant_vc   = 0;
+    decision_outstanding = 0;
+    decision_none_waiting = 1'b1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      decision_credit[vc] = 0;
+      decision_enable[vc] = 1'b0;
+    end
+    for (int age = 0; age < HISTORY; age++) begin
+      open_history[age] = 1'b0;
+      for (int vc = 0; vc < NUM_VC; vc++) priority_history[age][vc] = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        eligible_history[age][vc] = 1'b0;
+        words_history[age][vc]    = 0;
+        limit_history[age][vc]    = 64;
+      end
+    end
+    @(negedge clk);
+
+    test_first_cycle();
+    test_priority();
+    test_round_robin();
+    test_credit();
+    test_free_slots();
+    test_pacing();
+    test_wait_timeout();
+    test_max_frame();
+    test_resync();
+    test_random();
+
+    $display("PASS tb_mac (%0d cycles)", cycle);
+    $finish;
+  end
+
+endmodule

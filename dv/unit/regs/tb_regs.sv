@@ -1,0 +1,871 @@
+// Register block testbench
+
+module tb_regs;
+
+  import gsl_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned ADDR_SPACE = 4096;
+
+  // Register kinds of the map
+  typedef enum int {
+    K_RO,
+    K_RW,
+    K_CTRL,
+    K_LANE_COUNT,
+    K_SLOTS,
+    K_MAX_FRAME,
+    K_STATUS,
+    K_W1C,
+    K_COUNTER
+  } kind_e;
+
+  typedef struct {
+    string       name;
+    logic [11:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    kind_e       kind;
+  } reg_desc_t;
+
+  logic        clk;
+  logic        rst_n;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+  gsl_cfg_t    cfg;
+  gsl_status_t status;
+  gsl_events_t events;
+  logic        irq;
+
+  reg_desc_t   regs[$];
+  int          reg_at[logic [11:0]];
+  logic [31:0] shadow[logic [11:0]];
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned soft_reset_pulses;
+  gsl_events_t access_events;
+  logic        access_pulse;
+  logic [31:0] pending_irq;
+
+  gsl_regs dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_apb_psel    (psel),
+    .i_apb_penable (penable),
+    .i_apb_pwrite  (pwrite),
+    .i_apb_paddr   (paddr),
+    .i_apb_pwdata  (pwdata),
+    .i_apb_pstrb   (pstrb),
+    .i_apb_pprot   (pprot),
+    .o_apb_pready  (pready),
+    .o_apb_prdata  (prdata),
+    .o_apb_pslverr (pslverr),
+    .o_cfg         (cfg),
+    .i_status      (status),
+    .i_events      (events),
+    .o_irq         (irq)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL watchdog after %0d cycles", cycle);
+  end
+
+  // Count soft reset pulses
+  always @(posedge clk) begin
+    if (rst_n && cfg.link_soft_reset) soft_reset_pulses <= soft_reset_pulses + 1;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $display("FAIL %s", message);
+    $fatal(1, "FAIL tb_regs: %s", message);
+  endtask
+
+  // Build the register map as the specification gives it
+  task automatic add_reg(input string name, input logic [11:0] addr, input logic [31:0] reset,
+                         input logic [31:0] mask, input kind_e kind);
+    reg_desc_t desc;
+    desc.name  = name;
+    desc.addr  = addr;
+    desc.reset = reset;
+    desc.mask  = mask;
+    desc.kind  = kind;
+    reg_at[addr] = regs.size();
+    regs.push_back(desc);
+  endtask
+
+  task automatic build_map();
+    add_reg("ID", 12'h000, 32'h4753_4C43, 32'h0, K_RO);
+    add_reg("VERSION", 12'h004, 32'h0805_0100, 32'h0, K_RO);
+    add_reg("CTRL", 12'h008, 32'h1, 32'h1, K_CTRL);
+    add_reg("LANE_ENABLE", 12'h00C, 32'h1F, 32'h1F, K_RW);
+    add_reg("LANE_COUNT", 12'h010, 32'h104, 32'h107, K_LANE_COUNT);
+    add_reg("LANE_POLICY", 12'h014, 32'hCDE6, 32'hFFFF, K_RW);
+    add_reg("LANE_TIMING", 12'h018, 32'h4000_1000, 32'hFFFF_FFFF, K_RW);
+    add_reg("LANE_ERROR", 12'h01C, 32'h4010, 32'hFFFF, K_RW);
+    add_reg("WAKE", 12'h020, 32'h800D, 32'hFFFF, K_RW);
+    add_reg("VC_ENABLE", 12'h024, 32'hFF, 32'hFF, K_RW);
+    add_reg("WAIT_TIMEOUT", 12'h028, 32'd256, 32'hFFFF, K_RW);
+    add_reg("ACK", 12'h02C, 32'h0100_0104, 32'hFFFF_0107, K_RW);
+    add_reg("NACK_REPEAT", 12'h030, 32'd512, 32'hFFFF, K_RW);
+    add_reg("INIT_INTERVAL", 12'h034, 32'd64, 32'hFFFF, K_RW);
+    add_reg("SCHEDULE_SLOTS", 12'h038, 32'd256, 32'h1FF, K_SLOTS);
+    add_reg("BCAST_ACCEPT", 12'h03C, 32'h0400_0000, 32'hFFFF_FFFF, K_RW);
+    add_reg("BCAST_RATE", 12'h040, 32'd64, 32'hFFFF, K_RW);
+    add_reg("STATUS", 12'h080, 32'h0, 32'h0, K_STATUS);
+    add_reg("LANE_STATUS", 12'h084, 32'h0, 32'h0, K_STATUS);
+    add_reg("LANE_PARTNER", 12'h088, 32'h0, 32'h0, K_STATUS);
+    add_reg("LANE_STATE", 12'h08C, 32'h0, 32'h0, K_STATUS);
+    add_reg("VC_CREDIT0", 12'h090, 32'h0, 32'h0, K_STATUS);
+    add_reg("VC_CREDIT1", 12'h094, 32'h0, 32'h0, K_STATUS);
+    add_reg("VC_STATUS", 12'h098, 32'h0, 32'h0, K_STATUS);
+    add_reg("IRQ_STATUS", 12'h0A0, 32'h0, 32'h0, K_W1C);
+    add_reg("IRQ_ENABLE", 12'h0A4, 32'h0, 32'h1FFF, K_RW);
+    for (int vc = 0; vc < 8; vc++) begin
+      add_reg($sformatf("VC_CONFIG%0d", vc), 12'h100 + 12'(4 * vc), 32'h4000, 32'h7F07,
+              K_MAX_FRAME);
+    end
+    for (int vc = 0; vc < 8; vc++) begin
+      add_reg($sformatf("VC_BANDWIDTH%0d", vc), 12'h120 + 12'(4 * vc), 32'h2000, 32'hFFFF, K_RW);
+    end
+    for (int lane = 0; lane < 5; lane++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        add_reg($sformatf("LANE%0d_STAT%0d", lane, kind), 12'h200 + 12'(16 * lane + 4 * kind),
+                32'h0, 32'h0, K_COUNTER);
+      end
+    end
+    for (int index = 0; index < 14; index++) begin
+      add_reg($sformatf("LINK_STAT%0d", index), 12'h280 + 12'(4 * index), 32'h0, 32'h0, K_COUNTER);
+    end
+    for (int vc = 0; vc < 8; vc++) begin
+      for (int kind = 0; kind < 7; kind++) begin
+        add_reg($sformatf("VC%0d_STAT%0d", vc, kind), 12'h300 + 12'(32 * vc + 4 * kind),
+                32'h0, 32'h0, K_COUNTER);
+      end
+    end
+    for (int word = 0; word < 64; word++) begin
+      add_reg($sformatf("SCHEDULE%0d", word), 12'h400 + 12'(4 * word), 32'hFFFF_FFFF,
+              32'hFFFF_FFFF, K_RW);
+    end
+  endtask
+
+  // Model of stored values
+  task automatic shadow_reset();
+    foreach (regs[i]) shadow[regs[i].addr] = regs[i].reset;
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+    return mask;
+  endfunction
+
+  task automatic shadow_write(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe);
+    reg_desc_t   desc;
+    logic [31:0] value;
+    if (!reg_at.exists(addr)) return;
+    desc = regs[reg_at[addr]];
+    if (desc.kind == K_COUNTER) begin
+      shadow[addr] = '0;
+      return;
+    end
+    if (desc.kind == K_W1C) begin
+      shadow[addr] = shadow[addr] & ~(data & strobe_mask(strobe));
+      return;
+    end
+    if (!(desc.kind inside {K_RW, K_CTRL, K_LANE_COUNT, K_SLOTS, K_MAX_FRAME})) return;
+    value = (shadow[addr] & ~strobe_mask(strobe)) | (data & strobe_mask(strobe));
+    value = value & desc.mask;
+    case (desc.kind)
+      K_LANE_COUNT: if (value[2:0] > 3'd4) value[2:0] = 3'd4;
+      K_SLOTS:      if (value[8:0] == 9'd0 || value[8:0] > 9'd256) value[8:0] = 9'd256;
+      K_MAX_FRAME:  if (value[14:8] == 7'd0 || value[14:8] > 7'd64) value[14:8] = 7'd64;
+      default: ;
+    endcase
+    shadow[addr] = value;
+  endtask
+
+  // Expected status register values
+  function automatic logic [31:0] status_value(input logic [11:0] addr);
+    logic [31:0] value;
+    value = '0;
+    case (addr)
+      12'h080: begin
+        value[0]    = status.link_up;
+        value[1]    = status.link_fresh;
+        value[2]    = status.tx_polarity;
+        value[3]    = status.rx_polarity;
+        value[4]    = status.rx_error_state;
+        value[12:8] = status.outstanding;
+      end
+      12'h084: begin
+        value[4:0]   = status.lane_active;
+        value[12:8]  = status.lane_rx_healthy;
+        value[20:16] = status.tx_map;
+        value[28:24] = status.rx_map;
+      end
+      12'h088: value[4:0] = status.partner_health;
+      12'h08C: for (int lane = 0; lane < 5; lane++) value[4*lane+:3] = status.lane_state[lane];
+      12'h090: for (int vc = 0; vc < 4; vc++) value[8*vc+:8] = status.tx_credit[vc];
+      12'h094: for (int vc = 0; vc < 4; vc++) value[8*vc+:8] = status.tx_credit[vc+4];
+      12'h098: value[7:0] = status.vc_babbling;
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // Configuration the block must present for the modelled registers
+  function automatic gsl_cfg_t expected_cfg();
+    gsl_cfg_t expected;
+    expected                     = '0;
+    expected.link_enable         = shadow[12'h008][0];
+    expected.lane_enable         = shadow[12'h00C][4:0];
+    expected.lane_count          = shadow[12'h010][2:0];
+    expected.lane_count_fixed    = shadow[12'h010][8];
+    expected.lane_up_threshold   = shadow[12'h014][7:0];
+    expected.lane_down_threshold = shadow[12'h014][15:8];
+    expected.lane_window         = shadow[12'h018][15:0];
+    expected.lane_dwell          = shadow[12'h018][31:16];
+    expected.error_threshold     = shadow[12'h01C][7:0];
+    expected.error_leak          = shadow[12'h01C][15:8];
+    expected.wake_lead           = shadow[12'h020][7:0];
+    expected.join_guard          = shadow[12'h020][15:8];
+    expected.vc_enable           = shadow[12'h024][7:0];
+    expected.wait_timeout        = shadow[12'h028][15:0];
+    expected.ack_frames          = shadow[12'h02C][2:0];
+    expected.ack_on_sif          = shadow[12'h02C][8];
+    expected.ack_timer           = shadow[12'h02C][31:16];
+    expected.nack_repeat         = shadow[12'h030][15:0];
+    expected.init_interval       = shadow[12'h034][15:0];
+    expected.sched_slots         = shadow[12'h038][8:0];
+    expected.bc_min_interval     = shadow[12'h03C][15:0];
+    expected.bc_timeout          = shadow[12'h03C][31:16];
+    expected.bc_tx_interval      = shadow[12'h040][15:0];
+    for (int vc = 0; vc < 8; vc++) begin
+      expected.vc_priority[vc]  = shadow[12'h100+12'(4*vc)][2:0];
+      expected.vc_max_frame[vc] = shadow[12'h100+12'(4*vc)][14:8];
+      expected.vc_bandwidth[vc] = shadow[12'h120+12'(4*vc)][15:0];
+    end
+    for (int entry = 0; entry < 256; entry++) begin
+      expected.sched_table[entry] = shadow[12'h400+12'(4*(entry/4))][8*(entry%4)+:8];
+    end
+    return expected;
+  endfunction
+
+  task automatic check_cfg(input string where);
+    gsl_cfg_t expected;
+    gsl_cfg_t actual;
+    expected = expected_cfg();
+    actual   = cfg;
+    actual.link_soft_reset = 1'b0;
+    if (actual !== expected) begin
+      $display("expected cfg %h", expected);
+      $display("actual   cfg %h", actual);
+      fail($sformatf("%s: configuration outputs differ from the registers", where));
+    end
+  endtask
+
+  // Interrupt bits that an event pulse raises
+  function automatic logic [31:0] irq_of(input gsl_events_t pulse);
+    logic [31:0] bits;
+    bits     = '0;
+    bits[3]  = (|pulse.vc_ecc_double) || pulse.retry_ecc_double;
+    bits[4]  = (|pulse.vc_ecc_single) || pulse.retry_ecc_single;
+    bits[5]  = |pulse.vc_credit_violation;
+    bits[6]  = pulse.nack_received;
+    bits[7]  = pulse.nack_sent;
+    bits[8]  = pulse.frame_crc_error || pulse.frame_structure_error || pulse.ctrl_crc_error;
+    bits[9]  = pulse.link_restart;
+    bits[10] = pulse.credit_resync;
+    bits[11] = pulse.bc_rejected || pulse.bc_dropped;
+    bits[2]  = |pulse.lane_unhealthy;
+    return bits;
+  endfunction
+
+  // APB transfer, optional event pulse in the access phase
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output logic error, output int waits);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : $urandom;
+    pstrb   = write ? strobe : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    pending_irq = '0;
+    if (access_pulse) begin
+      events      = access_events;
+      pending_irq = irq_of(access_events);
+    end
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+      events = '0;
+      if (waits > 4) fail("PREADY stuck low");
+    end
+    read_data = prdata;
+    error     = pslverr;
+    @(negedge clk);
+    if (prdata !== '0 || pslverr !== 1'b0) fail("PRDATA or PSLVERR not zero after the access");
+    events       = '0;
+    access_pulse = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe, input logic expect_error);
+    logic [31:0] read_data;
+    logic        error;
+    int          waits;
+    apb_transfer(1'b1, addr, data, strobe, read_data, error, waits);
+    if (error !== expect_error) begin
+      fail($sformatf("write %h: PSLVERR %b, expected %b", addr, error, expect_error));
+    end
+    if (waits != 0) fail($sformatf("write %h: %0d wait states", addr, waits));
+    if (!expect_error) shadow_write(addr, data, strobe);
+    shadow[12'h0A0] |= pending_irq;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error);
+    int waits;
+    apb_transfer(1'b0, addr, '0, 4'h0, data, error, waits);
+    if (waits != 0) fail($sformatf("read %h: %0d wait states", addr, waits));
+    shadow[12'h0A0] |= pending_irq;
+  endtask
+
+  // Expected read value of a mapped register
+  function automatic logic [31:0] expected_read(input logic [11:0] addr);
+    reg_desc_t desc;
+    desc = regs[reg_at[addr]];
+    case (desc.kind)
+      K_RO:      return desc.reset;
+      K_STATUS:  return status_value(addr);
+      K_W1C:     return shadow[addr];
+      K_COUNTER: return shadow[addr];
+      default:   return shadow[addr];
+    endcase
+  endfunction
+
+  task automatic check_read(input logic [11:0] addr, input string where);
+    logic [31:0] data;
+    logic        error;
+    apb_read(addr, data, error);
+    if (error) fail($sformatf("%s: read %h gave PSLVERR", where, addr));
+    if (data !== expected_read(addr)) begin
+      fail($sformatf("%s: %s (%h) read %h, expected %h", where, regs[reg_at[addr]].name,
+                     addr, data, expected_read(addr)));
+    end
+  endtask
+
+  task automatic check_all(input string where);
+    foreach (regs[i]) check_read(regs[i].addr, where);
+    check_cfg(where);
+  endtask
+
+  // Reset the block, optionally in the middle of a transfer
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (pready !== 1'b0) fail("PREADY high during reset");
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    events  = '0;
+    rst_n   = 1'b1;
+    shadow_reset();
+  endtask
+
+  // Event bit of a counter, region 0 lane, 1 link, 2 VC
+  function automatic gsl_events_t counter_event(input logic [11:0] addr);
+    gsl_events_t pulse;
+    int          offset;
+    int          lane;
+    int          vc;
+    int          kind;
+    pulse  = '0;
+    offset = int'(addr);
+    if (offset >= 'h200 && offset < 'h280) begin
+      lane = (offset - 'h200) / 16;
+      kind = ((offset - 'h200) % 16) / 4;
+      case (kind)
+        0: pulse.lane_code_error[lane] = 1'b1;
+        1: pulse.lane_align_error[lane] = 1'b1;
+        default: pulse.lane_word_crc_error[lane] = 1'b1;
+      endcase
+    end else if (offset >= 'h280 && offset < 'h300) begin
+      case ((offset - 'h280) / 4)
+        0: pulse.frame_crc_error = 1'b1;
+        1: pulse.frame_structure_error = 1'b1;
+        2: pulse.ctrl_crc_error = 1'b1;
+        3: pulse.nack_sent = 1'b1;
+        4: pulse.nack_received = 1'b1;
+        5: pulse.nack_ignored = 1'b1;
+        6: pulse.retry_sent = 1'b1;
+        7: pulse.frame_resent = 1'b1;
+        8: pulse.link_restart = 1'b1;
+        9: pulse.credit_resync = 1'b1;
+        10: pulse.retry_ecc_single = 1'b1;
+        11: pulse.retry_ecc_double = 1'b1;
+        12: pulse.bc_rejected = 1'b1;
+        default: pulse.bc_dropped = 1'b1;
+      endcase
+    end else begin
+      vc   = (offset - 'h300) / 32;
+      kind = ((offset - 'h300) % 32) / 4;
+      case (kind)
+        0: pulse.vc_tx_frame[vc] = 1'b1;
+        1: pulse.vc_rx_frame[vc] = 1'b1;
+        2: pulse.vc_tx_packet[vc] = 1'b1;
+        3: pulse.vc_rx_packet[vc] = 1'b1;
+        4: pulse.vc_credit_violation[vc] = 1'b1;
+        5: pulse.vc_ecc_single[vc] = 1'b1;
+        default: pulse.vc_ecc_double[vc] = 1'b1;
+      endcase
+    end
+    return pulse;
+  endfunction
+
+  // Pulse events for some cycles, outside any transfer
+  task automatic pulse_events(input gsl_events_t pulse, input int count);
+    repeat (count) begin
+      events = pulse;
+      shadow[12'h0A0] |= irq_of(pulse);
+      @(negedge clk);
+      events = '0;
+      @(negedge clk);
+    end
+  endtask
+
+  // Load a counter directly, to reach saturation in reasonable time
+  task automatic load_counter(input logic [11:0] addr, input logic [31:0] value);
+    int offset;
+    offset = int'(addr);
+    if (offset < 'h280) begin
+      dut.u_stats.lane_count_r[(offset-'h200)/16][((offset-'h200)%16)/4] = value;
+    end else if (offset < 'h300) begin
+      dut.u_stats.link_count_r[(offset-'h280)/4] = value;
+    end else begin
+      dut.u_stats.vc_count_r[(offset-'h300)/32][((offset-'h300)%32)/4] = value;
+    end
+    shadow[addr] = value;
+  endtask
+
+  // Tests
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic        error;
+    int          waits;
+
+    $display("test first cycle: access in the first cycle after reset");
+    apply_reset(3);
+    apb_transfer(1'b0, 12'h000, '0, 4'h0, data, error, waits);
+    if (waits != 0 || error || data !== 32'h4753_4C43) begin
+      fail($sformatf("first-cycle read: waits %0d error %b data %h", waits, error, data));
+    end
+
+    apply_reset(2);
+    apb_write(12'h008, 32'h0, 4'hF, 1'b0);
+    check_read(12'h008, "first-cycle write");
+    check_cfg("first-cycle write");
+
+    // Setup phase during reset, access phase in the first cycle after it
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'h010;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    shadow_reset();
+    waits = 0;
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+      if (waits > 2) fail("access after reset never completed");
+    end
+    if (waits != 1 || pslverr || prdata !== 32'h104) begin
+      fail($sformatf("access phase in first cycle: waits %0d error %b data %h",
+                     waits, pslverr, prdata));
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check_all("after first-cycle access");
+  endtask
+
+  task automatic test_reset_values();
+    $display("test reset values: %0d registers", regs.size());
+    apply_reset(4);
+    check_all("reset value");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    $display("test read and write: every writable register, full strobes");
+    foreach (regs[i]) begin
+      if (regs[i].kind inside {K_RW, K_CTRL, K_LANE_COUNT, K_SLOTS, K_MAX_FRAME}) begin
+        value = $urandom;
+        apb_write(regs[i].addr, value, 4'hF, 1'b0);
+        check_read(regs[i].addr, "random write");
+        apb_write(regs[i].addr, 32'hFFFF_FFFF, 4'hF, 1'b0);
+        check_read(regs[i].addr, "ones write");
+        apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+        check_read(regs[i].addr, "zero write");
+        apb_write(regs[i].addr, $urandom, 4'hF, 1'b0);
+      end
+    end
+    check_all("after read and write");
+
+    // Clamped fields
+    apb_write(12'h010, 32'h7, 4'hF, 1'b0);
+    check_read(12'h010, "lane count 7");
+    apb_write(12'h010, 32'h3, 4'hF, 1'b0);
+    check_read(12'h010, "lane count 3");
+    apb_write(12'h038, 32'd300, 4'hF, 1'b0);
+    check_read(12'h038, "slots 300");
+    apb_write(12'h038, 32'd1, 4'hF, 1'b0);
+    check_read(12'h038, "slots 1");
+    apb_write(12'h104, 32'h0000_4103, 4'hF, 1'b0);
+    check_read(12'h104, "max frame 65");
+    apb_write(12'h104, 32'h0000_0105, 4'hF, 1'b0);
+    check_read(12'h104, "max frame 1");
+    check_cfg("clamped fields");
+  endtask
+
+  task automatic test_strobes();
+    int          index;
+    logic [3:0]  strobe;
+    $display("test byte strobes: 600 random partial writes");
+    for (int n = 0; n < 600; n++) begin
+      do index = $urandom_range(regs.size() - 1);
+      while (!(regs[index].kind inside {K_RW, K_CTRL, K_LANE_COUNT, K_SLOTS, K_MAX_FRAME}));
+      strobe = 4'($urandom);
+      apb_write(regs[index].addr, $urandom, strobe, 1'b0);
+      check_read(regs[index].addr, $sformatf("strobe %b", strobe));
+    end
+    check_all("after strobes");
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] data;
+    logic        error;
+    logic        mapped;
+    int          unmapped;
+    $display("test unmapped addresses: reads and writes over the 4 KB space");
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        pulse_events(counter_event(regs[i].addr), 1);
+        shadow[regs[i].addr] = 32'd1;
+      end
+    end
+    unmapped = 0;
+    for (int offset = 0; offset < ADDR_SPACE; offset += 4) begin
+      mapped = reg_at.exists(12'(offset));
+      apb_read(12'(offset + $urandom_range(3)), data, error);
+      if (error !== !mapped) fail($sformatf("read %h: PSLVERR %b", offset, error));
+      if (mapped && data !== expected_read(12'(offset))) begin
+        fail($sformatf("read %h gave %h, expected %h", offset, data, expected_read(12'(offset))));
+      end
+      if (!mapped) begin
+        if (data !== '0) fail($sformatf("unmapped read %h gave %h", offset, data));
+        apb_write(12'(offset), $urandom, 4'hF, 1'b1);
+        unmapped++;
+      end
+    end
+    $display("  %0d unmapped words answered with PSLVERR", unmapped);
+
+    // Read-only registers ignore writes without an error
+    foreach (regs[i]) begin
+      if (regs[i].kind inside {K_RO, K_STATUS}) apb_write(regs[i].addr, $urandom, 4'hF, 1'b0);
+    end
+    check_all("after unmapped writes");
+  endtask
+
+  task automatic test_status();
+    logic [7:0] previous_babbling;
+    $display("test status: random status inputs");
+    for (int n = 0; n < 20; n++) begin
+      @(negedge clk);
+      previous_babbling = status.vc_babbling;
+      for (int b = 0; b < $bits(gsl_status_t); b++) status[b] = 1'($urandom_range(1));
+      status.link_up = 1'b0;
+      status.lane_rx_healthy = '0;
+      if ((status.vc_babbling & ~previous_babbling) != '0) shadow[12'h0A0] |= 32'h1000;
+      for (int addr = 'h080; addr <= 'h098; addr += 4) check_read(12'(addr), "status");
+    end
+    status = '0;
+    check_all("after status");
+  endtask
+
+  task automatic test_counters();
+    int          count;
+    gsl_events_t pulse;
+    $display("test counters: count, clear, saturation, write against increment");
+    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        pulse = counter_event(regs[i].addr);
+        count = $urandom_range(1, 4);
+        pulse_events(pulse, count);
+        shadow[regs[i].addr] = 32'(count);
+        check_read(regs[i].addr, "count");
+      end
+    end
+
+    // Every counter counted only its own event
+    check_all("counts");
+
+    // Clear by writing any value
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        apb_write(regs[i].addr, $urandom, 4'($urandom), 1'b0);
+        check_read(regs[i].addr, "clear");
+      end
+    end
+
+    // Saturation
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        @(negedge clk);
+        load_counter(regs[i].addr, 32'hFFFF_FFFD);
+        pulse_events(counter_event(regs[i].addr), 5);
+        shadow[regs[i].addr] = 32'hFFFF_FFFF;
+        check_read(regs[i].addr, "saturation");
+      end
+    end
+
+    // Write against increment in the access phase, the write wins
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        pulse_events(counter_event(regs[i].addr), 1);
+        access_events = counter_event(regs[i].addr);
+        access_pulse  = 1'b1;
+        apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+        check_read(regs[i].addr, "write against increment");
+
+        // An event in the next cycle counts
+        access_events = counter_event(regs[i].addr);
+        access_pulse  = 1'b1;
+        check_read(regs[i].addr, "read with increment");
+        shadow[regs[i].addr] = 32'd1;
+        check_read(regs[i].addr, "count after read");
+      end
+    end
+    check_all("after counters");
+    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+  endtask
+
+  // Raise one interrupt cause
+  task automatic raise_irq(input int bit_index);
+    gsl_events_t pulse;
+    pulse = '0;
+    case (bit_index)
+      0: begin
+        @(negedge clk);
+        status.link_up = 1'b1;
+        shadow[12'h0A0] |= 32'h1;
+      end
+      1: begin
+        @(negedge clk);
+        status.link_up = 1'b0;
+        shadow[12'h0A0] |= 32'h2;
+      end
+      2: begin
+        @(negedge clk);
+        status.rx_map = 5'b00100;
+        status.lane_rx_healthy = 5'b00110;
+        @(negedge clk);
+        status.lane_rx_healthy = 5'b00010;
+        shadow[12'h0A0] |= 32'h4;
+      end
+      3: pulse.vc_ecc_double[$urandom_range(7)] = 1'b1;
+      4: pulse.retry_ecc_single = 1'b1;
+      5: pulse.vc_credit_violation[$urandom_range(7)] = 1'b1;
+      6: pulse.nack_received = 1'b1;
+      7: pulse.nack_sent = 1'b1;
+      8: pulse.ctrl_crc_error = 1'b1;
+      9: pulse.link_restart = 1'b1;
+      10: pulse.credit_resync = 1'b1;
+      11: pulse.bc_dropped = 1'b1;
+      default: begin
+        @(negedge clk);
+        status.vc_babbling = 8'h40;
+        shadow[12'h0A0] |= 32'h1000;
+      end
+    endcase
+    if (pulse != '0) pulse_events(pulse, 1);
+    @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic check_irq(input string where);
+    logic expected;
+    expected = |(shadow[12'h0A0] & shadow[12'h0A4] & 32'h1FFF);
+    if (irq !== expected) fail($sformatf("%s: irq %b, expected %b", where, irq, expected));
+  endtask
+
+  task automatic test_interrupts();
+    gsl_events_t pulse;
+    $display("test interrupts: set, enable, output, write one to clear");
+    apb_write(12'h0A4, 32'h0, 4'hF, 1'b0);
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    status = '0;
+    for (int bit_index = 0; bit_index < 13; bit_index++) begin
+      raise_irq(bit_index);
+      check_read(12'h0A0, $sformatf("irq %0d set", bit_index));
+      if (shadow[12'h0A0] != 32'(1) << bit_index) fail("irq model out of step");
+      check_irq("disabled");
+      apb_write(12'h0A4, 32'(1) << bit_index, 4'hF, 1'b0);
+      check_irq("enabled");
+      apb_write(12'h0A4, ~(32'(1) << bit_index), 4'hF, 1'b0);
+      check_irq("other bits enabled");
+      apb_write(12'h0A4, 32'h1FFF, 4'hF, 1'b0);
+      check_irq("all enabled");
+      apb_write(12'h0A0, 32'(1) << bit_index, 4'hE, 1'b0);
+      check_irq("clear with byte 0 strobe off");
+      check_read(12'h0A0, "clear with byte 0 strobe off");
+      apb_write(12'h0A0, 32'(1) << bit_index, 4'hF, 1'b0);
+      check_irq("cleared");
+      check_read(12'h0A0, "irq cleared");
+      apb_write(12'h0A4, 32'h0, 4'hF, 1'b0);
+    end
+
+    // A new cause meeting a clear stays set
+    apb_write(12'h0A4, 32'h1FFF, 4'hF, 1'b0);
+    pulse_events(counter_event(12'h28C), 1);
+    access_events = counter_event(12'h28C);
+    access_pulse  = 1'b1;
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    if (shadow[12'h0A0] != 32'h80) fail("irq model out of step");
+    check_read(12'h0A0, "clear against set");
+    check_irq("clear against set");
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    check_irq("after clear");
+
+    // Lane health lost outside the receive map raises nothing
+    @(negedge clk);
+    status.rx_map = 5'b00001;
+    status.lane_rx_healthy = 5'b00011;
+    @(negedge clk);
+    status.lane_rx_healthy = 5'b00001;
+    @(negedge clk);
+    @(negedge clk);
+    check_read(12'h0A0, "health lost on an unmapped lane");
+
+    // A lane that reports itself unhealthy raises the lane interrupt
+    pulse = '0;
+    pulse.lane_unhealthy[3] = 1'b1;
+    pulse_events(pulse, 1);
+    check_read(12'h0A0, "lane unhealthy event");
+    check_irq("lane unhealthy event");
+    status = '0;
+    @(negedge clk);
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    apb_write(12'h0A4, 32'h0, 4'hF, 1'b0);
+    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+    check_all("after interrupts");
+  endtask
+
+  task automatic test_soft_reset();
+    int pulses_before;
+    $display("test link soft reset: one-cycle pulse, reads as zero");
+    apb_write(12'h008, 32'h1, 4'hF, 1'b0);
+    pulses_before = soft_reset_pulses;
+    apb_write(12'h008, 32'h3, 4'hF, 1'b0);
+    repeat (3) @(negedge clk);
+    if (soft_reset_pulses != pulses_before + 1) begin
+      fail($sformatf("soft reset gave %0d pulses", soft_reset_pulses - pulses_before));
+    end
+    check_read(12'h008, "soft reset reads zero");
+    pulses_before = soft_reset_pulses;
+    apb_write(12'h008, 32'h2, 4'hE, 1'b0);
+    repeat (3) @(negedge clk);
+    if (soft_reset_pulses != pulses_before) fail("soft reset pulsed with its byte strobe off");
+    pulses_before = soft_reset_pulses;
+    apb_write(12'h008, 32'h2, 4'h1, 1'b0);
+    repeat (3) @(negedge clk);
+    if (soft_reset_pulses != pulses_before + 1) fail("soft reset missing");
+    check_read(12'h008, "soft reset cleared link enable");
+  endtask
+
+  task automatic test_mid_traffic_reset();
+    $display("test reset in mid traffic");
+    repeat (50) apb_write(regs[$urandom_range(regs.size() - 1)].addr, $urandom, 4'hF,
+                          1'b0);
+    pulse_events(counter_event(12'h300), 3);
+    shadow[12'h300] += 3;
+    @(negedge clk);
+    psel    = 1'b1;
+    pwrite  = 1'b1;
+    paddr   = 12'h024;
+    pwdata  = 32'h0;
+    pstrb   = 4'hF;
+    penable = 1'b0;
+    apply_reset(2);
+    check_all("after mid-traffic reset");
+  endtask
+
+  initial begin
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    status        = '0;
+    events        = '0;
+    access_events = '0;
+    access_pulse  = 1'b0;
+    cycle         = 0;
+    errors        = 0;
+    soft_reset_pulses = 0;
+
+    build_map();
+    shadow_reset();
+    repeat (3) @(negedge clk);
+
+    test_first_cycle();
+    test_reset_values();
+    test_read_write();
+    test_strobes();
+    test_unmapped();
+    test_status();
+    test_counters();
+    test_interrupts();
+    test_soft_reset();
+    test_mid_traffic_reset();
+
+    if (errors != 0) $fatal(1, "FAIL tb_regs: %0d errors", errors);
+    $display("PASS tb_regs (%0d cycles)", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// MAC grant stage
+
+module gsl_mac
+  import gsl_pkg::*;
+(
+  input  logic                                i_clk,
+  input  logic                                i_rst_n,
+  input  logic                                i_link_up,
+  input  logic                                i_restart,
+  input  logic                                i_resync,
+
+  // Configuration
+  input  logic [NUM_VC-1:0]                   i_vc_enable,
+  input  logic [NUM_VC-1:0][2:0]              i_vc_priority,
+  input  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  i_vc_max_frame,
+  input  logic [TIMER_W-1:0]                  i_wait_timeout,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The schedule table that the tick advances is not built yet, so the tick is not used.
+  input  logic                                i_tick,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VC transmit buffers
+  input  logic [NUM_VC-1:0][VC_COUNT_W-1:0]   i_vc_words,
+  input  logic [NUM_VC-1:0]                   i_vc_has_end,
+
+  // Flow-control credits
+  input  logic                                i_fct_valid,
+  input  logic [VC_W-1:0]                     i_fct_vc,
+  input  logic [FCT_COUNT_W-1:0]              i_fct_count,
+
+  // Retry transmitter
+  input  logic                                i_release_valid,
+  input  logic [SLOT_W:0]                     i_release_count,
+  input  logic [NUM_VC-1:0][SLOT_W:0]         i_vc_outstanding,
+  input  logic                                i_grant_open,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sent frames feed the bandwidth credit counters, which are not built yet.
+  input  logic                                i_sdf_sent,
+  input  logic                                i_sdf_first,
+  input  logic                                i_sdf_bcast,
+  input  logic [VC_W-1:0]                     i_sdf_vc,
+  input  logic [FRAME_LEN_W-1:0]              i_sdf_len,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Grants
+  output logic                                o_grant_valid,
+  output logic                                o_grant_bcast,
+  output logic [VC_W-1:0]                     o_grant_vc,
+  output logic [FRAME_LEN_W-1:0]              o_grant_len,
+  output logic [NUM_VC-1:0]                   o_vc_credit_ok,
+  output logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  o_tx_credit
+);
+
+  localparam int unsigned PRIORITY_W = 3;
+  localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
+  localparam int unsigned BANDWIDTH_KEY_W = 8;
+  localparam int unsigned KEY_W = PRIORITY_W + BANDWIDTH_KEY_W + 1;
+  localparam int unsigned FREE_W = SLOT_W + 1;
+
+  // The retry transmitter lowers i_grant_open one cycle after it sees a
+  // grant, which is two cycles after the decision, so decisions pause that long.
+  localparam int unsigned HOLD_CYCLES = 2;
+  localparam int unsigned HOLD_W = 2;
+
+  // A granted VC sits out four decisions. Its grant reaches the buffer's word
+  // count two cycles after the decision, and the pipeline adds two more; the
+  // fourth decision leaves one cycle of margin for a slower buffer.
+  localparam int unsigned MASK_CYCLES = 4;
+  localparam int unsigned MASK_W = 3;
+
+  // Precedence key, compared as one unsigned number
+  typedef struct packed {
+    logic [PRIORITY_W-1:0]      priority_level;
+    logic [BANDWIDTH_KEY_W-1:0] bandwidth;
+    logic                       after_last;
+  } key_t;
+
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  fct_count_r;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  granted_r;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  credit;
+  logic [NUM_VC-1:0]                   credit_positive;
+  logic [NUM_VC-1:0][TIMER_W-1:0]      wait_r;
+  logic [NUM_VC-1:0][MASK_W-1:0]       mask_r;
+  logic [PRIORITY_LEVELS-1:0][VC_W-1:0] last_granted_r;
+  logic [FREE_W-1:0]                   free_r;
+  logic [FREE_W-1:0]                   free_nxt;
+  logic [HOLD_W-1:0]                   hold_r;
+
+  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  frame_limit;
+  logic [NUM_VC-1:0]                   ready;
+  logic [NUM_VC-1:0]                   eligible_nxt;
+  key_t [NUM_VC-1:0]                   key_nxt;
+  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  len_nxt;
+  logic [NUM_VC-1:0]                   eligible_r;
+  key_t [NUM_VC-1:0]                   key_r;
+  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  len_r;
+
+  logic [NUM_VC-1:0]                   allow;
+  logic [NUM_VC-1:0]                   winner;
+  logic [FRAME_LEN_W-1:0]              winner_len;
+  logic [VC_W-1:0]                     winner_vc;
+  logic                                decide;
+  logic                                flush;
+
+  logic                                grant_valid_r;
+  logic [VC_W-1:0]                     grant_vc_r;
+  logic [FRAME_LEN_W-1:0]              grant_len_r;
+
+  // Credit per VC
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      credit[vc]          = fct_count_r[vc] - granted_r[vc];
+      credit_positive[vc] = (credit[vc] != '0) && !credit[vc][FCT_COUNT_W-1];
+    end
+  end
+
+  // Stage 1, eligibility, length and key per VC
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      frame_limit[vc] = i_vc_max_frame[vc];
+      if (i_vc_max_frame[vc] == '0 || 32'(i_vc_max_frame[vc]) > MAX_FRAME_WORDS) begin
+        frame_limit[vc] = FRAME_LEN_W'(MAX_FRAME_WORDS);
+      end
+
+      ready[vc] = (i_vc_words[vc] >= VC_COUNT_W'(frame_limit[vc])) ||
+                  ((i_vc_words[vc] != '0) &&
+                   (i_vc_has_end[vc] || (wait_r[vc] >= i_wait_timeout)));
+
+      eligible_nxt[vc] = i_vc_enable[vc] && i_link_up && credit_positive[vc] && ready[vc] &&
+                         (mask_r[vc] == '0);
+
+      len_nxt[vc] = frame_limit[vc];
+      if (i_vc_words[vc] < VC_COUNT_W'(frame_limit[vc])) begin
+        len_nxt[vc] = FRAME_LEN_W'(i_vc_words[vc]);
+      end
+
+      // The bandwidth field stays zero until the bandwidth credit counters drive it
+      key_nxt[vc].priority_level = i_vc_priority[vc];
+      key_nxt[vc].bandwidth      = '0;
+      key_nxt[vc].after_last     = VC_W'(vc) > last_granted_r[i_vc_priority[vc]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eligible_r <= '0;
+      key_r      <= '0;
+      len_r      <= '0;
+    end else begin
+      eligible_r <= flush ? '0 : eligible_nxt;
+      key_r      <= key_nxt;
+      len_r      <= len_nxt;
+    end
+  end
+
+  // Stages 2 and 3, pairwise compare and pick
+  assign flush = i_restart || i_resync || !i_link_up;
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      allow[vc] = i_vc_enable[vc] && credit_positive[vc] && (mask_r[vc] == '0);
+    end
+  end
+
+  gsl_mac_arb #(
+    .REQUESTS (NUM_VC),
+    .KEY_W    (KEY_W),
+    .LEN_W    (FRAME_LEN_W)
+  ) u_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_flush   (flush),
+    .i_request (eligible_r),
+    .i_key     (key_r),
+    .i_len     (len_r),
+    .i_allow   (allow),
+    .o_winner  (winner),
+    .o_len     (winner_len)
+  );
+
+  always_comb begin
+    winner_vc = '0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (winner[vc]) winner_vc = winner_vc | VC_W'(vc);
+    end
+  end
+
+  // Grant only with a free slot, an open send side and no hold
+  assign decide = (|winner) && (free_r != '0) && i_grant_open && (hold_r == '0) && !flush;
+
+  // Count free retry slots
+  always_comb begin
+    free_nxt = free_r;
+    if (decide) free_nxt = free_nxt - 1'b1;
+    if (i_release_valid) free_nxt = free_nxt + i_release_count;
+  end
+
+  // Track credits, waits, masks and the round-robin pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fct_count_r    <= '0;
+      granted_r      <= '0;
+      wait_r         <= '0;
+      mask_r         <= '0;
+      last_granted_r <= '1;
+      free_r         <= FREE_W'(RETRY_SLOTS);
+      hold_r         <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (i_resync) begin
+          // Charge frames still held by the retry transmitter, and the grant
+          // on the port this cycle that it has not counted yet.
+          fct_count_r[vc] <= '0;
+          granted_r[vc]   <= FCT_COUNT_W'(i_vc_outstanding[vc]) +
+                             FCT_COUNT_W'(grant_valid_r && (grant_vc_r == VC_W'(vc)));
+        end else if (i_restart) begin
+          fct_count_r[vc] <= '0;
+          granted_r[vc]   <= '0;
+        end else begin
+          if (i_fct_valid && i_fct_vc == VC_W'(vc)) fct_count_r[vc] <= i_fct_count;
+          if (decide && winner[vc]) granted_r[vc] <= granted_r[vc] + 1'b1;
+        end
+
+        if ((decide && winner[vc]) || i_vc_words[vc] == '0) begin
+          wait_r[vc] <= '0;
+        end else if (wait_r[vc] != '1) begin
+          wait_r[vc] <= wait_r[vc] + 1'b1;
+        end
+
+        if (decide && winner[vc]) begin
+          mask_r[vc] <= MASK_W'(MASK_CYCLES);
+        end else if (mask_r[vc] != '0) begin
+          mask_r[vc] <= mask_r[vc] - 1'b1;
+        end
+      end
+
+      if (decide) last_granted_r[i_vc_priority[winner_vc]] <= winner_vc;
+
+      free_r <= i_restart ? FREE_W'(RETRY_SLOTS) : free_nxt;
+      hold_r <= decide ? HOLD_W'(HOLD_CYCLES) : (hold_r != '0 ? hold_r - 1'b1 : '0);
+    end
+  end
+
+  // Grant port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_valid_r <= 1'b0;
+      grant_vc_r    <= '0;
+      grant_len_r   <= '0;
+    end else begin
+      grant_valid_r <= decide;
+      if (decide) begin
+        grant_vc_r  <= winner_vc;
+        grant_len_r <= winner_len;
+      end
+    end
+  end
+
+  assign o_grant_valid = grant_valid_r;
+  assign o_grant_bcast = 1'b0;
+  assign o_grant_vc    = grant_vc_r;
+  assign o_grant_len   = grant_len_r;
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      o_vc_credit_ok[vc] = !credit[vc][FCT_COUNT_W-1];
+    end
+  end
+
+  assign o_tx_credit = credit;
+
+`ifndef SYNTHESIS
+  // Free slots stay within 0 to 16
+  a_free_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_r) <= RETRY_SLOTS);
+
+  a_release_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_release_valid && !i_restart) |->
+                   (32'(free_r) + 32'(i_release_count) - 32'(decide) <= RETRY_SLOTS));
+
+  // No grant without a free slot
+  a_no_grant_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> free_r != '0);
+
+  // Grant only to an enabled VC with credit and a frame ready
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   decide |-> (i_link_up && i_vc_enable[winner_vc] &&
+                               credit_positive[winner_vc] && winner_len != '0 &&
+                               VC_COUNT_W'(winner_len) <= i_vc_words[winner_vc] &&
+                               32'(winner_len) <= MAX_FRAME_WORDS));
+
+  // One grant at a time, paced by the hold
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
+
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |=> !decide);
+
+  // Grant only while the send side is open
+  a_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> i_grant_open);
+`endif
+
+endmodule
