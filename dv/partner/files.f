@@ -1,0 +1,8 @@
+-Idv/partner
+-Idv/top
+dv/top/gsl_tb_pkg.sv
+dv/top/gsl_tb_phy.sv
+dv/partner/gsl_partner_words.sv
+dv/partner/gsl_partner.sv
+dv/partner/gsl_partner_streams.sv
+dv/partner/tb_partner.sv
