@@ -1407,6 +1407,13 @@ partner's lane has come and finds lanes that are crossed between the two ends.
      - ``lane_enable`` cleared
      - DISABLED
 
+Once a lane has received a good STANDBY word, a fall of signal detect or of
+``i_phy_rx_valid`` is the partner's transmitter going to sleep and not a loss
+of signal. The lane stays ACTIVE, puts its receiver into standby, checks no
+further word and counts no error until its receiver is awake again. The
+partner may raise its transmit standby request in the cycle after the STANDBY
+word's last symbol.
+
 A LANE_STATE word whose lane number differs from the receiving lane's number
 shows a crossed lane. It is counted as an alignment error and does not let the
 lane leave ALIGNING. A lane that returns to ALIGNING wakes both of its

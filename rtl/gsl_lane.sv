@@ -79,10 +79,12 @@ module gsl_lane
   logic            rx_standby_r;
   logic            rx_signal_gone_r;
   logic            rx_standby_word;
+  logic            rx_asleep;
 
-  assign tx_want = (state_r == LS_DISABLED) || ((state_r == LS_ACTIVE) && standby_sent_r);
-  assign rx_want = (state_r == LS_DISABLED) ||
-                   ((state_r == LS_ACTIVE) && (i_rx_sleep || rx_standby_r));
+  assign rx_asleep = (state_r == LS_ACTIVE) && (rx_standby_word || rx_standby_r);
+  assign tx_want   = (state_r == LS_DISABLED) || ((state_r == LS_ACTIVE) && standby_sent_r);
+  assign rx_want   = (state_r == LS_DISABLED) || rx_asleep ||
+                     ((state_r == LS_ACTIVE) && i_rx_sleep);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,7 +135,7 @@ module gsl_lane
       rx_signal_gone_r <= 1'b0;
     end else if (rx_standby_word) begin
       rx_standby_r     <= 1'b1;
-      rx_signal_gone_r <= 1'b0;
+      rx_signal_gone_r <= !signal;
     end else if (rx_standby_r) begin
       if (!signal) rx_signal_gone_r <= 1'b1;
       if (rx_signal_gone_r && signal) rx_standby_r <= 1'b0;
@@ -163,7 +165,7 @@ module gsl_lane
     .i_phy_rx_code_error(i_phy_rx_code_error),
     .i_phy_rx_valid     (i_phy_rx_valid),
     .i_phy_signal_detect(i_phy_signal_detect),
-    .i_rx_awake         (rx_awake_r && !rx_standby_r),
+    .i_rx_awake         (rx_awake_r && !rx_asleep),
     .i_realign          (realign_r),
     .i_pass             (pass),
     .o_aligned          (aligned),
@@ -252,7 +254,9 @@ module gsl_lane
   // Lane state machine
   logic lost;
 
-  assign lost = aligned && (!signal || over);
+  // Take no loss of signal after a good STANDBY, because the partner's transmitter may go quiet
+  // right after that word
+  assign lost = aligned && ((!signal && !rx_asleep) || over);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,7 +295,7 @@ module gsl_lane
       o_rx_healthy <= 1'b0;
     end else begin
       o_active     <= (state_r == LS_ACTIVE);
-      o_rx_healthy <= (state_r == LS_ACTIVE) && aligned && !over;
+      o_rx_healthy <= (state_r == LS_ACTIVE) && aligned && !over && !rx_asleep;
     end
   end
 
@@ -382,6 +386,13 @@ module gsl_lane
   // Bucket empty after a realign request
   a_bucket_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) realign_r |-> bucket_r == '0);
+  // A sleeping receiver keeps the lane ACTIVE and counts nothing
+  a_asleep_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_asleep && i_enable && !over && !partner_restarted |=> state_r == LS_ACTIVE);
+  a_asleep_no_errors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_standby_r |-> !error_word && !rx_checked);
 `endif
 
 endmodule

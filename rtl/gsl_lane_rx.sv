@@ -70,14 +70,19 @@ module gsl_lane_rx
   symbol_t symbol_r;
   logic    symbol_valid_r;
   logic    signal_r;
+  logic    word_signal_r;
 
+  // Delay signal detect to the word stage. A far end may go quiet in the cycle after the last
+  // symbol of its STANDBY word, and the word must be decoded before that loss is seen.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       symbol_valid_r <= 1'b0;
       signal_r       <= 1'b0;
+      word_signal_r  <= 1'b0;
     end else begin
       symbol_valid_r <= i_phy_rx_valid;
       signal_r       <= i_phy_signal_detect;
+      word_signal_r  <= signal_r;
     end
   end
 
@@ -87,7 +92,7 @@ module gsl_lane_rx
     symbol_r.cerr <= i_phy_rx_code_error;
   end
 
-  assign o_signal = signal_r;
+  assign o_signal = word_signal_r;
 
   // Word assembly
   align_state_e                    align_state_r;
@@ -161,13 +166,13 @@ module gsl_lane_rx
   logic               checked;
 
   assign word_clean = comma_low && !comma_high && !word_cerr_r;
-  assign checked    = word_valid_r && (align_state_r == AL_LOCKED);
+  assign checked    = word_valid_r && word_signal_r && (align_state_r == AL_LOCKED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       align_state_r <= AL_HUNT;
       good_words_r  <= '0;
-    end else if (i_realign || !signal_r || !i_rx_awake) begin
+    end else if (i_realign || !word_signal_r || !i_rx_awake) begin
       align_state_r <= AL_HUNT;
     end else begin
       unique case (align_state_r)

@@ -130,6 +130,7 @@ module tb_lane;
   int unsigned delay_back;
   logic        crossed;
   logic        cut_back;
+  logic        valid_gap;
   logic        inject_error;
   typedef struct packed {
     logic                awake;
@@ -169,7 +170,7 @@ module tb_lane;
     rx_symbol[UNIT_A]     = back_out.symbol;
     rx_k[UNIT_A]          = back_out.k;
     signal_detect[UNIT_A] = back_out.awake && !cut_back;
-    rx_valid[UNIT_A]      = back_out.awake && !cut_back && !rx_ack[UNIT_A];
+    rx_valid[UNIT_A]      = back_out.awake && !cut_back && !valid_gap && !rx_ack[UNIT_A];
     rx_code_error[UNIT_A] = inject_error;
   end
 
@@ -209,7 +210,7 @@ module tb_lane;
 
   always @(posedge clk) begin
     if (!rst_n || !active[UNIT_A] || !active[UNIT_B] || !healthy[UNIT_A] || !healthy[UNIT_B] ||
-        inject_error || cut_back || crossed)
+        inject_error || cut_back || valid_gap || crossed)
       quiet <= 0;
     else if (quiet < QUIET_CYCLES) quiet <= quiet + 1;
   end
@@ -254,6 +255,9 @@ module tb_lane;
   int unsigned       restarts        [NUM_UNITS];
   int unsigned       max_bucket;
   int unsigned       standby_words;
+  int unsigned       standby_words_a;
+  int unsigned       deactivations;
+  int unsigned       asleep_words;
   int unsigned       realigned;
   int unsigned       nack_latency;
   logic        [7:0] nack_seen_field;
@@ -269,6 +273,9 @@ module tb_lane;
     end
     if (int'(g_unit[0].u_lane.bucket_r) > max_bucket) max_bucket <= int'(g_unit[0].u_lane.bucket_r);
     if (g_unit[1].u_lane.rx_standby_word) standby_words <= standby_words + 1;
+    if (g_unit[0].u_lane.rx_standby_word) standby_words_a <= standby_words_a + 1;
+    if ($fell(active[UNIT_A])) deactivations <= deactivations + 1;
+    if (rx_word_valid[UNIT_A] && rx_req[UNIT_A]) asleep_words <= asleep_words + 1;
     if ($fell(g_unit[0].u_lane.aligned)) realigned <= realigned + 1;
     if (nack_valid[UNIT_A]) begin
       // Last NACK symbol left B four cycles after its strobe and took delay_back to reach A
@@ -289,9 +296,12 @@ module tb_lane;
       words_checked[unit] = 0;
       resyncs[unit]       = 0;
     end
-    max_bucket    = 0;
-    standby_words = 0;
-    realigned     = 0;
+    max_bucket      = 0;
+    standby_words   = 0;
+    standby_words_a = 0;
+    deactivations   = 0;
+    asleep_words    = 0;
+    realigned       = 0;
   endtask
 
   // Apply reset and set up a case
@@ -340,6 +350,80 @@ module tb_lane;
     repeat (24) @(negedge clk);
   endtask
 
+  // Far end sends STANDBY on B and goes quiet a given number of cycles after its last symbol.
+  // Mode 0 drops signal and valid together, mode 1 drops valid at once and signal later, mode 2
+  // corrupts the symbols in between.
+  task automatic far_end_standby(input int unsigned gap, input int unsigned mode,
+                                 output int unsigned request_latency);
+    longint unsigned last_symbol;
+    int unsigned     waited;
+    clear_counts();
+    special_word[UNIT_B]    = gsl_ctrl_word(CW_STANDBY, '0);
+    special_repeat[UNIT_B]  = 1;
+    special_pending[UNIT_B] = 1'b1;
+    while (special_pending[UNIT_B]) @(negedge clk);
+    last_symbol = special_strobe_cycle[UNIT_B] + 4 + longint'(delay_back);
+    while (cycle <= last_symbol) @(negedge clk);
+
+    // Quiet the far end
+    request_latency = 0;
+    for (int unsigned after = 1; after <= gap; after++) begin
+      if (mode == 1) valid_gap = 1'b1;
+      if (mode == 2) inject_error = (after < gap);
+      if (after == gap) cut_back = 1'b1;
+      if (rx_req[UNIT_A] && request_latency == 0) request_latency = int'(cycle - last_symbol);
+      @(negedge clk);
+    end
+    inject_error = 1'b0;
+    while (!rx_req[UNIT_A]) begin
+      if (cycle > last_symbol + 64) $fatal(1, "FAIL: no receive standby request after STANDBY");
+      @(negedge clk);
+    end
+    if (request_latency == 0) request_latency = int'(cycle - last_symbol);
+    repeat (60) @(negedge clk);
+    if (state[UNIT_A] != 3'(LS_ACTIVE) || deactivations != 0 || !rx_req[UNIT_A] ||
+        !rx_ack[UNIT_A] || healthy[UNIT_A] || standby_words_a != 1)
+      $fatal(
+        1,
+        "FAIL: gap %0d mode %0d, state %0d, %0d exits from ACTIVE, request %b, healthy %b",
+        gap,
+        mode,
+        state[UNIT_A],
+        deactivations,
+        rx_req[UNIT_A],
+        healthy[UNIT_A]
+      );
+
+    // Wake the far end, which sends commas to align on
+    cut_back                = 1'b0;
+    valid_gap               = 1'b0;
+    special_word[UNIT_B]    = gsl_ctrl_word(CW_IDLE, '0);
+    special_repeat[UNIT_B]  = 16;
+    special_pending[UNIT_B] = 1'b1;
+    waited                  = 0;
+    while (!healthy[UNIT_A]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > INIT_TIMEOUT)
+        $fatal(1, "FAIL: gap %0d mode %0d, receiver did not wake", gap, mode);
+    end
+    if (rx_req[UNIT_A] || deactivations != 0 || asleep_words != 0 || code_errors[UNIT_A] != 0 ||
+        align_errors[UNIT_A] != 0 || crc_errors[UNIT_A] != 0 || max_bucket != 0)
+      $fatal(
+        1,
+        "FAIL: gap %0d mode %0d, %0d exits, %0d words asleep, errors %0d/%0d/%0d",
+        gap,
+        mode,
+        deactivations,
+        asleep_words,
+        code_errors[UNIT_A],
+        align_errors[UNIT_A],
+        crc_errors[UNIT_A]
+      );
+    $display("  gap %0d mode %0d: request %0d cycles after the last symbol, awake after %0d", gap,
+             mode, request_latency, waited);
+  endtask
+
   int unsigned took;
   int unsigned seed;
   int unsigned max_latency;
@@ -354,6 +438,7 @@ module tb_lane;
     tx_sleep     = '0;
     crossed      = 1'b0;
     cut_back     = 1'b0;
+    valid_gap    = 1'b0;
     inject_error = 1'b0;
     delay_fwd    = 0;
     delay_back   = 0;
@@ -542,6 +627,15 @@ module tb_lane;
     $display("  woken and aligned after %0d cycles", took);
     if (!active[UNIT_A] || !active[UNIT_B]) $fatal(1, "FAIL: lanes left ACTIVE during standby");
     run_traffic(400);
+
+    // Far end sleeps promptly after STANDBY, the receiver follows and the lane stays ACTIVE
+    $display("tb_lane: far end quiet right after STANDBY");
+    for (int unsigned gap = 1; gap <= 8; gap++) begin
+      for (int unsigned mode = 0; mode < 3; mode++) begin
+        far_end_standby(gap, mode, took);
+        run_traffic(400);
+      end
+    end
 
     // Reset in the middle of traffic
     $display("tb_lane: reset under traffic");
