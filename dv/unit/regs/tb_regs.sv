@@ -390,6 +390,7 @@ module tb_regs;
     repeat (cycles) begin
       @(negedge clk);
       if (pready !== 1'b0) fail("PREADY high during reset");
+      if (pslverr !== 1'b0 || prdata !== '0) fail("PSLVERR or PRDATA not zero during reset");
     end
     psel    = 1'b0;
     penable = 1'b0;
