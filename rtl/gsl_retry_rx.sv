@@ -7,6 +7,7 @@ module gsl_retry_rx
   input  logic                   i_rst_n,
   input  logic                   i_link_up,
   input  logic                   i_restart,
+  input  logic                   i_resume,
 
   // Configuration
   input  logic [2:0]             i_ack_frames,
@@ -117,9 +118,9 @@ module gsl_retry_rx
     switch_now = 1'b0;
     recover    = 1'b0;
     if (state_r == ST_NORMAL) begin
-      // A frame not accepted, another SIF or a RETRY of the other polarity is an error
-      error = (i_frame_end && !accept) || (i_sif_valid && !sif_reports_good) ||
-              (i_retry_valid && (i_retry_pol != q_r)) || i_rx_error;
+      // A frame not accepted, another SIF or any RETRY is an error
+      error = (i_frame_end && !accept) || (i_sif_valid && !sif_reports_good) || i_retry_valid ||
+              i_rx_error;
     end else begin
       // Words with the old polarity are discarded, errors count only after the switch
       if (i_frame_end && i_frame_ok && (frame_pol == q_r)) begin
@@ -155,6 +156,14 @@ module gsl_retry_rx
       state_nxt = ST_WAIT;
       q_nxt     = !q_r;
     end
+
+    // Resume keeps Q and G, which the partner took from this side's INIT
+    if (i_resume) begin
+      state_nxt     = ST_NORMAL;
+      q_nxt         = q_r;
+      last_good_nxt = last_good_r;
+    end
+
     if (i_restart) begin
       state_nxt     = ST_NORMAL;
       q_nxt         = 1'b0;
@@ -197,7 +206,8 @@ module gsl_retry_rx
       repeat_nxt       = repeat_load;
     end
 
-    if (i_restart) begin
+    // Withdraw a NACK that has not gone out
+    if (i_restart || i_resume) begin
       nack_pending_nxt = 1'b0;
     end
   end
@@ -296,7 +306,7 @@ module gsl_retry_rx
       sent_pol_r     <= sent_pol_nxt;
       holdoff_r      <= holdoff_nxt;
       repeat_r       <= repeat_nxt;
-      nack_event_r   <= error;
+      nack_event_r   <= error && !i_resume;
       ack_req_r      <= ack_req_nxt;
       unacked_r      <= unacked_nxt;
       ack_timing_r   <= ack_timing_nxt;
@@ -354,6 +364,11 @@ module gsl_retry_rx
 
   a_accept_in_sequence : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_accept |-> (i_frame_seq == {q_r, last_good_r + 1'b1}));
+
+  a_resume_normal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_resume && !i_restart |=>
+      (state_r == ST_NORMAL) && !nack_pending_r && (q_r == $past(q_r)) &&
+      (last_good_r == $past(last_good_r)));
 
   a_one_event : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({i_frame_end, i_sif_valid, i_retry_valid}));

@@ -177,6 +177,9 @@ module gsl_retry_tx
   logic                                 resend;
   logic                                 retry_pending_r;
   logic                                 retry_pending_nxt;
+  logic                                 retry_only_r;
+  logic                                 retry_only_nxt;
+  logic                                 head_start;
   logic [SEQ_W-1:0]                     gen_seq;
   logic [NUM_VC-1:0]                    vc_hold_r;
   logic [NUM_VC-1:0]                    vc_hold_nxt;
@@ -413,13 +416,14 @@ module gsl_retry_tx
 
   // Update sequence state from releases, NACKs and consumed items
   always_comb begin
-    pol_nxt        = pol_r;
-    acked_nxt      = release_take ? release_to : acked_r;
-    high_nxt       = high_after_pop;
-    last_sent_nxt  = last_sent_r;
-    done_nxt       = done_r;
-    words_left_nxt = words_left_r;
+    pol_nxt           = pol_r;
+    acked_nxt         = release_take ? release_to : acked_r;
+    high_nxt          = high_after_pop;
+    last_sent_nxt     = last_sent_r;
+    done_nxt          = done_r;
+    words_left_nxt    = words_left_r;
     retry_pending_nxt = retry_pending_r && !i_retry_sent;
+    retry_only_nxt    = retry_only_r && !i_retry_sent;
 
     // Track the frame on the wire
     if (pop) begin
@@ -438,19 +442,25 @@ module gsl_retry_tx
 
     // Restart, resume and NACK override the frame on the wire
     if (i_restart) begin
-      pol_nxt        = 1'b0;
-      acked_nxt      = SEQ_LAST;
-      high_nxt       = SEQ_LAST;
-      last_sent_nxt  = SEQ_LAST;
-      done_nxt       = SEQ_LAST;
+      pol_nxt           = 1'b0;
+      acked_nxt         = SEQ_LAST;
+      high_nxt          = SEQ_LAST;
+      last_sent_nxt     = SEQ_LAST;
+      done_nxt          = SEQ_LAST;
       words_left_nxt    = '0;
       retry_pending_nxt = 1'b0;
+      retry_only_nxt    = 1'b0;
     end else if (i_resume_valid || nack_take) begin
-      pol_nxt           = i_resume_valid ? i_resume_field[SEQ_POL_BIT] : !pol_r;
-      last_sent_nxt     = resend_base;
-      done_nxt          = resend_base;
-      words_left_nxt    = resend ? '0 : words_left_nxt;
-      retry_pending_nxt = resend;
+      pol_nxt        = i_resume_valid ? i_resume_field[SEQ_POL_BIT] : !pol_r;
+      last_sent_nxt  = resend_base;
+      done_nxt       = resend_base;
+      words_left_nxt = resend ? '0 : words_left_nxt;
+
+      // Send RETRY after every processed NACK, at once when nothing is to be resent. A
+      // resume sends none and drops one still waiting, because the partner's receiver has
+      // dropped its frame in progress at link-up.
+      retry_pending_nxt = !i_resume_valid;
+      retry_only_nxt    = !i_resume_valid && !resend;
     end
   end
 
@@ -474,8 +484,9 @@ module gsl_retry_tx
     if (i_restart) hold_nxt = '0;
   end
 
-  // Triple the sequence, polarity and fill pointers. The protocol cannot tell an upset in
-  // them from a lost frame, so one flipped bit would lose a frame or hang the link.
+  // Triple the sequence, polarity and fill pointers and the RETRY-only flag. The protocol
+  // cannot tell an upset in them from a lost frame, so one flipped bit would lose a frame
+  // or hang the link.
   gsl_tmr_reg #(
     .WIDTH       (1),
     .RESET_VALUE (1'b0)
@@ -534,6 +545,16 @@ module gsl_retry_tx
     .i_rst_n (i_rst_n),
     .i_d     (done_nxt),
     .o_q     (done_r)
+  );
+
+  gsl_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_retry_only (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (retry_only_nxt),
+    .o_q     (retry_only_r)
   );
 
   gsl_tmr_reg #(
@@ -667,6 +688,7 @@ module gsl_retry_tx
     .o_frame_word     (o_frame_word),
     .o_frame_seq      (frame_seq),
     .i_frame_ready    (i_frame_ready),
+    .o_head_start     (head_start),
     .o_pop            (pop),
     .o_pop_kind       (pop_kind),
     .o_pop_seq        (pop_seq),
@@ -678,7 +700,9 @@ module gsl_retry_tx
   // Outputs
   // The framer reads the sequence field with END items only
   assign o_frame_seq      = (o_frame_kind == FI_END) ? {pol_r, frame_seq} : '0;
-  assign o_retry_req      = retry_pending_r && o_frame_valid && (o_frame_kind == FI_START);
+  // A resent START at the head asks for RETRY even while its VC waits for credit, and the
+  // framer then sends idle words until the frame may go
+  assign o_retry_req      = retry_pending_r && (retry_only_r || head_start);
   assign o_retry_pol      = pol_r;
   assign o_last_sent      = {pol_r, last_sent_r};
   assign o_grant_open     = i_link_up && (next_seq_r == high_r + 1'b1) &&
@@ -729,8 +753,14 @@ module gsl_retry_tx
       o_frame_valid && $stable(o_frame_kind) && $stable(o_frame_word) && $stable(o_frame_seq));
 
   a_retry_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_retry_req && !i_retry_sent && !flush && !i_resync |=>
+    o_retry_req && !i_retry_sent && !flush && !nack_take && !i_resume_valid |=>
       o_retry_req && $stable(o_retry_pol));
+
+  a_retry_only_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retry_only_r |-> retry_pending_r);
+
+  a_resume_no_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_resume_valid && !i_restart |=> !retry_pending_r);
 
   a_retry_sent_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_retry_sent |-> o_retry_req);

@@ -45,6 +45,7 @@ module gsl_retry_tx_send
   output gsl_word_t               o_frame_word,
   output logic [SEQ_W-1:0]        o_frame_seq,
   input  logic                    i_frame_ready,
+  output logic                    o_head_start,
 
   // Consumed item
   output logic                    o_pop,
@@ -318,6 +319,7 @@ module gsl_retry_tx_send
   assign o_frame_kind = fifo_kind_r[0];
   assign o_frame_word = fifo_word_r[0];
   assign o_frame_seq  = fifo_seq_r[0];
+  assign o_head_start = head_valid && (fifo_kind_r[0] == FI_START);
   assign o_gen_seq    = gen_seq_r;
   assign o_pop        = pop;
   assign o_pop_kind   = fifo_kind_r[0];

@@ -20,6 +20,7 @@ module tb_retry_rx;
   // DUT ports
   logic                   link_up;
   logic                   restart;
+  logic                   resume;
   logic [2:0]             ack_frames;
   logic [TIMER_W-1:0]     ack_timer;
   logic                   ack_on_sif;
@@ -50,6 +51,7 @@ module tb_retry_rx;
     .i_rst_n           (rst_n),
     .i_link_up         (link_up),
     .i_restart         (restart),
+    .i_resume          (resume),
     .i_ack_frames      (ack_frames),
     .i_ack_timer       (ack_timer),
     .i_ack_on_sif      (ack_on_sif),
@@ -113,6 +115,7 @@ module tb_retry_rx;
   int ack_sent_count;
   int repeat_count;
   int holdoff_wait_count;
+  int resume_count;
 
   task automatic model_reset();
     m_state        = M_NORMAL;
@@ -194,7 +197,7 @@ module tb_retry_rx;
       if (m_state == M_NORMAL) begin
         if (frame_end && !accept) error_action = 1'b1;
         if (sif_valid && !sif_good) error_action = 1'b1;
-        if (retry_valid && (retry_pol != m_q)) error_action = 1'b1;
+        if (retry_valid) error_action = 1'b1;
         if (rx_error) error_action = 1'b1;
       end else begin
         if (frame_end && frame_ok && (frame_seq[7] == m_q)) begin
@@ -256,6 +259,13 @@ module tb_retry_rx;
       end
       m_episode_last = error_action;
 
+      // Link-up with resume keeps Q and G and withdraws a NACK that has not gone out
+      if (resume) begin
+        m_state        = M_NORMAL;
+        m_nack_pending = 1'b0;
+        resume_count++;
+      end
+
       // The hold-off spans a restart, because older NACKs may still be on the lanes
       if (restart) model_reset();
     end
@@ -270,6 +280,7 @@ module tb_retry_rx;
   int             fault_percent;
   int             garbage_percent;
   int             event_percent;
+  int             resume_per_mille;
 
   task automatic clear_inputs();
     frame_end       = 1'b0;
@@ -282,6 +293,7 @@ module tb_retry_rx;
     retry_valid     = 1'b0;
     retry_pol       = 1'b0;
     restart         = 1'b0;
+    resume          = 1'b0;
   endtask
 
   task automatic sender_reset();
@@ -303,7 +315,12 @@ module tb_retry_rx;
     int pick;
     clear_inputs();
     pick = int'($urandom_range(0, 99));
-    if ((s_retry_at >= 0) && (cycle >= s_retry_at)) begin
+    if (int'($urandom_range(0, 999)) < resume_per_mille) begin
+      resume     = 1'b1;
+      s_p        = m_q;
+      s_next     = m_g + 1'b1;
+      s_retry_at = -1;
+    end else if ((s_retry_at >= 0) && (cycle >= s_retry_at)) begin
       s_p        = !s_p;
       s_next     = s_retry_from;
       s_retry_at = -1;
@@ -385,6 +402,14 @@ module tb_retry_rx;
     @(negedge clk);
     clear_inputs();
     rx_error = 1'b1;
+    @(negedge clk);
+    clear_inputs();
+  endtask
+
+  task automatic do_resume();
+    @(negedge clk);
+    clear_inputs();
+    resume = 1'b1;
     @(negedge clk);
     clear_inputs();
   endtask
@@ -483,6 +508,8 @@ module tb_retry_rx;
     ack_sent_count  = 0;
     repeat_count    = 0;
     holdoff_wait_count = 0;
+    resume_count    = 0;
+    resume_per_mille = 0;
     clear_inputs();
     model_reset();
     sender_reset();
@@ -595,7 +622,16 @@ module tb_retry_rx;
     expect_true(!error_state, "recovered on SIF");
     t1 = episode_count;
     send_retry(1'b0);
-    expect_true(episode_count == t1, "RETRY with polarity Q in NORMAL is not an error");
+    expect_true(episode_count == t1 + 1 && error_state && polarity == 1'b1,
+                "RETRY with polarity Q in NORMAL is an error");
+    step(60);
+    send_retry(1'b1);
+    send_error();
+    step(60);
+    send_retry(1'b0);
+    send_sif(1'b0, 7'd9);
+    expect_true(!error_state && polarity == 1'b0, "recovered on SIF after a further episode");
+    t1 = episode_count;
     send_sif(1'b0, 7'd10);
     expect_true(episode_count == t1 + 1, "SIF reporting a frame not received is an error");
     step(60);
@@ -633,6 +669,63 @@ module tb_retry_rx;
     send_frame(1'b0, 7'd0);
     expect_true(last_good == 8'h00, "frame 0 accepted after restart");
 
+    // Link-up with resume: keep Q and G, drop the frame in progress, withdraw a NACK that
+    // has not gone out, and return to NORMAL. The NACK waits for the framer, then has gone
+    // out and is being repeated, then waits in the hold-off of the last NACK.
+    $display("[%0d] test: link-up with resume", cycle);
+    do_restart();
+    nack_repeat  = 16'd100;
+    pull_percent = 0;
+    for (int i = 0; i <= 5; i++) send_frame(1'b0, 7'(i));
+    send_error();
+    step(int'(HOLDOFF));
+    expect_true(error_state && nack_req && nack_field == 8'h05, "WAIT with NACK(0, 5) waiting");
+    link_up = 1'b0;
+    step(5);
+    t0 = nack_sent_count;
+    do_resume();
+    expect_true(!error_state && polarity == 1'b1 && last_good == 8'h85 && !nack_req,
+                "resume from WAIT: NORMAL, Q and G kept, waiting NACK withdrawn");
+    link_up = 1'b1;
+    pull_percent = 100;
+    step(250);
+    expect_true(nack_sent_count == t0, "no NACK and no repeat after the resume");
+    send_frame(1'b1, 7'd6);
+    expect_true(!error_state && last_good == 8'h86, "frame G+1 with polarity Q accepted");
+
+    send_error();
+    wait_nack(t0);
+    expect_true(t0 >= 0 && nack_field == 8'h86, "NACK(1, 6) sent");
+    step(10);
+    t1 = nack_sent_count;
+    do_resume();
+    step(250);
+    expect_true(!error_state && polarity == 1'b0 && last_good == 8'h06 && nack_sent_count == t1,
+                "resume from WAIT after the NACK went out: NORMAL, repeats stop");
+    send_frame(1'b0, 7'd7);
+    expect_true(!error_state && last_good == 8'h07, "frame G+1 accepted after the resume");
+
+    send_error();
+    wait_nack(t0);
+    send_retry(1'b1);
+    expect_true(error_state && polarity == 1'b1, "SWITCHED after RETRY(Q)");
+    send_error();
+    step(2);
+    expect_true(error_state && polarity == 1'b0 && !nack_req && nack_field == 8'h87,
+                "new episode's NACK(1, 7) waits in the hold-off");
+    t1 = nack_sent_count;
+    do_resume();
+    step(100);
+    expect_true(!error_state && polarity == 1'b0 && last_good == 8'h07 && nack_sent_count == t1,
+                "resume from the hold-off: NORMAL, the waiting NACK withdrawn");
+    send_frame(1'b0, 7'd8);
+    expect_true(!error_state && last_good == 8'h08, "frame G+1 accepted after the resume");
+    t1 = episode_count;
+    do_resume();
+    expect_true(!error_state && last_good == 8'h08 && episode_count == t1,
+                "resume in NORMAL changes nothing");
+    nack_repeat = TIMER_W'(NACK_REPEAT_DEFAULT);
+
     // Random traffic against the model
     $display("[%0d] test: random traffic with faults", cycle);
     do_restart();
@@ -642,6 +735,7 @@ module tb_retry_rx;
     fault_percent   = 3;
     garbage_percent = 2;
     event_percent   = 45;
+    resume_per_mille = 1;
     for (int phase = 0; phase < 4; phase++) begin
       ack_frames  = 3'(phase * 2);
       ack_timer   = 16'(64 << phase);
@@ -657,6 +751,8 @@ module tb_retry_rx;
     expect_true(accepted_count > 10_000, "frames accepted in random traffic");
     expect_true(episode_count > 100, "episodes in random traffic");
     expect_true(holdoff_wait_count > 0, "hold-off exercised");
+    expect_true(resume_count > 0, $sformatf("%0d resumes in random traffic", resume_count));
+    resume_per_mille = 0;
 
     // The lost-frame case: G is 10 and one copy of it flips to 11 before frame 11
     $display("[%0d] test: upset of last good 10 to 11 before frame 11", cycle);

@@ -162,6 +162,11 @@ module tb_retry_tx;
   bit             pull;
   bit             in_frame;
   bit             after_retry;
+  bit             after_retry_only;
+  bit             after_retry_ready;
+  bit             retry_owed;
+  bit             retry_only_expected;
+  int             hold_cycle;
   bit             idle_open;
   int             idle_count;
   int             bubbles;
@@ -245,6 +250,10 @@ module tb_retry_tx;
     bank_wait      = 0;
     in_frame       = 1'b0;
     after_retry    = 1'b0;
+    after_retry_only = 1'b0;
+    after_retry_ready = 1'b0;
+    retry_owed     = 1'b0;
+    hold_cycle     = cycle;
     idle_open      = 1'b0;
     idle_count     = 0;
     tb_high_valid  = 1'b0;
@@ -264,6 +273,19 @@ module tb_retry_tx;
     tb_acked       = 7'h7F;
     pending_sdf_check = 1'b0;
     for (int s = 0; s < 128; s++) seq_frame[s] = -1;
+  endtask
+
+  // Link-up with resume: the partner keeps Q and G, drops its frame in progress and
+  // withdraws a NACK that has not gone out, and the framer drops a RETRY still owed
+  task automatic models_resume();
+    p_state        = 0;
+    p_in_frame     = 1'b0;
+    p_nack_pending = 1'b0;
+    in_frame       = 1'b0;
+    idle_open      = 1'b0;
+    after_retry    = 1'b0;
+    retry_owed     = 1'b0;
+    hold_cycle     = cycle;
   endtask
 
   // Reverse words
@@ -376,7 +398,7 @@ module tb_retry_tx;
   task automatic partner_retry(input bit pol);
     p_in_frame = 1'b0;
     if (p_state == 0) begin
-      if (pol != p_q) partner_error();
+      partner_error();
     end else if (pol == p_q) begin
       p_state = 2;
       p_nack_pending = 1'b0;
@@ -484,8 +506,11 @@ module tb_retry_tx;
       if (nack_ignored) nack_ignored_count++;
       if (nack_received) begin
         nack_received_count++;
-        take_cycle = cycle - 1;
+        take_cycle          = cycle - 1;
+        retry_owed          = 1'b1;
+        retry_only_expected = !tb_high_valid || (last_sent[6:0] == tb_high);
       end
+      if (resync) hold_cycle = cycle;
       if (take_cycle >= 0 && cycle - take_cycle > 50) take_cycle = -1;
       if (retry_req && take_cycle >= 0 && vc_credit_ok == '1) begin
         if (cycle - take_cycle > accept_to_retry_max) accept_to_retry_max = cycle - take_cycle;
@@ -519,9 +544,16 @@ module tb_retry_tx;
       if (measuring && retry_req && t_retry_req < 0) t_retry_req = cycle;
       if (pull && link_up) begin
         if (retry_req) begin
+          if (!retry_owed) fail("RETRY without a processed NACK");
+          if (!retry_only_expected && !frame_valid && vc_credit_ok == '1 &&
+              cycle - hold_cycle > 4)
+            fail("RETRY with the resend neither ready nor waiting for credit");
           retries_sent++;
-          after_retry = 1'b1;
-          in_frame    = 1'b0;
+          after_retry       = 1'b1;
+          after_retry_only  = retry_only_expected;
+          after_retry_ready = frame_valid;
+          retry_owed        = 1'b0;
+          in_frame          = 1'b0;
           partner_word(3, '0, {7'b0, retry_pol});
         end else if (frame_valid) begin
           if (after_retry && (frame_kind != FI_START)) fail("RETRY not followed by START");
@@ -532,7 +564,10 @@ module tb_retry_tx;
               seq   = 7'(last_sent[6:0] + 1'b1);
               first = !tb_high_valid || (seq_span(tb_acked, seq) > seq_span(tb_acked, tb_high));
               if (in_frame) fail("START inside a frame");
-              if (after_retry && first) fail("first transmission right after RETRY");
+              if (after_retry && first && !after_retry_only)
+                fail("first transmission right after RETRY");
+              if (after_retry && !first && after_retry_only)
+                fail("resend after a RETRY for a NACK with nothing after it");
               if (first) begin
                 tb_high       = seq;
                 tb_high_valid = 1'b1;
@@ -560,7 +595,11 @@ module tb_retry_tx;
         end else if (in_frame) begin
           bubbles++;
         end else begin
-          if (!idle_open || idle_count == SIF_INTERVAL_WORDS) begin
+          if (after_retry && after_retry_ready)
+            fail("idle word between RETRY and the resent START");
+
+          // Send IDLE and no SIF from the processing of a NACK until its RETRY has gone
+          if (!retry_owed && (!idle_open || idle_count >= SIF_INTERVAL_WORDS)) begin
             idle_open  = 1'b1;
             idle_count = 0;
             sif_count++;
@@ -814,7 +853,7 @@ module tb_retry_tx;
         fail($sformatf("copy %0d of %s not repaired", copy, `"PATH`")); \
     end
 
-  localparam int unsigned UPSET_TARGETS = 11;
+  localparam int unsigned UPSET_TARGETS = 12;
 
   int upset_count;
 
@@ -833,6 +872,7 @@ module tb_retry_tx;
       7: `TB_FLIP_COPY(u_dut.u_fill_count, FRAME_LEN_W)
       8: `TB_FLIP_COPY(u_dut.u_send.u_gen_seq, SEQ_W)
       9: `TB_FLIP_COPY(u_dut.u_send.u_gen_kind, 2)
+      10: `TB_FLIP_COPY(u_dut.u_retry_only, 1)
       default: `TB_FLIP_COPY(u_dut.u_send.u_gen_index, SLOT_WORD_W)
     endcase
     upset_count++;
@@ -869,6 +909,7 @@ module tb_retry_tx;
   initial begin
     int count_before;
     int t0;
+    int t1;
     bit [7:0] field;
 
     // Reset
@@ -1027,6 +1068,92 @@ module tb_retry_tx;
       wait_drained();
     end
 
+    // Matching NACK n with nothing after n gone out: release up to n, set A, E and S to n,
+    // flip P and send RETRY(P) at once, with nothing resent. The link is idle and fully
+    // acknowledged, then fully sent but unacknowledged, then also holds a granted frame
+    // that waits at the framer and must follow the RETRY as a first transmission.
+    $display("[%0d] test: matching NACK, nothing after n gone out: RETRY(P) at once", cycle);
+    lanes = 4;
+    rev_latency = 20;
+    rev_spread = 10;
+    mac_len_mode = 1;
+    for (int variant = 0; variant < 3; variant++) begin
+      bit       pol_before;
+      bit [6:0] good;
+      int       retry_before;
+      int       resent_before;
+      int       released_before;
+      int       expect_release;
+      int       delivered_before;
+      int       t_take;
+      int       t_request;
+      p_ack_hold = variant != 0;
+      mac_enable = 1'b1;
+      t0 = cycle;
+      while (int'(outstanding) < 6 && cycle - t0 < 1000) step();
+      mac_enable = 1'b0;
+      if (variant == 0) begin
+        wait_drained();
+      end else begin
+        t0 = cycle;
+        while ((p_expected_id != next_id || grant_queue.size() != 0 || bank_id >= 0 || in_frame) &&
+               cycle - t0 < 5000)
+          step();
+      end
+      expect_release = int'(outstanding);
+      if (variant == 2) begin
+        lanes = 0;
+        step(4);
+        mac_enable = 1'b1;
+        t0 = grants;
+        t1 = cycle;
+        while (grants == t0 && cycle - t1 < 1000) step();
+        mac_enable = 1'b0;
+        t0 = cycle;
+        while (!(frame_valid && frame_kind == FI_START) && cycle - t0 < 100) step();
+        expect_true(frame_valid && frame_kind == FI_START, "granted frame waits at the framer");
+      end
+      step(4);
+      pol_before       = polarity;
+      good             = p_g;
+      retry_before     = retries_sent;
+      resent_before    = resent_count;
+      released_before  = released;
+      delivered_before = p_delivered;
+      t_take           = -1;
+      t_request        = -1;
+      partner_error();
+      for (int i = 0; i < 300 && t_request < 0; i++) begin
+        @(posedge clk);
+        if (nack_received && t_take < 0) t_take = cycle;
+        if (retry_req && t_take >= 0) t_request = cycle;
+      end
+      @(negedge clk);
+      step(3);
+      expect_true(t_take >= 0 && t_request == t_take,
+                  $sformatf("variant %0d: RETRY requested with the NACK's processing (%0s)",
+                            variant,
+                            t_request < 0 ? "none" : $sformatf("+%0d", t_request - t_take)));
+      expect_true(polarity == !pol_before && last_sent == {!pol_before, good} &&
+                  tb_acked == good && released - released_before == expect_release,
+                  $sformatf("variant %0d: P flipped, S and A set to n, %0d frames released",
+                            variant, released - released_before));
+      if (variant == 2) begin
+        expect_true(retries_sent == retry_before && frame_valid && frame_kind == FI_START &&
+                    outstanding == 1, "RETRY waits for a pull ahead of the granted frame");
+        lanes = 4;
+      end
+      step(100);
+      expect_true(retries_sent == retry_before + 1 && resent_count == resent_before,
+                  $sformatf("variant %0d: one RETRY, nothing resent", variant));
+      expect_true(p_state == 0 && p_delivered == delivered_before + int'(variant == 2),
+                  $sformatf("variant %0d: partner back in NORMAL%0s", variant,
+                            variant == 2 ? " and the waiting frame delivered with the new P" : ""));
+      p_ack_hold = 1'b0;
+      partner_send_ack();
+      wait_drained();
+    end
+
     // Sequence wrap with 16 outstanding
     $display("[%0d] test: sequence wrap with 16 frames outstanding", cycle);
     rev_latency = 20;
@@ -1076,6 +1203,7 @@ module tb_retry_tx;
     $display("[%0d] test: resume", cycle);
     mac_enable = 1'b1;
     mac_len_mode = 2;
+    count_before = retries_sent;
     for (int round = 0; round < 6; round++) begin
       step(int'($urandom_range(100, 1500)));
       @(negedge clk);
@@ -1089,6 +1217,7 @@ module tb_retry_tx;
       @(negedge clk);
       resume_valid = 1'b1;
       resume_field = {p_q, p_g};
+      models_resume();
       @(negedge clk);
       resume_valid = 1'b0;
       link_up = 1'b1;
@@ -1097,6 +1226,86 @@ module tb_retry_tx;
     mac_enable = 1'b0;
     wait_drained();
     expect_true(errors == 0, "delivery exactly once across resumes");
+    expect_true(retries_sent == count_before,
+                "link-up with resume: no RETRY in six resumes");
+
+    // Link-up with resume: release up to G, set A, E and S to G, set P to Q and resend G+1
+    // to H with no RETRY. The link drops with a frame on the wire, then with a RETRY owed
+    // for a processed NACK, then with the partner's NACK lost in the channel.
+    $display("[%0d] test: link-up with resume: resend from G+1 with no RETRY", cycle);
+    lanes = 4;
+    rev_latency = 20;
+    rev_spread = 10;
+    mac_len_mode = 2;
+    for (int round = 0; round < 3; round++) begin
+      bit       q;
+      bit [6:0] good;
+      int       retry_before;
+      int       released_before;
+      int       t_start;
+      p_ack_hold = 1'b1;
+      mac_enable = 1'b1;
+      step(400);
+      t0 = cycle;
+      while (!(in_frame && frame_kind == FI_DATA) && cycle - t0 < 5000) step();
+      if (round == 1) begin
+        lanes = 0;
+        partner_error();
+        t0 = cycle;
+        while (!retry_req && cycle - t0 < 300) step();
+        expect_true(retry_req, "round 1: RETRY owed when the link drops");
+      end else if (round == 2) begin
+        partner_error();
+      end
+      @(negedge clk);
+      link_up = 1'b0;
+      rev_slow = {};
+      rev_fast = {};
+      in_frame = 1'b0;
+      idle_open = 1'b0;
+      p_in_frame = 1'b0;
+      step(20);
+      q               = p_q;
+      good            = p_g;
+      retry_before    = retries_sent;
+      released_before = released;
+      expect_true(seq_span(tb_acked, good) < seq_span(tb_acked, tb_high),
+                  $sformatf("round %0d: frames after G = %0d up to H = %0d to resend", round, good,
+                            tb_high));
+      @(negedge clk);
+      resume_valid = 1'b1;
+      resume_field = {q, good};
+      models_resume();
+      @(negedge clk);
+      resume_valid = 1'b0;
+      step(2);
+      expect_true(polarity == q && last_sent == {q, good} && tb_acked == good && !retry_req,
+                  $sformatf("round %0d: P to Q, S and A to G, %0d frames released, no RETRY", round,
+                            released - released_before));
+      link_up = 1'b1;
+      lanes = 4;
+      t_start = -1;
+      t0 = cycle;
+      while (t_start < 0 && cycle - t0 < 300) begin
+        @(posedge clk);
+        if (sdf_sent) begin
+          t_start = cycle;
+          expect_true(!sdf_first && tb_last_start == 7'(good + 1),
+                      $sformatf("round %0d: first frame after the resume is the resend of %0d",
+                                round, tb_last_start));
+        end
+      end
+      if (t_start < 0) fail("no frame after the resume");
+      @(negedge clk);
+      step(300);
+      expect_true(retries_sent == retry_before && p_state == 0,
+                  $sformatf("round %0d: no RETRY after the resume, partner in NORMAL", round));
+      mac_enable = 1'b0;
+      p_ack_hold = 1'b0;
+      partner_send_ack();
+      wait_drained();
+    end
+    expect_true(errors == 0, "resume rounds: every frame delivered once and in order");
 
     // Protocol model counterexample: repeated INIT request ends a later exchange. The
     // sender resumes a second time from a last good field that has gone stale.
@@ -1118,6 +1327,7 @@ module tb_retry_tx;
         @(negedge clk);
         resume_valid = 1'b1;
         resume_field = field;
+        models_resume();
         @(negedge clk);
         resume_valid = 1'b0;
         link_up = 1'b1;
@@ -1128,8 +1338,9 @@ module tb_retry_tx;
     wait_drained();
     expect_true(errors == 0, "stale second resume: every frame delivered once and in order");
 
-    // Credit resync hold on the frame that the NACK sends back    // Credit resync hold on the frame that the NACK sends back
-    $display("[%0d] test: credit resync hold", cycle);
+    // RESEND: RETRY(P) when the first resent frame waits for credit. The resend of the held
+    // VC waits after a credit resync, RETRY goes at once and idle frames follow it.
+    $display("[%0d] test: RESEND: RETRY while the first resent frame waits for credit", cycle);
     mac_enable = 1'b1;
     mac_len_mode = 0;
     lanes = 2;
@@ -1139,7 +1350,10 @@ module tb_retry_tx;
     begin
       int held_vc;
       int vc_pops;
-      int retry_seen;
+      int retry_before;
+      int sif_before;
+      int t_take;
+      int t_request;
       t0 = cycle;
       while (!(in_frame && p_in_frame && gsl_ctrl_type(p_start) == CW_SDF) && cycle - t0 < 5000) step();
       held_vc = int'(gsl_ctrl_field(p_start));
@@ -1149,23 +1363,39 @@ module tb_retry_tx;
       @(negedge clk);
       resync = 1'b0;
       partner_error();
-      vc_pops = 0;
-      retry_seen = 0;
+      vc_pops      = 0;
+      retry_before = retries_sent;
+      sif_before   = sif_count;
+      t_take       = -1;
+      t_request    = -1;
       for (int i = 0; i < 600; i++) begin
         @(posedge clk);
         if (frame_valid && frame_ready && frame_kind == FI_START &&
             gsl_ctrl_type(frame_word) == CW_SDF && gsl_ctrl_field(frame_word) == 12'(held_vc))
           vc_pops++;
-        if (retry_req) retry_seen++;
+        if (nack_received && t_take < 0) t_take = cycle;
+        if (retry_req && t_take >= 0 && t_request < 0) t_request = cycle;
       end
-      expect_true(vc_pops == 0 && retry_seen == 0,
-                  $sformatf("resend of VC %0d and its RETRY wait while the credit is short", held_vc));
+      expect_true(vc_pops == 0,
+                  $sformatf("resend of VC %0d waits while the credit is short", held_vc));
+      expect_true(t_take >= 0 && t_request == t_take && retries_sent == retry_before + 1,
+                  $sformatf("RETRY requested with the NACK's processing (%0s) and sent once",
+                            t_request < 0 ? "none" : $sformatf("+%0d", t_request - t_take)));
+      expect_true(sif_count > sif_before && p_state == 0,
+                  "idle frames follow the RETRY and the partner returns to NORMAL on SIF");
       @(negedge clk);
       vc_credit_ok[held_vc] = 1'b1;
       mac_vc_mask = '1;
       t0 = retries_sent;
-      step(100);
-      expect_true(retries_sent == t0 + 1, "RETRY and resend once the credit covers the frame");
+      vc_pops = 0;
+      for (int i = 0; i < 100; i++) begin
+        @(posedge clk);
+        if (frame_valid && frame_ready && frame_kind == FI_START &&
+            gsl_ctrl_type(frame_word) == CW_SDF && gsl_ctrl_field(frame_word) == 12'(held_vc))
+          vc_pops++;
+      end
+      expect_true(retries_sent == t0 && vc_pops != 0,
+                  "the resend goes once the credit covers it, with no second RETRY");
     end
     mac_enable = 1'b0;
     lanes = 4;
