@@ -49,6 +49,7 @@ $(BUILD)/%/pass: FORCE
 	@echo "unit $*: building"
 	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv \
 	  --top-module tb_$* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
+	  || $(MAKE) -C $(BUILD)/$* -f Vtb_$*.mk >> $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*/build.log; echo "unit $*: BUILD FAILED"; exit 1; }
 	@echo "unit $*: running"
 	@set -o pipefail; $(BUILD)/$*/Vtb_$* $(RUN_FLAGS) +verilator+seed+$$(cat dv/unit/$*/seed 2>/dev/null || echo 1) \
@@ -60,8 +61,8 @@ $(BUILD)/%/pass: FORCE
 test-top: $(TOP_TESTS:%=$(BUILD)/top/%.pass)
 test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
 
-# The C++ build is retried once, because GCC 12 has crashed on the large
-# generated files here with an internal compiler error under load.
+# Every C++ build is retried once, because GCC 12 has crashed here with an
+# internal compiler error under load.
 $(BUILD)/top/Vtb_b2b: FORCE
 	@mkdir -p $(BUILD)/top
 	@echo "top: building"

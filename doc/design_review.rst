@@ -5,7 +5,8 @@ Before design work the plan was checked by working concrete cases through it,
 with operations meeting on the same state, full queues, errors and resets in
 mid-operation, and by recomputing its budgets. Each row below is a fault shown
 on such a case, with the fix now in the design and the test or model run that
-covers it. A test marked planned does not exist yet.
+covers it. A row marked not covered yet has no test so far, and the reason is
+given.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +26,13 @@ covers it. A test marked planned does not exist yet.
      - No guard at the sender. The receiver stops repeating once it sees the
        switch and keeps a 48-cycle hold-off between NACKs of opposite
        polarity, so older NACKs always arrive first, even over the fast path.
-     - Protocol model with NACKs reordered within the skew.
-       ``test_nack_first_resend`` (planned)
+     - Protocol model (message model), with a NACK overtaking the word ahead
+       of it and its cover of an error in the first resent frame.
+       ``top first_resent_error``, four lanes at a channel latency of 4
+       cycles, which damages the first resent SDF and fails if the second
+       NACK's response exceeds 24 cycles. ``dv/unit/retry_tx``, error in the
+       first resent frame at zero reverse latency. ``dv/unit/retry_rx``,
+       hold-off cases
    * - 2
      - On four lanes the first resent word is ready 5 cycles after RETRY, so
        the framer fills the gap with an idle frame whose SIF reports the last
@@ -37,7 +43,9 @@ covers it. A test marked planned does not exist yet.
        the first resent frame goes out. RETRY is held until the first resent
        word is ready, so nothing falls between RETRY and the resent SDF.
      - Protocol model case RETRY followed by an idle frame.
-       ``test_retry_four_lanes`` (planned)
+       ``top idle_after_retry``, one NACK on four lanes with up to 24 cycles of
+       skew and exactly one episode, and the top-level wire check that fails on
+       any word between RETRY and a resent SDF. ``partner retry_then_idle``
    * - 3
      - The fill side copies granted frames into the retry buffer faster than
        the wire drains them, so up to 15 sequenced frames queue ahead of the
@@ -48,7 +56,9 @@ covers it. A test marked planned does not exist yet.
        tick cancels a granted frame whose SDF has not gone out if the new slot
        excludes its VC. VC buffers release words at the first SDF and
        bandwidth counters count words as first sent, so a cancel only rewinds.
-     - ``test_tick_cancel`` (planned), ``test_bcast_latency`` (planned)
+     - Not covered yet, because the schedule tick and the broadcast unit are
+       not built. Grant pacing alone is covered by ``dv/unit/mac``, pacing
+       case
    * - 4
      - Free-slot eligibility registered several stages before the grant lets
        two back-to-back grants take the last free slot. The second overwrites
@@ -57,8 +67,12 @@ covers it. A test marked planned does not exist yet.
      - Only the grant stage allocates slots, from one free-slot count shared
        by VCs and broadcasts, with no grant at zero. An assertion checks that
        at most 16 frames are outstanding.
-     - Outstanding-frame assertion in every test. ``test_last_slot``
-       (planned), 15 outstanding frames and two VCs eligible together
+     - Outstanding-frame assertions in every top-level test (``a_window`` on
+       the wire, and ``a_outstanding`` and ``a_no_grant_at_zero`` bound into
+       the MAC), with the MAC properties proved formally. ``dv/unit/mac``,
+       free-slots case with 15 outstanding frames and two VCs eligible
+       together. ``dv/unit/retry_tx``, fifteen-outstanding case. Pipeline
+       model cover of two requests meeting the last free slot
    * - 5
      - A credit mismatch, for example an upset in a credit counter, makes the
        receiver discard a frame and NACK it. The sender resends the same frame
@@ -68,8 +82,11 @@ covers it. A test marked planned does not exist yet.
        handshake. Both sides zero their credit counts, the receiver promises
        only its real free space, and sequence numbers, polarity and the retry
        buffer are kept.
-     - Protocol model case with corrupted credit state.
-       ``test_credit_upset`` (planned)
+     - Protocol model case with a credit upset. ``partner credit_overrun``,
+       a frame beyond the credit of a VC whose sink is stalled, followed by
+       one resynchronization, a resume and delivery of every packet.
+       ``dv/unit/vc``, credit violation phase. ``dv/unit/link_ctrl``, credit
+       violation cases
    * - 6
      - After RETRY the fixed control-word order puts waiting ACK, FCT (eight
        refresh timers due together) and INIT words and a due ALIGN row ahead
@@ -79,8 +96,10 @@ covers it. A test marked planned does not exist yet.
      - The resent SDF goes straight after RETRY and other control words are
        embedded in the frame. A due ALIGN row waits for that SDF. FCT refresh
        timers are staggered.
-     - ``test_nack_response`` (planned), on one to four lanes at 0 and 32
-       cycles of skew with ACK and FCT waiting
+     - ``top nack_latency``, on one to four lanes at 0 and 32 cycles of skew
+       and at four row phases, with traffic both ways. ACK and FCT words are
+       not forced to be waiting at the NACK. ``dv/unit/ml``, ALIGN row held
+       back behind a RETRY
    * - 7
      - Waiting for the partner's health report before mapping a woken lane
        adds 70 to 120 cycles to the wake when the lane is 32 cycles late,
@@ -90,15 +109,16 @@ covers it. A test marked planned does not exist yet.
        lead after the local PHY's wake acknowledge, and both sides switch at
        that row. A lane not locked by then is withdrawn and retry recovers its
        words.
-     - ``test_wake_latency`` (planned) at 0 and 32 cycles of skew.
-       ``test_join_fail`` (planned)
+     - Not covered yet, because lane sleep and wake are not built
    * - 8
      - With 64-word frames a VC reserved 2% gets 31 or 32 frames in 100,000
        words, 1,984 or 2,048 words, outside 2% of its reservation.
      - Target miss
      - A maximum frame length per VC keeps one frame within 1% of the VC's
        share of the window. Goodput is still measured with 64-word frames.
-     - ``test_vc_share`` (planned), with a 2% VC in the mix
+     - Not covered yet, because the bandwidth credit counters are not
+       built. The maximum frame length alone is covered by ``dv/unit/mac``,
+       maximum frame length case
    * - 9
      - A 64-cycle ACK timer is shorter than the 68-cycle frame period under
        saturation, so it fires once per frame and goodput falls to 93.4% with
@@ -106,8 +126,8 @@ covers it. A test marked planned does not exist yet.
      - Minor
      - The ACK timer defaults to 256 cycles so four frames coalesce. Expected
        goodput is 94.4% with 1 KB packets.
-     - ``test_goodput`` (planned), reporting ACK words per frame at 1 KB and
-       256-byte packets
+     - ``top goodput``, which reports ACK words per frame and the goodput at
+       1 KB and 256-byte packets
    * - 10
      - One saturated VC's credit loop is about 239 cycles plus twice the
        channel latency at 32 cycles of skew, against 273 cycles covered by
@@ -116,7 +136,8 @@ covers it. A test marked planned does not exist yet.
      - Minor
      - None, because the 256-word buffer is required. The specification
        states the channel latency up to which one VC fills the link.
-     - ``test_single_vc_latency`` (planned), at zero and at 17 cycles
+     - Not covered yet, because no single-VC throughput test has been
+       written
    * - 11
      - When the only awake lane breaks, the sleeping lanes can never be woken,
        because the wake intent travels only on awake lanes.
@@ -124,7 +145,7 @@ covers it. A test marked planned does not exist yet.
      - A receiver with no healthy lane in the partner's map wakes all its lane
        receivers without an intent. A transmitter with no usable lane wakes
        all its lanes and sends ALIGN on them.
-     - ``test_last_lane_break`` (planned)
+     - Not covered yet, because lane sleep and wake are not built
    * - 12
      - A credit resynchronization promises the same buffer space twice,
        because resent frames were charged to the erased counts.
@@ -133,14 +154,15 @@ covers it. A test marked planned does not exist yet.
        the partner's last good frame, then charges every unacknowledged data
        frame to its VC's new count before any new grant, and holds a resend
        until its credit exists.
-     - Protocol model case credit resynchronization.
-       ``test_credit_upset`` (planned)
+     - Protocol model case credit resynchronization. ``dv/unit/mac``, resync
+       case. ``partner credit_overrun``. ``dv/unit/retry_tx``, resume cases
    * - 13
      - One upset in a sequence, polarity or sent-frame register loses a frame
        silently or hangs the link.
      - Data loss
-     - These registers are tripled with majority voting. Not built yet.
-     - ``test_seq_upset`` (planned)
+     - These registers are tripled with majority voting.
+     - ``dv/unit/retry_tx`` and ``dv/unit/retry_rx``, single upsets of every
+       tripled register in traffic with errors
    * - 14
      - No word can be dropped or repeated to absorb a clock difference between
        the two ends.
@@ -148,7 +170,8 @@ covers it. A test marked planned does not exist yet.
      - None in the block, because its PHY interface is one symbol per cycle on
        one clock. The specification requires a common reference clock or a
        PHY elastic buffer that works on whole IDLE words outside frames.
-     - None, the assumption is stated in the specification
+     - Not covered, because the block does not change. The specification
+       states the common reference clock
    * - 15
      - After a wake, an old health report that still marks the lane unhealthy
        cannot be told from a lane that failed to lock.
@@ -156,10 +179,10 @@ covers it. A test marked planned does not exist yet.
      - The transmitter ignores the lane's unhealthy bit for a configured grace
        time after the join, longer than the worst round trip, and withdraws
        the lane if the bit is still clear at its end.
-     - ``test_join_grace`` (planned)
+     - Not covered yet, because lane sleep and wake are not built
    * - 16
      - The default wake lead is too short when the lane that carried the wake
        intent is the late one.
      - Target miss
      - The default lead is 13 rows, which includes 32 cycles of skew.
-     - ``test_wake_latency`` (planned), with the intent on the late lane
+     - Not covered yet, because lane sleep and wake are not built

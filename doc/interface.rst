@@ -1149,8 +1149,9 @@ At every moment, for each VC, the words in the receive buffer plus 64 for each
 promised frame not yet received never exceed 256. Only an accepted frame uses a
 promise, so a frame discarded for an error keeps it and its resend needs no new
 credit. A frame that the receiver would otherwise accept, arriving when every
-promised credit has been used, is a credit violation. It is discarded,
-counted and NACKed, and it starts a credit resynchronization. A receive buffer
+promised credit has been used, is a credit violation. It is discarded and
+counted, and it starts a credit resynchronization through INIT. The NACK
+episode it starts is withdrawn at link-up (see `Requests that meet`_). A receive buffer
 can therefore never overflow.
 
 Channel latency that one VC can fill

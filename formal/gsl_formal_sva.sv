@@ -1,6 +1,6 @@
 // Concurrent forms of the formal properties
 
-// The bind modules of the three blocks live in one file so a build adds them with one name.
+// The bind modules of the four blocks live in one file so a build adds them with one name.
 /* verilator lint_off DECLFILENAME */
 
 // Retry receiver
