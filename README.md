@@ -80,8 +80,37 @@ make -j8 lint elab test && make mutants
 
 ## Measured results
 
-Results are filled in from the runs named in each row.
+Each figure below was printed by the test named beside it, on the design as
+committed, from random initial state with assertions on.
+
+| Figure | Target | Measured | Make target and test |
+|---|---|---|---|
+| Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.42% | `make test`, top `goodput` |
+| The same with 256-byte packets | reported | 93.35% | `make test`, top `goodput` |
+| ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, 0 and 32 cycles of skew | at most 24 cycles | 17 on one lane, 13 on two, 11 on three and four | `make test`, top `nack_latency` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +286 ps (+756 ps at the fast corner) | `make synth` |
+| Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on register-file macro write-data pins | `make synth` |
+| Synthesized size | reported | 110,756 cells, including 40 register-file macros | `make synth` |
+| Each VC's share within 2% of its reservation over 100,000 words | within 2% | not measured | bandwidth counters not built |
+| Lane-cycles in standby at 25% offered load | at least half | not measured | lane-count policy not built |
+| Controller's share of the wake time | at most 64 cycles | not measured | wake not built |
 
 ## Known issues
 
-The known issues are listed here with their reasons.
+| Issue | Reason |
+|---|---|
+| The broadcast unit is not built. `o_bc_tx_tready` and `o_bc_rx_tvalid` are held low, and broadcast input is ignored. | Not built yet. The top test `resets` fails its broadcast TREADY checks in the first cycle after reset and is listed in `dv/known_failures.txt`. |
+| The lane-count policy, lane sleep and wake with the wake intent and join row, and the join guard are not built. Lanes outside the map are never put to standby. The rules of the second review on waking the only broken direction, the join guard and the wake lead are in the specification only. | Not built yet. The partner test `partner_block_standby` fails and is listed in `dv/known_failures.txt`. The standby and wake targets are not measured. |
+| The bandwidth credit counters, the schedule table's effect on grants and the tick are not built. `i_tick` is ignored, so a tick cancels no grant. | Not built yet. The VC share target is not measured. |
+| Spare promotion and three-lane operation follow from the map taking the lowest usable lanes. They are tested in the multi-lane unit test only, not at the top level. | No top-level test fails a lane yet. |
+| A double-bit error in the retry buffer sends that word as EEP, but the rest of the packet is still sent and arrives as a new packet. | The retry transmitter does not drop the remainder of the packet, as the specification requires. This is a known data corruption on a double upset. |
+| No word may be dropped or repeated to absorb a clock difference between the two ends. | The block assumes a common reference clock, as the specification states. No skip word is defined. |
+| The INIT handshake as specified (each side's own toggle with a filter on the partner's last toggle) is not the scheme the protocol model checked (the acknowledge echoing the requester's toggle). | The specified handshake is checked by the link control unit test and the top-level and partner tests, not by a model. |
+| The retry transmitter's formal check is bounded at depth 16, which reaches three outstanding frames, not a full window. | Deeper runs passed the time limit. |
+| In rare cases the framer can send an SIF with the new polarity in the cycles between a processed NACK and its RETRY, which costs one extra NACK episode. | The framer learns of a processed NACK only from the RETRY request. |
+| The MAC's wait time-out runs from the last grant to the VC, not from the arrival of the oldest waiting word. | Approximation in the MAC. |
+| The ignored-NACK counter counts at most one per cycle, and the statistics count one ECC event per cycle when both VC buffers of a direction see one. The lane-unhealthy event is not driven. | Event paths carry one pulse per cycle. |
+| The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
+| Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
+| Coverage is not measured, `make pnr` is not set up, and no gate-level simulation has been run. Hold slack is only known before placement. | Not done yet. |
