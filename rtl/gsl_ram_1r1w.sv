@@ -75,9 +75,11 @@ module gsl_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  // Read and write of one address in one cycle is not defined for the macros
+  // Read and write of one address in one cycle is not defined for the macros. The check
+  // starts at the second edge, because at the first one the enables come from flops that
+  // the reset has not reached yet.
   a_no_read_write_collision :
-  assert property (@(posedge i_clk) !(i_rd_en && i_wr_en && (i_rd_addr == i_wr_addr)));
+  assert property (@(posedge i_clk) 1'b1 ##1 !(i_rd_en && i_wr_en && (i_rd_addr == i_wr_addr)));
 
   a_address_in_range :
   assert property (@(posedge i_clk)

@@ -9,7 +9,8 @@ package gsl_tb_phy_pkg;
   typedef enum int {
     DAMAGE_CODE,
     DAMAGE_FLIP,
-    DAMAGE_IDLE
+    DAMAGE_IDLE,
+    DAMAGE_FCT_RAISE
   } damage_e;
 
   // Word kinds a test can aim at
@@ -127,6 +128,17 @@ package gsl_tb_phy_pkg;
       endcase
     endfunction
 
+    // Replace the word that just entered with another good word
+    function void rewrite(tb_word_t word);
+      int index;
+      words_damaged++;
+      for (int b = 0; b < 4; b++) begin
+        index = (head - 3 + b + PIPE_SIZE) % PIPE_SIZE;
+        pipe[index].k = word.k[b];
+        pipe[index].value = word.d[8*b+:8];
+      end
+    endfunction
+
     // Take the symbol leaving the channel and step the receive standby handshake
     function void leave(input logic rx_request, output logic [7:0] rx_value, output logic rx_k,
                         output logic rx_error, output logic rx_valid, output logic tx_ack,
@@ -193,11 +205,18 @@ package gsl_tb_phy_pkg;
     tb_word_t hit_word;
     int      hits;
 
+    // FCT aim filter and the count added by DAMAGE_FCT_RAISE
+    int      aim_vc;
+    int      fct_raise;
+    tb_word_t forged_word;
+
     function new(string name);
       this.name = name;
       foreach (lanes[i]) lanes[i] = new();
       armed = 0;
       hits = 0;
+      aim_vc = -1;
+      fct_raise = 1;
     endfunction
 
     // Aim at the count-th word of a kind from now, over all lanes
@@ -216,7 +235,7 @@ package gsl_tb_phy_pkg;
         AIM_EDF:        return kind == WK_END;
         AIM_RETRY:      return kind == WK_RETRY;
         AIM_SIF:        return kind == WK_SIF;
-        AIM_FCT:        return kind == WK_FCT;
+        AIM_FCT:        return kind == WK_FCT && (aim_vc < 0 || int'(word.d[10:8]) == aim_vc);
         AIM_ACK:        return kind == WK_ACK;
         AIM_INIT:       return kind == WK_INIT;
         AIM_SDF:        return kind == WK_SDF;
@@ -242,7 +261,11 @@ package gsl_tb_phy_pkg;
         if (!lanes[lane].entered) continue;
         if (armed && aimed(lanes[lane].entered_word)) begin
           if (aim_count <= 1) begin
-            lanes[lane].damage(aim_damage);
+            if (aim_damage == DAMAGE_FCT_RAISE) begin
+              forge_fct(lanes[lane]);
+            end else begin
+              lanes[lane].damage(aim_damage);
+            end
             armed = 0;
             hits++;
             hit_cycle = cycle;
@@ -264,6 +287,17 @@ package gsl_tb_phy_pkg;
         lanes[lane].leave(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
                           rx_valid[lane], tx_ack[lane], rx_ack[lane], signal_detect[lane]);
       end
+    endfunction
+
+    // Raise the count of an FCT and give it a good CRC-8, so it arrives as a valid word
+    function void forge_fct(gsl_tb_phy_lane lane);
+      logic [11:0] field;
+      field = tb_ctrl_field(lane.entered_word);
+      field[7:0] = field[7:0] + 8'(fct_raise);
+      forged_word = tb_ctrl(TYPE_FCT, field);
+      lane.rewrite(forged_word);
+      $display("%s: FCT %09h rewritten to %09h, VC %0d count %0d", name, lane.entered_word,
+               forged_word, field[10:8], field[7:0]);
     endfunction
 
     // Set the same channel on every lane

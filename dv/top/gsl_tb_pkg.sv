@@ -715,6 +715,10 @@ package gsl_tb_pkg;
     int     restarts;
     int     max_outstanding;
 
+    // Frames a test lets past the credit, for a credit upset it forces on the wire
+    int     overrun_allowed[TB_VCS];
+    int     overruns;
+
     // Resent SDF timing
     longint resent_sdf_cycle;
     bit     resent_sdf_seen;
@@ -933,7 +937,10 @@ package gsl_tb_pkg;
           sent_words[frame_vc] += frame_words;
           charged[frame_vc]++;
           credit = (frame_fct - charged[frame_vc] + 512) % 256;
-          if (!receiver_pending && credit >= 128) begin
+          if (!receiver_pending && credit >= 128 && overrun_allowed[frame_vc] > 0) begin
+            overrun_allowed[frame_vc]--;
+            overruns++;
+          end else if (!receiver_pending && credit >= 128) begin
             credit_error = 1;
             last_error = $sformatf("VC %0d frame %0d is frame %0d against an FCT count of %0d",
                                    frame_vc, seq, charged[frame_vc] % 256, frame_fct);

@@ -599,6 +599,223 @@
     finish();
   endtask
 
+  // Offer saturated 1 KB packets on one VC from A alone
+  task automatic load_one_vc(int vc, int packets);
+    source[A][vc].gap_percent = 0;
+    source[A][vc].length_mode = gsl_tb_axi_source::LENGTH_FIXED;
+    source[A][vc].fixed_length = 1024;
+    source[A][vc].error_end_percent = 0;
+    source[A][vc].packets_left += packets;
+    sink[B][vc].ready_percent = 100;
+  endtask
+
+  // Throughput of one VC from A to B over a window
+  task automatic measure_one_vc(string label, int window, output real percent);
+    longint bytes_start;
+    int     frames_start;
+    bytes_start = scoreboard.beat_bytes[A];
+    frames_start = link[A].frames_new;
+    repeat (window) @(posedge clk);
+    percent = 100.0 * real'(scoreboard.beat_bytes[A] - bytes_start) / (4.0 * real'(window));
+    $display("RESULT %s: %s, one VC A->B %.2f%% of 18.4 Gbit/s over %0d cycles, %0d frames",
+             test_name, label, percent, window, link[A].frames_new - frames_start);
+  endtask
+
+  // One saturated VC at one channel latency and skew. The PHY model registers its output,
+  // so its latency setting is one cycle less than the latency between the PHY ports, and
+  // it never goes below 4.
+  task automatic single_vc_point(int channel, int skew, output real percent);
+    string label;
+    latency = (channel > 5) ? channel - 1 : 0;
+    start_link_skewed(skew);
+    load_one_vc(3, 1000);
+    repeat (4000) @(posedge clk);
+    label = $sformatf("port-to-port latency %0d, skew %0d", channel, skew);
+    measure_one_vc(label, 20000, percent);
+    stop_traffic();
+    drain(100000);
+  endtask
+
+  // One VC alone on four lanes. The check is the rule of "Channel latency that one VC can
+  // fill" in the interface specification: one VC keeps the link full up to 17 cycles of
+  // one-way channel latency at 32 cycles of skew (175 + 2s + 2c <= 273). A full link is
+  // taken as the goodput target of the Numbers table, 92% of 18.4 Gbit/s. Past the limit
+  // the specification gives 273 / (239 + 2c) of a full link, which is printed only.
+  task automatic test_single_vc();
+    localparam int LIMIT_LATENCY = 17;
+    localparam int FULL_SKEW = 32;
+    localparam int BEYOND_LATENCY = 40;
+    localparam int LEAST_LATENCY = 5;
+    real zero_point;
+    real skewed_point;
+    real limit_point;
+    real beyond_point;
+    real expected;
+    lane_count = 4;
+    gap_percent = 0;
+    ready_percent = 100;
+    error_end_percent = 0;
+    length_mode = gsl_tb_axi_source::LENGTH_FIXED;
+    fixed_length = 1024;
+
+    // Run the least latency without and with skew, the limit and one point past it
+    $display("[%0d] single VC at the least latency of the PHY model and zero skew", cycle);
+    single_vc_point(LEAST_LATENCY, 0, zero_point);
+    $display("[%0d] single VC at the least latency and full skew", cycle);
+    single_vc_point(LEAST_LATENCY, FULL_SKEW, skewed_point);
+    $display("[%0d] single VC at the specification's limit", cycle);
+    single_vc_point(LIMIT_LATENCY, FULL_SKEW, limit_point);
+    $display("[%0d] single VC past the limit", cycle);
+    single_vc_point(BEYOND_LATENCY, FULL_SKEW, beyond_point);
+    expected = 273.0 / real'(239 + 2 * BEYOND_LATENCY);
+    $display("RESULT %s: latency %0d, skew %0d: %.2f%% of the link, %.1f%% of the zero-latency figure, specification %.1f%% of a full link",
+             test_name, BEYOND_LATENCY, FULL_SKEW, beyond_point, 100.0 * beyond_point / zero_point,
+             100.0 * expected);
+    report_links();
+    if (scoreboard.lost_count[A] != 0 || scoreboard.cut_count[A] != 0) begin
+      check_failed($sformatf("%0d packets lost and %0d cut", scoreboard.lost_count[A],
+                             scoreboard.cut_count[A]));
+    end
+    if (zero_point < 92.0) begin
+      check_failed($sformatf("one VC gets %.2f%% at the least latency and zero skew, below a full link (92%%)",
+                             zero_point));
+    end
+    if (skewed_point < 92.0) begin
+      check_failed($sformatf("one VC gets %.2f%% at latency %0d and skew %0d, below a full link (92%%)",
+                             skewed_point, LEAST_LATENCY, FULL_SKEW));
+    end
+    if (limit_point < 92.0) begin
+      check_failed($sformatf("one VC gets %.2f%% at latency %0d and skew %0d, below a full link (92%%)",
+                             limit_point, LIMIT_LATENCY, FULL_SKEW));
+    end
+    finish();
+  endtask
+
+  // Read a statistics counter
+  task automatic read_counter(int side, logic [11:0] address, output int value);
+    logic [31:0] data;
+    apb_read(side, address, data);
+    value = int'(data);
+  endtask
+
+  // A forged FCT from B gives A one credit too many on VC 0 while B's sink is stalled.
+  // B must count the violation, resynchronize the credits through INIT and resume, and
+  // every packet must still arrive once and in order. Buffer overflow is checked by the
+  // receive buffer assertions bound into the design, which run in this build.
+  task automatic test_credit_upset();
+    localparam int UPSET_VC = 0;
+    localparam logic [11:0] REG_RESTARTS = 12'h2A0;
+    localparam logic [11:0] REG_RESYNCS = 12'h2A4;
+    localparam logic [11:0] REG_VC_CREDIT_VIOLATIONS = 12'h310;
+    longint start;
+    longint quiet_since;
+    longint words;
+    int     hits;
+    int     violations;
+    int     resyncs;
+    int     restarts;
+    int     wire_resyncs;
+    int     resumes;
+    int     restarts_before;
+    int     resyncs_before;
+    lane_count = 4;
+    max_skew = 8;
+    gap_percent = 10;
+    ready_percent = 90;
+    error_end_percent = 0;
+    start_link();
+
+    // Traffic on every VC, with B's sink of VC 0 stalled
+    load_traffic(40, 2'b11);
+    source[A][UPSET_VC].length_mode = gsl_tb_axi_source::LENGTH_FIXED;
+    source[A][UPSET_VC].fixed_length = 1024;
+    source[A][UPSET_VC].gap_percent = 0;
+    sink[B][UPSET_VC].ready_percent = 0;
+
+    // Wait until A has used every credit and sends nothing on VC 0
+    start = cycle;
+    quiet_since = cycle;
+    words = link[A].sent_words[UPSET_VC];
+    while (cycle - quiet_since < 2000) begin
+      @(posedge clk);
+      if (link[A].sent_words[UPSET_VC] != words ||
+          (link[A].fct_count[UPSET_VC] - link[A].charged[UPSET_VC] + 512) % 256 != 0) begin
+        words = link[A].sent_words[UPSET_VC];
+        quiet_since = cycle;
+      end
+      if (cycle - start > 40000) begin
+        $fatal(1, "FAIL %s: VC %0d credits never ran out", test_name, UPSET_VC);
+      end
+    end
+    $display("[%0d] VC %0d out of credit, FCT count %0d, %0d words sent", cycle, UPSET_VC,
+             link[A].fct_count[UPSET_VC], words);
+
+    // Take the counts of the first link-up, which is a restart and a resynchronization
+    read_counter(B, REG_RESYNCS, resyncs_before);
+    read_counter(B, REG_RESTARTS, restarts_before);
+
+    // Raise the next FCT of the VC on its way from B to A
+    wire_resyncs = link[A].resyncs;
+    resumes = link[A].resumes;
+    link[A].overrun_allowed[UPSET_VC] = 1;
+    phy[B].aim_vc = UPSET_VC;
+    phy[B].fct_raise = 1;
+    hits = phy[B].hits;
+    phy[B].arm(AIM_FCT, 1, DAMAGE_FCT_RAISE);
+    wait_hit(B, hits, 3000, "VC 0 FCT");
+    phy[B].aim_vc = -1;
+
+    // Expect one frame past the real credit and its violation at B
+    start = cycle;
+    violations = 0;
+    while (violations == 0) begin
+      repeat (20) @(posedge clk);
+      read_counter(B, REG_VC_CREDIT_VIOLATIONS + 12'(32 * UPSET_VC), violations);
+      if (cycle - start > 5000) begin
+        $fatal(1, "FAIL %s: no credit violation counted at B within 5000 cycles (%0d frames past the real credit)",
+               test_name, link[A].overruns);
+      end
+    end
+    $display("[%0d] B counted the credit violation, A sent %0d frame past the real credit", cycle,
+             link[A].overruns);
+    if (link[A].overruns != 1) begin
+      check_failed($sformatf("A sent %0d frames past the real credit, expected 1", link[A].overruns));
+    end
+
+    // Keep the sink stalled through the resynchronization
+    wait_link_up();
+    repeat (4000) @(posedge clk);
+    if (link[A].resyncs == wire_resyncs) check_failed("no INIT with the resync bit on the wire");
+
+    // Release the sink and drain every VC
+    $display("[%0d] releasing B's sink of VC %0d", cycle, UPSET_VC);
+    sink[B][UPSET_VC].ready_percent = 100;
+    drain(200000);
+
+    // One violation, one resynchronization, a resume and no restart, no loss
+    read_counter(B, REG_VC_CREDIT_VIOLATIONS + 12'(32 * UPSET_VC), violations);
+    read_counter(B, REG_RESYNCS, resyncs);
+    read_counter(B, REG_RESTARTS, restarts);
+    resyncs -= resyncs_before;
+    restarts -= restarts_before;
+    $display("RESULT %s: after the upset B counts %0d credit violations on VC %0d, %0d resynchronizations, %0d restarts, A resumed %0d times",
+             test_name, violations, UPSET_VC, resyncs, restarts, link[A].resumes - resumes);
+    if (violations != 1) check_failed($sformatf("%0d credit violations counted, expected 1", violations));
+    if (resyncs != 1) check_failed($sformatf("%0d resynchronizations counted, expected 1", resyncs));
+    if (restarts != 0) check_failed($sformatf("%0d restarts counted at B", restarts));
+    if (link[A].resumes - resumes != 1) begin
+      check_failed($sformatf("A resumed %0d times after the violation, expected 1",
+                             link[A].resumes - resumes));
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (scoreboard.lost_count[side] != 0 || scoreboard.cut_count[side] != 0) begin
+        check_failed($sformatf("%0d packets lost and %0d cut from side %0d",
+                               scoreboard.lost_count[side], scoreboard.cut_count[side], side));
+      end
+    end
+    finish();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "one_lane":           test_one_lane();
@@ -613,6 +830,8 @@
       "seq_wrap":           test_seq_wrap();
       "resets":             test_resets();
       "random_errors":      test_random_errors();
+      "single_vc":          test_single_vc();
+      "credit_upset":       test_credit_upset();
       default: $fatal(1, "FAIL %s: unknown test", name);
     endcase
   endtask
