@@ -86,7 +86,9 @@ given.
        a frame beyond the credit of a VC whose sink is stalled, followed by
        one resynchronization, a resume and delivery of every packet.
        ``dv/unit/vc``, credit violation phase. ``dv/unit/link_ctrl``, credit
-       violation cases
+       violation cases. ``top credit_upset``, an FCT raised on the wire with a
+       good CRC-8 so the sender overruns the real credit, followed by exactly
+       one resynchronization and delivery of every packet
    * - 6
      - After RETRY the fixed control-word order puts waiting ACK, FCT (eight
        refresh timers due together) and INIT words and a due ALIGN row ahead
@@ -136,8 +138,10 @@ given.
      - Minor
      - None, because the 256-word buffer is required. The specification
        states the channel latency up to which one VC fills the link.
-     - Not covered yet, because no single-VC throughput test has been
-       written
+     - ``top single_vc``, which measures one VC alone at the least channel
+       latency and at the stated limit. It fails at the limit and is a known
+       failure, because the design's credit loop is about 10 cycles longer
+       than the specification counts
    * - 11
      - When the only awake lane breaks, the sleeping lanes can never be woken,
        because the wake intent travels only on awake lanes.

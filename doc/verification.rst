@@ -213,6 +213,22 @@ does not use it yet.
        directions, four lanes and up to 32 cycles of skew, with every packet
        delivered
      - I1, I2, I3
+   * - ``credit_upset``
+     - 14
+     - B's VC 0 sink is stalled until A's credits run out, then the PHY model
+       raises B's next VC 0 FCT by one with a good CRC-8. A sends one frame
+       past the real credit. It checks that B counts one credit violation and
+       one resynchronization, A resumes once, no second violation follows,
+       and every packet on every VC arrives once and in order
+     - I3, R5, R12
+   * - ``single_vc``
+     - 15
+     - VC 3 alone, four lanes, 1 KB packets, measured at the least channel
+       latency the PHY model gives (5 cycles) with 0 and 32 cycles of skew,
+       at the specification's limit of 17 cycles with 32 cycles of skew, and
+       past it at 40 cycles. It fails below 92% at the first three points.
+       Known failure, see below
+     - R10
 
 Partner tests
 -------------
@@ -647,7 +663,7 @@ Known failures
 --------------
 
 In the last run of the top-level and partner suites, every test passed except
-the two below.
+the three below.
 
 .. list-table::
    :header-rows: 1
@@ -661,6 +677,11 @@ the two below.
    * - ``partner_block_standby``
      - The lane-count policy and lane sleep are not built, so the block never
        puts a lane outside its map to standby
+   * - ``single_vc``
+     - One VC alone keeps the link full only up to a one-way channel latency
+       of 12 cycles at 32 cycles of skew. At the specification's 17 cycles it
+       reaches 91.16% of 18.4 Gbit/s, because the design's credit loop is
+       about 10 cycles longer than the specification counts
 
 Not verified yet
 ----------------
@@ -682,7 +703,6 @@ No test covers the following.
 * The schedule table and the tick, which are not built (R3).
 * The bandwidth credit counters and the VC share target, which are not
   built (T2, R8), including the 2% share.
-* Single-VC throughput at the specification's channel latency (R10).
 * Coverage. No line, branch or cover-point coverage is measured.
 * Gate-level simulation of the synthesized netlist.
 * Layout.

@@ -89,6 +89,8 @@ committed, from random initial state with assertions on.
 | The same with 256-byte packets | reported | 93.35% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, 0 and 32 cycles of skew | at most 24 cycles | 17 on one lane, 13 on two, 11 on three and four | `make test`, top `nack_latency` |
+| One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 94.00% at 0 skew, 93.98% at 32 cycles | `make test`, top `single_vc` |
+| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.16%, full only up to 12 cycles | `make test`, top `single_vc` (known failure) |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +286 ps (+756 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 110,756 cells, including 40 register-file macros | `make synth` |
@@ -103,6 +105,7 @@ committed, from random initial state with assertions on.
 | The broadcast unit is not built. `o_bc_tx_tready` and `o_bc_rx_tvalid` are held low, and broadcast input is ignored. | Not built yet. The top test `resets` fails its broadcast TREADY checks in the first cycle after reset and is listed in `dv/known_failures.txt`. |
 | The lane-count policy, lane sleep and wake with the wake intent and join row, and the join guard are not built. Lanes outside the map are never put to standby. The rules of the second review on waking the only broken direction, the join guard and the wake lead are in the specification only. | Not built yet. The partner test `partner_block_standby` fails and is listed in `dv/known_failures.txt`. The standby and wake targets are not measured. |
 | The bandwidth credit counters, the schedule table's effect on grants and the tick are not built. `i_tick` is ignored, so a tick cancels no grant. | Not built yet. The VC share target is not measured. |
+| One VC alone keeps the link full only up to a one-way channel latency of 12 cycles at 32 cycles of skew, not the 17 cycles the specification states. | The design's credit loop is about 10 cycles longer than the specification's count. The top test `single_vc` fails and is listed in `dv/known_failures.txt`. |
 | Spare promotion and three-lane operation follow from the map taking the lowest usable lanes. They are tested in the multi-lane unit test only, not at the top level. | No top-level test fails a lane yet. |
 | A double-bit error in the retry buffer sends that word as EEP, but the rest of the packet is still sent and arrives as a new packet. | The retry transmitter does not drop the remainder of the packet, as the specification requires. This is a known data corruption on a double upset. |
 | No word may be dropped or repeated to absorb a clock difference between the two ends. | The block assumes a common reference clock, as the specification states. No skip word is defined. |
