@@ -33,12 +33,14 @@ module gsl_mac
   input  logic [SLOT_W:0]                     i_release_count,
   input  logic [NUM_VC-1:0][SLOT_W:0]         i_vc_outstanding,
   input  logic                                i_grant_open,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sent frames feed the bandwidth credit counters, which are not built yet.
   input  logic                                i_sdf_sent,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The first-send flag and length feed the bandwidth credit counters, which are not built yet.
   input  logic                                i_sdf_first,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                i_sdf_bcast,
   input  logic [VC_W-1:0]                     i_sdf_vc,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [FRAME_LEN_W-1:0]              i_sdf_len,
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -56,6 +58,7 @@ module gsl_mac
   localparam int unsigned BANDWIDTH_KEY_W = 8;
   localparam int unsigned KEY_W = PRIORITY_W + BANDWIDTH_KEY_W + 1;
   localparam int unsigned FREE_W = SLOT_W + 1;
+  localparam int unsigned CHARGE_W = SLOT_W + 1;
 
   // The retry transmitter lowers i_grant_open one cycle after it sees a
   // grant, which is two cycles after the decision, so decisions pause that long.
@@ -105,6 +108,18 @@ module gsl_mac
   logic                                grant_valid_r;
   logic [VC_W-1:0]                     grant_vc_r;
   logic [FRAME_LEN_W-1:0]              grant_len_r;
+
+  logic [NUM_VC-1:0]                   grant_on_port;
+  logic [NUM_VC-1:0]                   start_seen;
+  logic [NUM_VC-1:0][CHARGE_W-1:0]     unsent_r;
+  logic [NUM_VC-1:0][CHARGE_W-1:0]     unsent_nxt;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  started_r;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  started_nxt;
+  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  resend_margin;
+  logic [NUM_VC-1:0]                   covered_now;
+  logic [NUM_VC-1:0]                   covered_after;
+  logic [NUM_VC-1:0]                   credit_ok_nxt;
+  logic [NUM_VC-1:0]                   credit_ok_r;
 
   // Credit per VC
   always_comb begin
@@ -211,8 +226,7 @@ module gsl_mac
           // Charge frames still held by the retry transmitter, and the grant
           // on the port this cycle that it has not counted yet.
           fct_count_r[vc] <= '0;
-          granted_r[vc]   <= FCT_COUNT_W'(i_vc_outstanding[vc]) +
-                             FCT_COUNT_W'(grant_valid_r && (grant_vc_r == VC_W'(vc)));
+          granted_r[vc]   <= FCT_COUNT_W'(i_vc_outstanding[vc]) + FCT_COUNT_W'(grant_on_port[vc]);
         end else if (i_restart) begin
           fct_count_r[vc] <= '0;
           granted_r[vc]   <= '0;
@@ -261,13 +275,60 @@ module gsl_mac
   assign o_grant_vc    = grant_vc_r;
   assign o_grant_len   = grant_len_r;
 
+  assign o_tx_credit = credit;
+
+  // Charged frames are covered one at a time, in sequence order. The START of every
+  // data frame of a VC is counted while charged frames remain, first sends included,
+  // because a frame granted before the link went down goes out first after the resync.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      o_vc_credit_ok[vc] = !credit[vc][FCT_COUNT_W-1];
+      grant_on_port[vc] = grant_valid_r && (grant_vc_r == VC_W'(vc));
+      start_seen[vc]    = i_sdf_sent && !i_sdf_bcast && (i_sdf_vc == VC_W'(vc)) &&
+                          (unsent_r[vc] != '0);
+      resend_margin[vc] = fct_count_r[vc] - started_r[vc];
+
+      // Check the next charged frame, before and after this cycle's START
+      covered_now[vc]   = (resend_margin[vc] != '0) && !resend_margin[vc][FCT_COUNT_W-1];
+      covered_after[vc] = resend_margin[vc][FCT_COUNT_W-1] ?
+                          (resend_margin[vc][FCT_COUNT_W-2:0] == '0) :
+                          (resend_margin[vc][FCT_COUNT_W-2:1] != '0);
+
+      unsent_nxt[vc]    = unsent_r[vc] - CHARGE_W'(start_seen[vc]);
+      started_nxt[vc]   = started_r[vc] + FCT_COUNT_W'(start_seen[vc]);
+      credit_ok_nxt[vc] = (unsent_nxt[vc] == '0) ||
+                          (start_seen[vc] ? covered_after[vc] : covered_now[vc]);
+
+      // A VC with nothing left in the retry buffer has no charged frame to send
+      if (i_vc_outstanding[vc] == '0 && !grant_on_port[vc]) begin
+        unsent_nxt[vc]    = '0;
+        credit_ok_nxt[vc] = 1'b1;
+      end
+
+      if (i_resync) begin
+        unsent_nxt[vc]    = CHARGE_W'(i_vc_outstanding[vc]) + CHARGE_W'(grant_on_port[vc]);
+        started_nxt[vc]   = '0;
+        credit_ok_nxt[vc] = (i_vc_outstanding[vc] == '0) && !grant_on_port[vc];
+      end else if (i_restart) begin
+        unsent_nxt[vc]    = '0;
+        started_nxt[vc]   = '0;
+        credit_ok_nxt[vc] = 1'b1;
+      end
     end
   end
 
-  assign o_tx_credit = credit;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unsent_r    <= '0;
+      started_r   <= '0;
+      credit_ok_r <= '1;
+    end else begin
+      unsent_r    <= unsent_nxt;
+      started_r   <= started_nxt;
+      credit_ok_r <= credit_ok_nxt;
+    end
+  end
+
+  assign o_vc_credit_ok = credit_ok_r;
 
 `ifndef SYNTHESIS
   // Free slots stay within 0 to 16
@@ -290,6 +351,17 @@ module gsl_mac
                                credit_positive[winner_vc] && winner_len != '0 &&
                                VC_COUNT_W'(winner_len) <= i_vc_words[winner_vc] &&
                                32'(winner_len) <= MAX_FRAME_WORDS));
+
+  // A charged frame starts only when the FCT count covers it
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_resend_checks
+    a_charged_start_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     start_seen[vc] && !i_resync && !i_restart |-> covered_now[vc]);
+
+    a_charge_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     32'(unsent_r[vc]) <= RETRY_SLOTS);
+  end
 
   // One grant at a time, paced by the hold
   a_one_grant :

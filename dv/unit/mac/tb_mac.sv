@@ -36,6 +36,9 @@ module tb_mac;
   logic [FRAME_LEN_W-1:0]              grant_len;
   logic [NUM_VC-1:0]                   vc_credit_ok;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  tx_credit;
+  logic                                sdf_sent;
+  logic                                sdf_first;
+  logic [VC_W-1:0]                     sdf_vc;
 
   // Buffer model, words written and granted per VC and packet end positions
   int unsigned written[NUM_VC];
@@ -47,6 +50,19 @@ module tb_mac;
   // Credit model
   logic [FCT_COUNT_W-1:0] fct_model[NUM_VC];
   logic [FCT_COUNT_W-1:0] granted_model[NUM_VC];
+
+  // Resend model after a resync, charged frames in sequence order
+  int unsigned charged_left[NUM_VC];
+  int unsigned charged_started[NUM_VC];
+  int unsigned covered_cycles[NUM_VC];
+  int unsigned resend_vc[$];
+  bit          resend_first[$];
+  int unsigned resend_gap;
+  bit          resend_auto;
+  int unsigned resends_per_vc[NUM_VC];
+  bit          start_request;
+  int unsigned start_request_vc;
+  bit          start_request_first;
 
   // Send side and retry slot model
   int unsigned sent_order[$];
@@ -110,10 +126,10 @@ module tb_mac;
     .i_release_count  (release_count),
     .i_vc_outstanding (vc_outstanding),
     .i_grant_open     (grant_open),
-    .i_sdf_sent       (1'b0),
-    .i_sdf_first      (1'b0),
+    .i_sdf_sent       (sdf_sent),
+    .i_sdf_first      (sdf_first),
     .i_sdf_bcast      (1'b0),
-    .i_sdf_vc         ('0),
+    .i_sdf_vc         (sdf_vc),
     .i_sdf_len        ('0),
     .o_grant_valid    (grant_valid),
     .o_grant_bcast    (grant_bcast),
@@ -160,6 +176,15 @@ module tb_mac;
     return credit[7] ? int'(credit) - 256 : int'(credit);
   endfunction
 
+  // The next charged frame is covered when the FCT count exceeds the charged frames
+  // already started, compared modulo 256 as the credit is
+  function automatic bit next_covered(input int unsigned vc);
+    logic [FCT_COUNT_W-1:0] margin;
+    if (charged_left[vc] == 0) return 1'b1;
+    margin = fct_model[vc] - FCT_COUNT_W'(charged_started[vc]);
+    return margin != 0 && !margin[7];
+  endfunction
+
   // Frame-ready part of eligibility, partial frames judged by the tests
   function automatic bit full_or_end(input int unsigned vc);
     return buffered(vc) >= frame_limit(vc) || (buffered(vc) != 0 && has_end(vc));
@@ -189,6 +214,9 @@ module tb_mac;
     release_valid = release_request != 0;
     release_count = (SLOT_W + 1)'(release_request);
     resync        = resync_request;
+    sdf_sent      = start_request;
+    sdf_first     = start_request_first;
+    sdf_vc        = VC_W'(start_request_vc);
     restart       = restart_request;
     tick          = 1'($urandom_range(1));
 
@@ -281,9 +309,16 @@ module tb_mac;
         fail($sformatf("VC %0d credit %0d, expected %0d", vc, tx_credit[vc],
                        FCT_COUNT_W'(fct_model[vc] - granted_model[vc])));
       end
-      if (vc_credit_ok[vc] !== (credit_of(vc) >= 0)) begin
-        fail($sformatf("VC %0d credit ok %b with credit %0d", vc, vc_credit_ok[vc],
-                       credit_of(vc)));
+      // Credit ok never runs ahead of the next charged frame's cover, and follows it
+      // within the three cycles of a registered output
+      if (vc_credit_ok[vc] !== 1'b0 && !next_covered(vc)) begin
+        fail($sformatf("VC %0d credit ok with charged frame %0d of %0d not covered (FCT %0d)",
+                       vc, charged_started[vc] + 1, charged_started[vc] + charged_left[vc],
+                       fct_model[vc]));
+      end
+      covered_cycles[vc] = next_covered(vc) ? covered_cycles[vc] + 1 : 0;
+      if (vc_credit_ok[vc] !== 1'b1 && covered_cycles[vc] > 3) begin
+        fail($sformatf("VC %0d credit ok low with its next charged frame covered", vc));
       end
     end
 
@@ -298,7 +333,14 @@ module tb_mac;
     // Apply this cycle's one-shot inputs
     if (fct_request) fct_model[fct_request_vc] = FCT_COUNT_W'(fct_request_count);
     fct_request = 1'b0;
+    if (start_request && charged_left[start_request_vc] != 0) begin
+      if (!next_covered(start_request_vc)) fail("test started a charged frame without cover");
+      charged_left[start_request_vc]--;
+      charged_started[start_request_vc]++;
+    end
+    start_request = 1'b0;
     if (release_request != 0) begin
+      if (resend_vc.size() != 0) fail("test released a frame before its resend");
       repeat (release_request) begin
         if (acked_order.size() == 0) begin
           $display("  sent %0d pending %0d acked %0d left %0d outstanding %0d grants %0d req %0d", sent_order.size(), pending_len.size(), acked_order.size(), words_left, outstanding, grants_total, release_request);
@@ -307,6 +349,13 @@ module tb_mac;
         void'(acked_order.pop_front());
         void'(release_timer.pop_front());
         outstanding--;
+      end
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        bit any;
+        any = 1'b0;
+        foreach (sent_order[i]) if (sent_order[i] == vc) any = 1'b1;
+        foreach (acked_order[i]) if (acked_order[i] == vc) any = 1'b1;
+        if (!any) charged_left[vc] = 0;
       end
     end
     release_request = 0;
@@ -317,6 +366,29 @@ module tb_mac;
       end
       foreach (sent_order[i]) granted_model[sent_order[i]]++;
       foreach (acked_order[i]) granted_model[acked_order[i]]++;
+
+      // Every unreleased frame is resent in sequence order, and one granted but not
+      // started goes out as a first send
+      resend_vc.delete();
+      resend_first.delete();
+      foreach (acked_order[i]) begin
+        resend_vc.push_back(acked_order[i]);
+        resend_first.push_back(1'b0);
+      end
+      foreach (sent_order[i]) begin
+        resend_vc.push_back(sent_order[i]);
+        resend_first.push_back(i >= sent_order.size() - pending_len.size());
+      end
+      pending_len.delete();
+      pending_age.delete();
+      words_left = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        charged_left[vc]    = granted_model[vc];
+        charged_started[vc] = 0;
+      end
+
+      // Hold every START in the resync cycle, as the retry transmitter does
+      resend_gap = 2;
     end
     resync_request = 1'b0;
     if (restart_request) begin
@@ -331,8 +403,26 @@ module tb_mac;
       release_timer.delete();
       words_left  = 0;
       outstanding = 0;
+      resend_vc.delete();
+      resend_first.delete();
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        charged_left[vc]    = 0;
+        charged_started[vc] = 0;
+      end
     end
     restart_request = 1'b0;
+
+    // Resend the charged frames in order, holding a START while its VC's credit ok is
+    // low, with at least three cycles from one START to the next
+    if (resend_gap > 0) resend_gap--;
+    if (resend_auto && resend_vc.size() != 0 && resend_gap == 0 &&
+        vc_credit_ok[resend_vc[0]] === 1'b1) begin
+      start_request       = 1'b1;
+      start_request_vc    = resend_vc.pop_front();
+      start_request_first = resend_first.pop_front();
+      resends_per_vc[start_request_vc]++;
+      resend_gap = 3 + $urandom_range(3);
+    end
 
     // Send side, a granted frame starts after the fill delay and takes its
     // words plus SDF and EDF
@@ -350,7 +440,8 @@ module tb_mac;
       void'(pending_age.pop_front());
     end
     foreach (release_timer[i]) if (release_timer[i] != 0) release_timer[i]--;
-    if (auto_release && release_timer.size() != 0 && release_timer[0] == 0) begin
+    if (auto_release && release_timer.size() != 0 && release_timer[0] == 0 &&
+        resend_vc.size() == 0) begin
       release_request = 1;
     end
 
@@ -423,6 +514,13 @@ module tb_mac;
     if (grants_total != grants_before) fail($sformatf("unexpected grant: %s", why));
   endtask
 
+  task automatic expect_no_grant_vc(input int unsigned vc, input int cycles, input string why);
+    int unsigned grants_before;
+    grants_before = grants_per_vc[vc];
+    step(cycles);
+    if (grants_per_vc[vc] != grants_before) fail($sformatf("unexpected grant to VC %0d: %s", vc, why));
+  endtask
+
   task automatic wait_grant(input int limit, input string why);
     int unsigned grants_before;
     int          waited;
@@ -447,7 +545,16 @@ module tb_mac;
       granted_model[vc] = '0;
       grants_per_vc[vc] = 0;
       last_grant_cycle[vc] = 0;
+      charged_left[vc]    = 0;
+      charged_started[vc] = 0;
+      covered_cycles[vc]  = 0;
+      resends_per_vc[vc]  = 0;
     end
+    resend_vc.delete();
+    resend_first.delete();
+    resend_gap      = 0;
+    resend_auto     = 1'b1;
+    start_request   = 1'b0;
     sent_order.delete();
     acked_order.delete();
     pending_len.delete();
@@ -758,7 +865,9 @@ module tb_mac;
     expect_no_grant(200, "credit still negative");
     if (vc_credit_ok[4] !== 1'b0) fail("credit ok while negative");
     send_fct(4, 3);
+    step(3);
     if (vc_credit_ok[4] !== 1'b1) fail("credit ok low at zero credit");
+    if (resends_per_vc[4] != 3) fail($sformatf("%0d of 3 charged frames resent", resends_per_vc[4]));
     expect_no_grant(200, "credit zero");
     send_fct(4, 5);
     step(400);
@@ -792,6 +901,116 @@ module tb_mac;
     send_fct(4, 100);
     step(4000);
     if (outstanding != 16) fail("restart did not give back 16 slots");
+    quiet();
+  endtask
+
+  // Six frames of one VC charged at a resync, more than a 256-word buffer can promise
+  task automatic test_resend_one_by_one();
+    int unsigned other_grants;
+    $display("test resend credit: six charged frames covered one FCT at a time");
+    reset_block();
+    link_up      = 1'b1;
+    auto_release = 1'b0;
+    give_credit(2, 6);
+    write_words(2, 6 * 64, 1'b0);
+    while (grants_per_vc[2] < 6) step();
+    step(5);
+
+    // The link goes down with the sixth frame granted but not yet started
+    if (pending_len.size() == 0) fail("sixth frame already started");
+    resend_auto = 1'b0;
+    link_up     = 1'b0;
+    step(3);
+    resync_request = 1'b1;
+    step();
+    step(2);
+    if (credit_of(2) != -6) fail($sformatf("credit %0d after charging six frames", credit_of(2)));
+    if (vc_credit_ok[2] !== 1'b0) fail("credit ok with six frames charged and no FCT");
+    if (vc_credit_ok[5] !== 1'b1) fail("credit ok low on a VC with nothing charged");
+    if (resend_first[5] !== 1'b1) fail("sixth frame not marked as a first send");
+    link_up     = 1'b1;
+    resend_auto = 1'b1;
+    give_credit(5, 2);
+    write_words(5, 2 * 64, 1'b0);
+    write_words(2, 4 * 64, 1'b0);
+
+    // Each FCT allows exactly the next resend, within a few cycles
+    for (int count = 1; count <= 6; count++) begin
+      expect_no_grant_vc(2, 60, "VC 2 has no credit beyond its charged frames");
+      if (resends_per_vc[2] != count - 1) begin
+        fail($sformatf("%0d resends before FCT %0d", resends_per_vc[2], count));
+      end
+      if (vc_credit_ok[2] !== 1'b0) fail("credit ok ahead of the next FCT");
+      send_fct(2, count);
+      for (int wait_cycles = 0; resends_per_vc[2] != count; wait_cycles++) begin
+        if (wait_cycles > 6) fail($sformatf("resend %0d not allowed by its FCT", count));
+        step();
+      end
+      $display("  FCT %0d allowed resend %0d", count, count);
+    end
+
+    // Every charged frame is covered, credit ok stays high, and only the next FCT grants
+    step(10);
+    if (vc_credit_ok[2] !== 1'b1) fail("credit ok low after every charged frame went");
+    if (credit_of(2) != 0) fail("credit after the charged frames");
+    other_grants = grants_per_vc[5];
+    if (other_grants == 0) fail("VC 5 with its own credit was not granted");
+    expect_no_grant(100, "every charged frame covered, no credit left");
+    send_fct(2, 7);
+    wait_grant(30, "first new frame after the charged ones");
+    if (last_grant_vc != 2) fail("new grant went to the wrong VC");
+    expect_no_grant(100, "one credit gave one grant");
+
+    // Release everything, nothing is charged any more
+    auto_release = 1'b1;
+    release_all();
+    if (vc_credit_ok !== '1) fail("credit ok low with nothing charged");
+    quiet();
+  endtask
+
+  // An FCT count of zero after a wrap is taken like any other
+  task automatic test_fct_wrap();
+    int unsigned start;
+    $display("test FCT wrap: a count of zero after 255 grants gives one credit");
+    reset_block();
+    start   = cycle;
+    link_up = 1'b1;
+    saturate[7] = 1'b1;
+    for (int count = 85; count <= 255; count += 85) begin
+      send_fct(7, count);
+      while (grants_per_vc[7] < count) begin
+        if (cycle > start + 30_000) fail($sformatf("%0d grants on FCT %0d", grants_per_vc[7], count));
+        step();
+      end
+    end
+    $display("  255 grants on FCT 255 at cycle %0d", cycle);
+    expect_no_grant(300, "255 grants on 255 credits");
+    if (tx_credit[7] !== 8'd0) fail("credit before the wrap");
+    send_fct(7, 0);
+    step(2);
+    if (tx_credit[7] !== 8'd1) fail($sformatf("credit %0d after FCT 0", tx_credit[7]));
+    wait_grant(30, "FCT count 0 after the wrap");
+    expect_no_grant(300, "one credit after the wrap");
+    if (vc_credit_ok[7] !== 1'b1) fail("credit ok low across the wrap");
+
+    // A resync past the wrap charges the outstanding frames against a count from zero
+    auto_release = 1'b0;
+    send_fct(7, 3);
+    while (grants_per_vc[7] < 259) step();
+    $display("  three more grants on FCT 3, resync with %0d frames outstanding", outstanding);
+    link_up = 1'b0;
+    step(3);
+    resync_request = 1'b1;
+    step(3);
+    if (credit_of(7) >= 0) fail("no frame charged at the resync after the wrap");
+    link_up = 1'b1;
+    send_fct(7, 1);
+    step(20);
+    if (resends_per_vc[7] != 1) fail("first charged frame not resent on one credit");
+    send_fct(7, int'(granted_model[7]));
+    step(60);
+    if (resend_vc.size() != 0) fail("charged frames left after their cover");
+    expect_no_grant(100, "charged frames covered exactly");
     quiet();
   endtask
 
@@ -843,6 +1062,14 @@ module tb_mac;
     release_count   = '0;
     vc_outstanding  = '0;
     grant_open      = 1'b0;
+    sdf_sent        = 1'b0;
+    sdf_first       = 1'b0;
+    sdf_vc          = '0;
+    start_request   = 1'b0;
+    start_request_vc = 0;
+    start_request_first = 1'b0;
+    resend_gap      = 0;
+    resend_auto     = 1'b1;
     cycle           = 0;
     grants_total    = 0;
     grant_cycle     = 0;
@@ -874,6 +1101,8 @@ module tb_mac;
     test_wait_timeout();
     test_max_frame();
     test_resync();
+    test_resend_one_by_one();
+    test_fct_wrap();
     test_random();
 
     $display("PASS tb_mac (%0d cycles)", cycle);
