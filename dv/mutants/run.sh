@@ -29,9 +29,10 @@ run_one() {
   awk -v n="$line" -v t="$indent$new" 'NR == n { print t; next } { print }' "$dir/$file" > "$dir/tmp" \
     && mv "$dir/tmp" "$dir/$file"
 
-  # Build and run the unit test on the copy
+  # Build and run the unit test on the copy, unoptimized because GCC takes minutes on the
+  # largest testbench classes at -O1
   sed "s#^rtl/#$dir/rtl/#" "dv/unit/$test/files.f" > "$dir/files.f"
-  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 1 \
+  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 1 -CFLAGS -O0 \
       -I"$dir/rtl" -f "$dir/files.f" "dv/unit/$test/tb_$test.sv" --top-module "tb_$test" \
       -Mdir "$dir/obj" > "$dir/build.log" 2>&1; then
     printf '%s\tno-build\n' "$id" >> "$out/results.tsv"; return
@@ -39,6 +40,13 @@ run_one() {
   "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$(cat "dv/unit/$test/seed" 2>/dev/null || echo 1)" \
     > "$dir/run.log" 2>&1
   if grep -q '^PASS' "$dir/run.log" && ! grep -qi 'assert\|fatal\|FAIL' "$dir/run.log"; then
+    # Prove a survivor equivalent where an eqy script is given for it
+    if [[ -f "dv/mutants/eqy/$id.eqy" ]]; then
+      sed "s#MUTANT#$dir#g" "dv/mutants/eqy/$id.eqy" > "$dir/$id.eqy"
+      if eqy -f -d "$dir/eqy" "$dir/$id.eqy" > "$dir/eqy.log" 2>&1 && grep -q 'DONE (PASS' "$dir/eqy.log"; then
+        printf '%s\tequivalent\n' "$id" >> "$out/results.tsv"; return
+      fi
+    fi
     printf '%s\tsurvived\n' "$id" >> "$out/results.tsv"
   else
     printf '%s\tkilled\n' "$id" >> "$out/results.tsv"
