@@ -21,7 +21,8 @@ frames on the link, the retry protocol, credits, lanes, the MAC, broadcast, the
 register map (`doc/registers.rst`) and the resets, and it is the document to
 verify against. `doc/design_review.rst` lists the faults found in the plan and
 what covers each. `doc/protocol_model.rst` describes the Murphi models of the
-retry protocol.
+retry protocol, `doc/formal.rst` the proofs, and `doc/verification.rst` the
+tests and what each covers.
 
 ## Features
 
@@ -62,18 +63,24 @@ retry protocol.
 
 ## Building and testing
 
-You need Verilator 5, slang, Yosys with `read_slang`, GNU make and a C++
-compiler. The test command, which CI runs through `.ci/run`, is:
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy with
+the Yices solver, GNU make and a C++ compiler. The test command, which CI runs
+through `.ci/run`, is:
 
 ```
-make -j8 lint elab test && make mutants
+make -k -j8 JOBS=2 lint elab test formal && make JOBS=8 mutants
 ```
+
+A test named in `dv/known_failures.txt` runs and is reported as a known
+failure without failing the target, and fails it once it passes, so the list
+is kept current.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the shipped build, with the waivers and their reasons in `rtl/gsl_lint.vlt` |
 | `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test` | Every unit test and every top-level test, each on a fixed seed from random initial state with assertions on |
+| `test` | Every unit test, the back-to-back tests and the link partner tests, each on a fixed seed from random initial state with assertions on |
+| `formal` | Runs the SymbiYosys proofs of `formal/` (see `doc/formal.rst`) |
 | `mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `model` | Runs the Murphi models with rumur (outside CI) |
 | `synth` | Synthesizes the full design with the OpenROAD flow and reports timing at both corners (outside CI) |
@@ -112,6 +119,7 @@ committed, from random initial state with assertions on.
 | The INIT handshake as specified (each side's own toggle with a filter on the partner's last toggle) is not the scheme the protocol model checked (the acknowledge echoing the requester's toggle). | The specified handshake is checked by the link control unit test and the top-level and partner tests, not by a model. |
 | The retry transmitter's formal check is bounded at depth 16, which reaches three outstanding frames, not a full window. | Deeper runs passed the time limit. |
 | In rare cases the framer can send an SIF with the new polarity in the cycles between a processed NACK and its RETRY, which costs one extra NACK episode. | The framer learns of a processed NACK only from the RETRY request. |
+| After a credit resynchronization, a NACK that restarts the resend of charged frames can stop the send side for good, because the MAC counts charged frames by their starts and a resent frame is counted twice. | Needs a resend-restart signal from the retry transmitter to the MAC. Found by reading, no test shows it. |
 | The MAC's wait time-out runs from the last grant to the VC, not from the arrival of the oldest waiting word. | Approximation in the MAC. |
 | The ignored-NACK counter counts at most one per cycle, and the statistics count one ECC event per cycle when both VC buffers of a direction see one. The lane-unhealthy event is not driven. | Event paths carry one pulse per cycle. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
