@@ -108,10 +108,10 @@ mutants:
 	JOBS=$(JOBS) dv/mutants/run.sh
 
 # Synthesis and timing of the full design, outside CI
-FLOW_HOME   ?= /opt/orfs/flow
 SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth
 
 synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	$(MAKE) -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  PROJECT_DIR=$(CURDIR) WORK_HOME=$(SYNTH_WORK) synth
