@@ -83,7 +83,7 @@ is kept current.
 | `formal` | Runs the SymbiYosys proofs of `formal/` (see `doc/formal.rst`) |
 | `mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `model` | Runs the Murphi models with rumur (outside CI) |
-| `synth` | Synthesizes the full design with the OpenROAD flow and reports timing at both corners (outside CI) |
+| `synth` | Synthesizes the full design with the OpenROAD flow named by `FLOW_HOME` and reports timing at both corners (outside CI) |
 
 ## Measured results
 
