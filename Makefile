@@ -61,23 +61,22 @@ $(BUILD)/%/pass: FORCE
 test-top: $(TOP_TESTS:%=$(BUILD)/top/%.pass)
 test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
 
-# Every C++ build is retried once, because GCC 12 has crashed here with an
-# internal compiler error under load.
+# Build one top-level suite. Every C++ build is retried once, because GCC 12
+# has crashed here with an internal compiler error under load.
+define build_suite
+	@mkdir -p $(BUILD)/$(1)
+	@echo "$(1): building"
+	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/$(1)/files.f \
+	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
+	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
+endef
+
 $(BUILD)/top/Vtb_b2b: FORCE
-	@mkdir -p $(BUILD)/top
-	@echo "top: building"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/top/files.f --top-module tb_b2b \
-	  -Mdir $(BUILD)/top > $(BUILD)/top/build.log 2>&1 \
-	  || $(MAKE) -C $(BUILD)/top -f Vtb_b2b.mk >> $(BUILD)/top/build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/top/build.log; echo "top: BUILD FAILED"; exit 1; }
+	$(call build_suite,top,tb_b2b)
 
 $(BUILD)/partner/Vtb_partner: FORCE
-	@mkdir -p $(BUILD)/partner
-	@echo "partner: building"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/partner/files.f --top-module tb_partner \
-	  -Mdir $(BUILD)/partner > $(BUILD)/partner/build.log 2>&1 \
-	  || $(MAKE) -C $(BUILD)/partner -f Vtb_partner.mk >> $(BUILD)/partner/build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/partner/build.log; echo "partner: BUILD FAILED"; exit 1; }
+	$(call build_suite,partner,tb_partner)
 
 # Run one test; a test named in the known-failures list is reported, not failed
 define run_test

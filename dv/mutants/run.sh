@@ -63,12 +63,16 @@ while IFS=$'\t' read -r id unit class file line old new test; do
 done < "$table"
 wait
 
-# Summarize, failing on an unwaived survivor
+# Summarize, failing on an unwaived survivor and on a row that no longer applies
 sort -o "$out/results.tsv" "$out/results.tsv"
 status=0
 while IFS=$'\t' read -r id result; do
   echo "mutant $id: $result"
   if [[ "$result" == survived ]] && ! grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then status=1; fi
+  if [[ "$result" == no-build || "$result" == line-gone ]]; then
+    echo "mutant $id: takes its row out of the table, it is no test of the design"
+    status=1
+  fi
 done < "$out/results.tsv"
 [[ -s "$out/results.tsv" ]] || { echo "mutants: no results"; exit 1; }
 exit $status
