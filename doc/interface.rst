@@ -104,7 +104,8 @@ that word on the lane.
      - 1
      - A symbol is present in this cycle. A cycle with valid low carries no
        symbol and is skipped. While a lane receiver is awake the PHY must keep
-       valid high, as explained in `Clock tolerance`_.
+       valid high and may drop or repeat only SKIP words, as explained in
+       `Clock tolerance`_.
    * - ``o_phy_tx_standby_req[l]``
      - out
      - 1
@@ -412,10 +413,13 @@ A control word carries a 4-bit type and a 12-bit field.
    * - STANDBY
      - 10
      - zero
+   * - SKIP
+     - 11
+     - zero
 
-Types 11 to 15 are unknown codes, and a word with one of them is an error. Field
+Types 12 to 15 are unknown codes, and a word with one of them is an error. Field
 bits that the table does not name are sent as zero and ignored on receipt.
-LANE_STATE and STANDBY are lane words, consumed by the lane that receives them.
+LANE_STATE, STANDBY and SKIP are lane words, consumed by the lane that receives them.
 Every other control word belongs to the link layer. The lane states in
 LANE_STATE words are DISABLED (0), WAKING (1), ALIGNING (2), STARTED (3) and
 ACTIVE (4).
@@ -1590,14 +1594,44 @@ link is up again.
 Clock tolerance
 ---------------
 
-The block assumes that both ends run from a common reference frequency, and that
-each PHY delivers and takes exactly one symbol per cycle on ``i_clk``. No skip
-word is defined, and the block never adds or drops a word to absorb a
-frequency difference. A link between ends on different references needs a PHY
-elastic buffer that adds or drops a whole IDLE word outside frames. Such a
-buffer must keep ``i_phy_rx_valid`` high, because a gap in a lane's symbols
-shifts that lane against the others.
+The two ends of a link run from their own oscillators, each within 100 ppm of
+575 MHz, so one end can run up to 200 ppm faster than the other. Each PHY
+receiver absorbs the difference in an elastic buffer that may drop or repeat
+a SKIP word, and only a SKIP word. The block sends SKIP words often enough
+and removes them on receipt, so rows stay aligned across lanes however each
+lane's PHY treats them.
 
+SKIP is a control word of type 11 with a zero field, ``1_7200B0BC`` (the CRC-8
+of ``{00, B0, BC}`` is ``72``). Its four symbols are fixed, so a PHY can
+recognize it without decoding the CRC.
+
+The multi-lane transmitter sends a SKIP row once every 512 rows. In a SKIP
+row every lane whose transmitter is awake sends SKIP, mapped or not, ACTIVE
+or still initializing, and no framer word is sent. A SKIP row is not counted
+as a row, so it carries no row index and does not move the ALIGN period. A
+SKIP row that falls due while an ALIGN row is due or while a RETRY waits for
+its SDF waits for the same conditions as the ALIGN row and goes after it.
+
+A PHY receiver's elastic buffer may drop a received SKIP word or send it twice,
+on each lane on its own and at any SKIP row. It keeps ``i_phy_rx_valid`` high
+and never splits a word. At 200 ppm one word slips in about 20,000 cycles, and
+a SKIP row comes every 2,048 cycles, so a buffer of two words is enough.
+
+The lane receiver removes every SKIP word that arrives whole (all four
+symbols exactly as above, no code error) in any lane state. A removed word
+is not counted as an error, does not change the leaky bucket, and is not
+passed to the deskew, so a lane's word stream to the deskew has a gap of one
+or two word times where the PHY repeated SKIP and no gap where it dropped
+it. The deskew takes such a gap as a change in that lane's skew of one word.
+
+A SKIP word damaged on the link is not removed. It reaches the deskew as a
+lane error word, and that lane then runs one word behind the others. The
+deskew finds this at the next ALIGN row, because the lane's ALIGN word does
+not arrive in the row the other lanes announce. The lane loses its deskew
+lock and is reported unhealthy until it locks again on the following ALIGN
+row, and retry recovers the frames in between.
+
+The SKIP rows cost one row in 512 of the link, 0.2%.
 
 Memory errors and upsets
 ------------------------

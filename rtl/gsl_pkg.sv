@@ -34,6 +34,19 @@ package gsl_pkg;
   localparam int unsigned FCT_COUNT_W = 8;
   localparam int unsigned DESKEW_DEPTH = 16;
 
+  // Broadcast
+  localparam int unsigned BC_CHANNELS = 256;
+  localparam int unsigned BC_CHANNEL_W = 8;
+  localparam int unsigned BC_FRAME_WORDS = 2;
+  localparam int unsigned BC_TX_QUEUE_DEPTH = 4;
+  localparam int unsigned BC_RX_QUEUE_DEPTH = 8;
+  localparam int unsigned BC_TIME_UNIT_DEFAULT = 256;
+  localparam int unsigned BC_LATE_BIT = 8;
+
+  // Schedule
+  localparam int unsigned SCHED_ENTRIES = 256;
+  localparam int unsigned SCHED_SLOT_W = 8;
+
   // Sequence field
   localparam int unsigned SEQ_W = 7;
   localparam int unsigned SEQ_FIELD_W = 8;
@@ -42,6 +55,7 @@ package gsl_pkg;
   // Rows and lane words
   localparam int unsigned ROW_W = 5;
   localparam int unsigned ALIGN_PERIOD_ROWS = 256;
+  localparam int unsigned SKIP_PERIOD_ROWS = 512;
   localparam int unsigned CTRL_FIELD_W = 12;
   localparam int unsigned ALIGN_FIELD_W = 20;
 
@@ -92,7 +106,8 @@ package gsl_pkg;
     CW_RETRY      = 4'h7,
     CW_INIT       = 4'h8,
     CW_LANE_STATE = 4'h9,
-    CW_STANDBY    = 4'hA
+    CW_STANDBY    = 4'hA,
+    CW_SKIP       = 4'hB
   } gsl_cw_type_e;
 
   // Classified receive word
@@ -189,6 +204,11 @@ package gsl_pkg;
     word.k = 4'b0001;
     word.d = {gsl_crc8({byte2, byte1, COMMA_CTRL}), byte2, byte1, COMMA_CTRL};
     return word;
+  endfunction
+
+  // SKIP word, the only word a PHY elastic buffer may drop or repeat
+  function automatic gsl_word_t gsl_skip_word();
+    return gsl_ctrl_word(CW_SKIP, '0);
   endfunction
 
   // Build an ALIGN word
@@ -305,9 +325,14 @@ package gsl_pkg;
     logic [4:0]                           outstanding;
     logic [NUM_VC-1:0][FCT_COUNT_W-1:0]   tx_credit;
     logic [NUM_VC-1:0]                    vc_babbling;
+    logic [NUM_LANES-1:0]                 lane_tx_asleep;
+    logic [NUM_LANES-1:0]                 lane_rx_asleep;
+    logic [2:0]                           lane_count_now;
+    logic [SCHED_SLOT_W-1:0]              sched_slot;
   } gsl_status_t;
 
-  // Event pulses counted by the statistics block
+  // Events counted by the statistics block. A field wider than one bit
+  // carries the number of events in the cycle.
   typedef struct packed {
     logic [NUM_LANES-1:0] lane_code_error;
     logic [NUM_LANES-1:0] lane_align_error;
@@ -318,8 +343,10 @@ package gsl_pkg;
     logic [NUM_VC-1:0]    vc_tx_packet;
     logic [NUM_VC-1:0]    vc_rx_packet;
     logic [NUM_VC-1:0]    vc_credit_violation;
-    logic [NUM_VC-1:0]    vc_ecc_single;
-    logic [NUM_VC-1:0]    vc_ecc_double;
+    logic [NUM_VC-1:0]    vc_tx_ecc_single;
+    logic [NUM_VC-1:0]    vc_tx_ecc_double;
+    logic [NUM_VC-1:0]    vc_rx_ecc_single;
+    logic [NUM_VC-1:0]    vc_rx_ecc_double;
     logic                 retry_ecc_single;
     logic                 retry_ecc_double;
     logic                 frame_crc_error;
@@ -327,13 +354,18 @@ package gsl_pkg;
     logic                 ctrl_crc_error;
     logic                 nack_sent;
     logic                 nack_received;
-    logic                 nack_ignored;
+    logic [2:0]           nack_ignored;
     logic                 retry_sent;
     logic                 frame_resent;
     logic                 link_restart;
     logic                 credit_resync;
-    logic                 bc_rejected;
+    logic                 bc_local_accepted;
+    logic                 bc_link_accepted;
+    logic                 bc_local_rejected;
+    logic                 bc_link_rejected;
     logic                 bc_dropped;
+    logic                 bc_tx_frame;
+    logic                 bc_rx_frame;
   } gsl_events_t;
 
 endpackage

@@ -62,14 +62,14 @@ module gsl_stats
     link_event[CTRL_CRC_ERRORS]  = i_events.ctrl_crc_error;
     link_event[NACKS_SENT]       = i_events.nack_sent;
     link_event[NACKS_RECEIVED]   = i_events.nack_received;
-    link_event[NACKS_IGNORED]    = i_events.nack_ignored;
+    link_event[NACKS_IGNORED]    = |i_events.nack_ignored;
     link_event[RETRIES_SENT]     = i_events.retry_sent;
     link_event[FRAMES_RESENT]    = i_events.frame_resent;
     link_event[RESTARTS]         = i_events.link_restart;
     link_event[RESYNCS]          = i_events.credit_resync;
     link_event[RETRY_ECC_SINGLE] = i_events.retry_ecc_single;
     link_event[RETRY_ECC_DOUBLE] = i_events.retry_ecc_double;
-    link_event[BCAST_REJECTED]   = i_events.bc_rejected;
+    link_event[BCAST_REJECTED]   = i_events.bc_local_rejected || i_events.bc_link_rejected;
     link_event[BCAST_DROPPED]    = i_events.bc_dropped;
 
     for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -78,8 +78,10 @@ module gsl_stats
       vc_event[vc][VC_TX_PACKETS]        = i_events.vc_tx_packet[vc];
       vc_event[vc][VC_RX_PACKETS]        = i_events.vc_rx_packet[vc];
       vc_event[vc][VC_CREDIT_VIOLATIONS] = i_events.vc_credit_violation[vc];
-      vc_event[vc][VC_ECC_SINGLE]        = i_events.vc_ecc_single[vc];
-      vc_event[vc][VC_ECC_DOUBLE]        = i_events.vc_ecc_double[vc];
+      vc_event[vc][VC_ECC_SINGLE]        = i_events.vc_tx_ecc_single[vc] ||
+                                           i_events.vc_rx_ecc_single[vc];
+      vc_event[vc][VC_ECC_DOUBLE]        = i_events.vc_tx_ecc_double[vc] ||
+                                           i_events.vc_rx_ecc_double[vc];
     end
   end
 

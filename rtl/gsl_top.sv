@@ -619,8 +619,10 @@ module gsl_top
     events.vc_tx_packet          = vc_tx_packet;
     events.vc_rx_packet          = vc_rx_packet;
     events.vc_credit_violation   = vc_credit_violation;
-    events.vc_ecc_single         = vc_tx_ecc_single | vc_rx_ecc_single;
-    events.vc_ecc_double         = vc_tx_ecc_double | vc_rx_ecc_double;
+    events.vc_tx_ecc_single      = vc_tx_ecc_single;
+    events.vc_tx_ecc_double      = vc_tx_ecc_double;
+    events.vc_rx_ecc_single      = vc_rx_ecc_single;
+    events.vc_rx_ecc_double      = vc_rx_ecc_double;
     events.retry_ecc_single      = retry_ecc_single;
     events.retry_ecc_double      = retry_ecc_double;
     events.frame_crc_error       = frame_crc_error;
@@ -628,7 +630,7 @@ module gsl_top
     events.ctrl_crc_error        = ctrl_crc_error;
     events.nack_sent             = nack_event;
     events.nack_received         = nack_received;
-    events.nack_ignored          = nack_ignored;
+    events.nack_ignored          = 3'(nack_ignored);
     events.retry_sent            = retry_sent;
     events.frame_resent          = frame_resent;
     events.link_restart          = link_restart;
