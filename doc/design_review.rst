@@ -171,11 +171,11 @@ given.
      - No word can be dropped or repeated to absorb a clock difference between
        the two ends.
      - Minor
-     - None in the block, because its PHY interface is one symbol per cycle on
-       one clock. The specification requires a common reference clock or a
-       PHY elastic buffer that works on whole IDLE words outside frames.
-     - Not covered, because the block does not change. The specification
-       states the common reference clock
+     - SKIP rows. The transmitter sends a SKIP row on every awake lane once in
+       512 rows, a PHY elastic buffer may drop or repeat only SKIP words, and
+       the lane receiver removes them, as the specification's Clock tolerance
+       section describes.
+     - Not covered yet, because clock tolerance is not built yet
    * - 15
      - After a wake, an old health report that still marks the lane unhealthy
        cannot be told from a lane that failed to lock.
@@ -190,3 +190,56 @@ given.
      - Target miss
      - The default lead is 13 rows, which includes 32 cycles of skew.
      - Not covered yet, because lane sleep and wake are not built
+   * - 17
+     - Lanes 0 and 3 of one direction are 32 cycles apart, the deskew's limit.
+       In one SKIP row the PHY drops SKIP on lane 0 and repeats it on lane 3,
+       so lane 3 is now 40 cycles late. A NACK on lane 0 then reaches the
+       deframer up to 55 cycles after its fast-path copy, later than a NACK of
+       the other polarity sent 48 cycles after it, and the stale copy matches
+       the sender's polarity again and causes a resend. A wake intent carried
+       on the late lane also arrives 8 cycles later than the 13-row lead
+       allows, so the woken lane misses its join.
+     - Target miss
+     - The 32 cycles of lane skew are measured at the PHY receive ports and
+       include the elastic buffers. Two-word buffers can move two lanes 8
+       cycles against each other, so the PHYs' own skew must stay within 24
+       cycles. The NACK hold-off and the wake lead keep their values.
+     - Not covered yet, because clock tolerance is not built yet
+   * - 18
+     - A code error hits the SKIP word on lane 2 of four mapped lanes between
+       two ALIGN rows. The word reaches the deskew as an error word and lane 2
+       runs one row behind for up to 255 rows, so every frame in that time
+       fails. At the next ALIGN row lane 2 loses its lock and is reported
+       unhealthy, and the partner promotes the spare and later maps lane 2
+       back. On the only mapped lane the partner has no usable lane left, and
+       the link goes down with every lane woken. On a waking lane right before
+       its join, the lane is not locked at the join and is withdrawn.
+     - Target miss
+     - A SKIP row is always sent right in front of an ALIGN row. When a lane's
+       ALIGN word arrives one row late right after a lane error word, the
+       deskew takes it as that lane's ALIGN word of the row just read and
+       keeps the lane locked and healthy. A damaged SKIP then costs one retry,
+       as any damaged word does.
+     - Not covered yet, because clock tolerance is not built yet
+   * - 19
+     - A SKIP row falls among the 13 lead rows of a waking lane, or right
+       after its join. SKIP rows are not counted, so the join and the first
+       data word come one row later. The lead and the join take 56 cycles and
+       reaching the first lead row after the acknowledge takes 2 to 5, so the
+       controller's part of the wake goes from 58 to 61 cycles to 62 to 65,
+       past the limit of 64.
+     - Target miss
+     - No SKIP row is placed in front of the ALIGN row that starts a wake, and
+       none is sent during a waking lane's lead rows or right after its join.
+       The SKIP row goes in front of the next ALIGN row instead.
+     - Not covered yet, because clock tolerance is not built yet
+   * - 20
+     - A flipped bit in byte 2 of a SKIP word gives ``1_7204B0BC``, which has
+       no code error but a bad CRC-8. Error counting makes a bad CRC a lane
+       error only on ALIGN, LANE_STATE and STANDBY words, while Clock
+       tolerance passes a damaged SKIP on as a lane error word, so the error
+       count, the leaky bucket and the deskew's handling of the next ALIGN
+       word depend on which text a model follows.
+     - Minor
+     - A bad CRC on a SKIP word is a lane error, as on the other lane words.
+     - Not covered yet, because clock tolerance is not built yet

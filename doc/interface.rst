@@ -1435,13 +1435,13 @@ Error counting
 ~~~~~~~~~~~~~~
 
 Each lane counts errors in a leaky bucket. A received word with a code error on
-any byte, an alignment error, or a bad CRC on an ALIGN, LANE_STATE or STANDBY
-word adds one (at most one per word). Every ``error_leak`` received words the
-count falls by one if it is above zero, and an ``error_leak`` of zero stops the
-leak. When the count reaches ``error_threshold`` the lane is unhealthy, gives
-up its alignment and returns to ALIGNING, and the count clears. Errors are
-counted only while the receiver is aligned. Each error kind is also counted in
-the lane's statistics.
+any byte, an alignment error, or a bad CRC on an ALIGN, LANE_STATE, STANDBY
+or SKIP word adds one (at most one per word). Every ``error_leak`` received
+words the count falls by one if it is above zero, and an ``error_leak`` of zero
+stops the leak. When the count reaches ``error_threshold`` the lane is
+unhealthy, gives up its alignment and returns to ALIGNING, and the count
+clears. Errors are counted only while the receiver is aligned. Each error
+kind is also counted in the lane's statistics.
 
 
 Multi-lane
@@ -1605,33 +1605,49 @@ SKIP is a control word of type 11 with a zero field, ``1_7200B0BC`` (the CRC-8
 of ``{00, B0, BC}`` is ``72``). Its four symbols are fixed, so a PHY can
 recognize it without decoding the CRC.
 
-The multi-lane transmitter sends a SKIP row once every 512 rows. In a SKIP
-row every lane whose transmitter is awake sends SKIP, mapped or not, ACTIVE
-or still initializing, and no framer word is sent. A SKIP row is not counted
-as a row, so it carries no row index and does not move the ALIGN period. A
-SKIP row that falls due while an ALIGN row is due or while a RETRY waits for
-its SDF waits for the same conditions as the ALIGN row and goes after it.
+Once 511 rows have gone since the last SKIP row, the multi-lane transmitter
+sends a SKIP row right in front of its next ALIGN row. When no other ALIGN rows
+are sent, every second periodic ALIGN row has a SKIP row in front of it. In a
+SKIP row every lane whose transmitter is awake sends SKIP, mapped or not,
+ACTIVE or still initializing, and no framer word is sent. A SKIP row is not
+counted as a row, so it carries no row index and does not move the ALIGN
+period. The SKIP row and its ALIGN row wait together while a RETRY waits for
+its SDF, and once the SKIP row has gone its ALIGN row follows at once.
+
+A SKIP row never delays a wake. None is placed in front of the ALIGN row that
+starts a wake, and none is sent during a waking lane's ``wake_lead`` rows or
+right after its join. The SKIP row then goes in front of the next ALIGN row.
 
 A PHY receiver's elastic buffer may drop a received SKIP word or send it twice,
 on each lane on its own and at any SKIP row. It keeps ``i_phy_rx_valid`` high
-and never splits a word. At 200 ppm one word slips in about 20,000 cycles, and
-a SKIP row comes every 2,048 cycles, so a buffer of two words is enough.
+and never splits a word. At 200 ppm one word slips in about 20,000 cycles.
+SKIP rows come 512 rows apart in steady state, and the waits above can stretch
+the gap to about 1,300 rows (5,200 cycles), which is about one symbol of drift,
+so a buffer of two words is enough.
+
+The lane skew that the deskew tolerates (see `Numbers`_) is measured at the
+PHY receive ports and includes the elastic buffers. A two-word buffer moves its
+lane by up to two words, so a lane that drops SKIP and another that repeats it
+in the same SKIP row can end up 8 cycles further apart. With such buffers the
+PHYs' own skew must stay within 24 cycles, because the NACK hold-off and the
+wake lead allow for 32 cycles of skew in all.
 
 The lane receiver removes every SKIP word that arrives whole (all four
 symbols exactly as above, no code error) in any lane state. A removed word
 is not counted as an error, does not change the leaky bucket, and is not
-passed to the deskew, so a lane's word stream to the deskew has a gap of one
-or two word times where the PHY repeated SKIP and no gap where it dropped
-it. The deskew takes such a gap as a change in that lane's skew of one word.
+passed to the deskew. At a SKIP row a lane's word stream to the deskew
+therefore has a gap of one word time, two where the PHY repeated SKIP and none
+where it dropped it, and the deskew takes this as a change in that lane's skew.
 
 A SKIP word damaged on the link is not removed. It reaches the deskew as a
-lane error word, and that lane then runs one word behind the others. The
-deskew finds this at the next ALIGN row, because the lane's ALIGN word does
-not arrive in the row the other lanes announce. The lane loses its deskew
-lock and is reported unhealthy until it locks again on the following ALIGN
-row, and retry recovers the frames in between.
+lane error word and is read in the ALIGN row in place of the lane's ALIGN word.
+It is passed on like any other error word, and retry recovers. The lane's
+ALIGN word then arrives one row late, right after that error word. The deskew
+takes it as the lane's ALIGN word of the row just read, so the lane stays
+locked and healthy and its next word belongs to the next row. An ALIGN word
+with any other unexpected row index still makes the lane lose its lock.
 
-The SKIP rows cost one row in 512 of the link, 0.2%.
+The SKIP rows cost one row in 513 of the link, 0.2%.
 
 Memory errors and upsets
 ------------------------
@@ -2007,7 +2023,10 @@ values.
      - 16 words per lane
      - fixed
    * - Lane skew
-     - up to 32 cycles
+     - up to 32 cycles at the PHY receive ports, elastic buffers included
+     - fixed
+   * - SKIP row
+     - in front of the next ALIGN row once 511 rows have gone since the last
      - fixed
    * - Wake lead
      - 13 rows
