@@ -182,6 +182,11 @@ Register map
      - RO
      - ``0000_0000``
      - Babbling VCs
+   * - ``09C``
+     - LANE_POWER
+     - RO
+     - ``0004_1F1F``
+     - Lanes in standby and lane count in use
    * - ``0A0``
      - IRQ_STATUS
      - W1C
@@ -192,6 +197,11 @@ Register map
      - RW
      - ``0000_0000``
      - Interrupt enables
+   * - ``0A8``
+     - SCHEDULE_STATUS
+     - RO
+     - ``0000_0000``
+     - Current schedule slot
    * - ``100`` + 4n
      - VC_CONFIG(n)
      - RW
@@ -217,7 +227,12 @@ Register map
      - RC
      - ``0000_0000``
      - Lane word check errors of lane n
-   * - ``280`` to ``2B4``
+   * - ``20C`` + 16n
+     - LANE_HEALTH_LOSSES(n)
+     - RC
+     - ``0000_0000``
+     - Health losses of lane n
+   * - ``280`` to ``2C8``
      - Link counters
      - RC
      - ``0000_0000``
@@ -234,7 +249,7 @@ Register map
      - Schedule entries 4n to 4n + 3, n = 0 to 63
 
 Offsets and reset values are hexadecimal. Every other offset up to ``FFC`` is
-unmapped, including ``20C`` + 16n, ``2B8`` to ``2FC`` and ``31C`` + 32n.
+unmapped, including ``250`` to ``27C``, ``2CC`` to ``2FC`` and ``31C`` + 32n.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -424,7 +439,9 @@ Status
 ~~~~~~
 
 Status registers show the units' state as it was in the cycle of the setup
-phase.
+phase. Their reset values are the states that the units hold during block
+reset, so LANE_POWER shows every lane in standby and four lanes in use until
+the lanes wake.
 
 .. list-table::
    :header-rows: 1
@@ -492,6 +509,23 @@ phase.
      - ``vc_babbling``
      - Bit v is set while VC v's bandwidth credit counter is at its lower
        limit.
+   * - LANE_POWER
+     - 4:0
+     - ``lane_tx_asleep``
+     - Bit k is set while the PHY transmitter of lane k acknowledges standby.
+   * -
+     - 12:8
+     - ``lane_rx_asleep``
+     - Bit k is set while the PHY receiver of lane k acknowledges standby.
+   * -
+     - 18:16
+     - ``lane_count_now``
+     - Lane count that the transmitter uses now, 1 to 4, whether fixed or
+       chosen by the lane-count policy.
+   * - SCHEDULE_STATUS
+     - 7:0
+     - ``sched_slot``
+     - Current schedule slot, 0 to ``sched_slots`` - 1.
 
 Interrupts
 ~~~~~~~~~~
@@ -544,7 +578,8 @@ leaves the bit set, so no interrupt is lost.
      - A credit resynchronization took place.
    * - 11
      - ``irq_bcast_loss``
-     - A broadcast was rejected by the filter or dropped at a full queue.
+     - A broadcast from either port was rejected by the filter, or a
+       broadcast was dropped.
    * - 12
      - ``irq_vc_babbling``
      - A VC's bandwidth credit counter reached its lower limit.
@@ -552,12 +587,15 @@ leaves the bit set, so no interrupt is lost.
 Statistics
 ~~~~~~~~~~
 
-Every counter is 32 bits and saturates at ``FFFF_FFFF``. It counts at most one
-event per cycle. A write to a counter clears it, and when the write's access
-phase falls in the cycle of an event, the write wins and that event is not
-counted. An event in the setup phase of the write is counted and then cleared
-with the rest. An event in the access phase of a read is counted, but the read
-returns the value from before it.
+Every counter is 32 bits and saturates at ``FFFF_FFFF``. It adds every event of
+a cycle, so NACKS_IGNORED can rise by up to six in one cycle (one for each
+lane's fast path and one for the deframer) and VC_ECC_SINGLE(n) and
+VC_ECC_DOUBLE(n) rise by two when both buffers of VC n see an error in the same
+cycle. A write to a counter clears it, and when the write's access phase falls
+in the cycle of events, the write wins and those events are not counted. An
+event in the setup phase of the write is counted and then cleared with the
+rest. An event in the access phase of a read is counted, but the read returns
+the value from before it.
 
 .. list-table::
    :header-rows: 1
@@ -575,6 +613,10 @@ returns the value from before it.
    * - ``208`` + 16n
      - LANE_WORD_ERRORS(n)
      - Lane words with a bad check on lane n
+   * - ``20C`` + 16n
+     - LANE_HEALTH_LOSSES(n)
+     - Times lane n lost its receive health while in the receive map, or
+       reached the error threshold
    * - ``280``
      - FRAME_CRC_ERRORS
      - Frames with a bad CRC-16
@@ -612,11 +654,27 @@ returns the value from before it.
      - RETRY_ECC_DOUBLE
      - Double-bit errors in the retry buffer
    * - ``2B0``
-     - BCAST_REJECTED
-     - Broadcasts rejected by the acceptance filter
+     - BCAST_LOCAL_REJECTED
+     - Local broadcasts rejected by the acceptance filter
    * - ``2B4``
      - BCAST_DROPPED
-     - Broadcasts dropped at a full receive queue
+     - Broadcasts from the link dropped at a full receive queue, and
+       broadcasts dropped for a double-bit error in a broadcast queue
+   * - ``2B8``
+     - BCAST_LINK_REJECTED
+     - Broadcasts from the link rejected by the acceptance filter
+   * - ``2BC``
+     - BCAST_LOCAL_ACCEPTED
+     - Local broadcasts accepted by the acceptance filter
+   * - ``2C0``
+     - BCAST_LINK_ACCEPTED
+     - Broadcasts from the link accepted by the acceptance filter
+   * - ``2C4``
+     - BCAST_TX_FRAMES
+     - Broadcast frames sent for the first time
+   * - ``2C8``
+     - BCAST_RX_FRAMES
+     - Broadcast frames accepted by the retry receiver
    * - ``300`` + 32n
      - VC_TX_FRAMES(n)
      - Data frames of VC n sent for the first time

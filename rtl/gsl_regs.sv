@@ -134,6 +134,8 @@ module gsl_regs
   logic [REG_W-1:0]                        vc_credit0_value;
   logic [REG_W-1:0]                        vc_credit1_value;
   logic [REG_W-1:0]                        vc_status_value;
+  logic [REG_W-1:0]                        lane_power_value;
+  logic [REG_W-1:0]                        sched_status_value;
   logic [REG_W-1:0]                        irq_status_value;
   logic [REG_W-1:0]                        irq_enable_value;
   logic [REG_W-1:0]                        vc_config_value;
@@ -151,6 +153,7 @@ module gsl_regs
   reg_bcast_accept_t                       bcast_accept_fields;
   reg_status_t                             status_fields;
   reg_lane_status_t                        lane_status_fields;
+  reg_lane_power_t                         lane_power_fields;
   reg_vc_config_t                          vc_config_fields;
 
   logic [REG_W-1:0]                        write_value;
@@ -270,6 +273,11 @@ module gsl_regs
     lane_status_fields.tx_map     = i_status.tx_map;
     lane_status_fields.rx_map     = i_status.rx_map;
 
+    lane_power_fields             = '0;
+    lane_power_fields.tx_asleep   = i_status.lane_tx_asleep;
+    lane_power_fields.rx_asleep   = i_status.lane_rx_asleep;
+    lane_power_fields.count_now   = i_status.lane_count_now;
+
     lane_state_value              = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_state_value[4*lane+:3] = i_status.lane_state[lane];
@@ -282,6 +290,8 @@ module gsl_regs
   assign vc_credit0_value   = i_status.tx_credit[NUM_VC/2-1:0];
   assign vc_credit1_value   = i_status.tx_credit[NUM_VC-1:NUM_VC/2];
   assign vc_status_value    = REG_W'(i_status.vc_babbling);
+  assign lane_power_value   = lane_power_fields;
+  assign sched_status_value = REG_W'(i_status.sched_slot);
 
   // Select the addressed register
   always_comb begin
@@ -312,8 +322,10 @@ module gsl_regs
       REG_VC_CREDIT0:     read_data = vc_credit0_value;
       REG_VC_CREDIT1:     read_data = vc_credit1_value;
       REG_VC_STATUS:      read_data = vc_status_value;
+      REG_LANE_POWER:     read_data = lane_power_value;
       REG_IRQ_STATUS:     read_data = irq_status_value;
       REG_IRQ_ENABLE:     read_data = irq_enable_value;
+      REG_SCHED_STATUS:   read_data = sched_status_value;
       default: begin
         if (vc_config_sel) begin
           read_data = vc_config_value;

@@ -39,8 +39,10 @@ package gsl_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_VC_CREDIT0 = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_VC_CREDIT1 = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_VC_STATUS = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_POWER = 12'h09C;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_SCHED_STATUS = 12'h0A8;
 
   // Register arrays, base and the address bits above one array
   localparam logic [APB_ADDR_W-1:0] REG_VC_CONFIG = 12'h100;
@@ -61,12 +63,14 @@ package gsl_regs_pkg;
   localparam int unsigned STAT_VC_REGION_LSB = 8;
   localparam int unsigned STAT_VC_STRIDE_LSB = 5;
   localparam int unsigned STAT_W = 32;
+  localparam int unsigned STAT_STEP_W = 3;
 
   // Lane counters
   localparam int unsigned LANE_CODE_ERRORS = 0;
   localparam int unsigned LANE_ALIGN_ERRORS = 1;
   localparam int unsigned LANE_WORD_ERRORS = 2;
-  localparam int unsigned LANE_STATS = 3;
+  localparam int unsigned LANE_HEALTH_LOSSES = 3;
+  localparam int unsigned LANE_STATS = 4;
 
   // Link counters
   localparam int unsigned FRAME_CRC_ERRORS = 0;
@@ -81,9 +85,14 @@ package gsl_regs_pkg;
   localparam int unsigned RESYNCS = 9;
   localparam int unsigned RETRY_ECC_SINGLE = 10;
   localparam int unsigned RETRY_ECC_DOUBLE = 11;
-  localparam int unsigned BCAST_REJECTED = 12;
+  localparam int unsigned BCAST_LOCAL_REJECTED = 12;
   localparam int unsigned BCAST_DROPPED = 13;
-  localparam int unsigned LINK_STATS = 14;
+  localparam int unsigned BCAST_LINK_REJECTED = 14;
+  localparam int unsigned BCAST_LOCAL_ACCEPTED = 15;
+  localparam int unsigned BCAST_LINK_ACCEPTED = 16;
+  localparam int unsigned BCAST_TX_FRAMES = 17;
+  localparam int unsigned BCAST_RX_FRAMES = 18;
+  localparam int unsigned LINK_STATS = 19;
 
   // VC counters
   localparam int unsigned VC_TX_FRAMES = 0;
@@ -203,6 +212,15 @@ package gsl_regs_pkg;
     logic [2:0] reserved_0;
     logic [4:0] active;
   } reg_lane_status_t;
+
+  typedef struct packed {
+    logic [12:0] reserved_2;
+    logic [2:0]  count_now;
+    logic [2:0]  reserved_1;
+    logic [4:0]  rx_asleep;
+    logic [2:0]  reserved_0;
+    logic [4:0]  tx_asleep;
+  } reg_lane_power_t;
 
   typedef struct packed {
     logic [16:0] reserved;

@@ -6,82 +6,90 @@ module gsl_stats
 (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Lane health losses raise an interrupt in the register block and have no counter.
   input  gsl_events_t           i_events,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [APB_ADDR_W-1:0] i_addr,
   input  logic                  i_clear,
   output logic                  o_hit,
   output logic [STAT_W-1:0]     o_read_data
 );
 
-  logic [NUM_LANES-1:0][LANE_STATS-1:0]             lane_event;
-  logic [LINK_STATS-1:0]                            link_event;
-  logic [NUM_VC-1:0][VC_STATS-1:0]                  vc_event;
-  logic [NUM_LANES-1:0][LANE_STATS-1:0][STAT_W-1:0] lane_count_r;
-  logic [LINK_STATS-1:0][STAT_W-1:0]                link_count_r;
-  logic [NUM_VC-1:0][VC_STATS-1:0][STAT_W-1:0]      vc_count_r;
+  logic [NUM_LANES-1:0][LANE_STATS-1:0][STAT_STEP_W-1:0] lane_step;
+  logic [LINK_STATS-1:0][STAT_STEP_W-1:0]                link_step;
+  logic [NUM_VC-1:0][VC_STATS-1:0][STAT_STEP_W-1:0]      vc_step;
+  logic [NUM_LANES-1:0][LANE_STATS-1:0][STAT_W-1:0]      lane_count_r;
+  logic [LINK_STATS-1:0][STAT_W-1:0]                     link_count_r;
+  logic [NUM_VC-1:0][VC_STATS-1:0][STAT_W-1:0]           vc_count_r;
 
-  logic                                             lane_region;
-  logic                                             link_region;
-  logic                                             vc_region;
-  logic [2:0]                                       lane_index;
-  logic [1:0]                                       lane_kind;
-  logic [4:0]                                       link_index;
-  logic [VC_W-1:0]                                  vc_index;
-  logic [2:0]                                       vc_kind;
-  logic                                             lane_hit;
-  logic                                             link_hit;
-  logic                                             vc_hit;
+  logic                                                  lane_region;
+  logic                                                  link_region;
+  logic                                                  vc_region;
+  logic [2:0]                                            lane_index;
+  logic [1:0]                                            lane_kind;
+  logic [4:0]                                            link_index;
+  logic [VC_W-1:0]                                       vc_index;
+  logic [2:0]                                            vc_kind;
+  logic                                                  lane_hit;
+  logic                                                  link_hit;
+  logic                                                  vc_hit;
 
-  // Saturating count step, a clear beats an event in the same cycle
+  localparam int unsigned SUM_W = STAT_W + 1;
+
+  // Saturating add of one cycle's events, a clear beats them
   function automatic logic [STAT_W-1:0] count_step(input logic [STAT_W-1:0] count,
-                                                   input logic event_in,
+                                                   input logic [STAT_STEP_W-1:0] step,
                                                    input logic clear);
+    logic [SUM_W-1:0]  sum;
     logic [STAT_W-1:0] result;
-    result = count;
+    sum = SUM_W'(count) + SUM_W'(step);
     if (clear) begin
       result = '0;
-    end else if (event_in && !(&count)) begin
-      result = count + 1'b1;
+    end else if (sum[STAT_W]) begin
+      result = '1;
+    end else begin
+      result = sum[STAT_W-1:0];
     end
     return result;
   endfunction
 
-  // Group events by counter
+  // Count the events of each counter in this cycle
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_event[lane][LANE_CODE_ERRORS]  = i_events.lane_code_error[lane];
-      lane_event[lane][LANE_ALIGN_ERRORS] = i_events.lane_align_error[lane];
-      lane_event[lane][LANE_WORD_ERRORS]  = i_events.lane_word_crc_error[lane];
+      lane_step[lane][LANE_CODE_ERRORS]   = STAT_STEP_W'(i_events.lane_code_error[lane]);
+      lane_step[lane][LANE_ALIGN_ERRORS]  = STAT_STEP_W'(i_events.lane_align_error[lane]);
+      lane_step[lane][LANE_WORD_ERRORS]   = STAT_STEP_W'(i_events.lane_word_crc_error[lane]);
+      lane_step[lane][LANE_HEALTH_LOSSES] = STAT_STEP_W'(i_events.lane_unhealthy[lane]);
     end
 
-    link_event[FRAME_CRC_ERRORS] = i_events.frame_crc_error;
-    link_event[STRUCTURE_ERRORS] = i_events.frame_structure_error;
-    link_event[CTRL_CRC_ERRORS]  = i_events.ctrl_crc_error;
-    link_event[NACKS_SENT]       = i_events.nack_sent;
-    link_event[NACKS_RECEIVED]   = i_events.nack_received;
-    link_event[NACKS_IGNORED]    = |i_events.nack_ignored;
-    link_event[RETRIES_SENT]     = i_events.retry_sent;
-    link_event[FRAMES_RESENT]    = i_events.frame_resent;
-    link_event[RESTARTS]         = i_events.link_restart;
-    link_event[RESYNCS]          = i_events.credit_resync;
-    link_event[RETRY_ECC_SINGLE] = i_events.retry_ecc_single;
-    link_event[RETRY_ECC_DOUBLE] = i_events.retry_ecc_double;
-    link_event[BCAST_REJECTED]   = i_events.bc_local_rejected || i_events.bc_link_rejected;
-    link_event[BCAST_DROPPED]    = i_events.bc_dropped;
+    link_step[FRAME_CRC_ERRORS]     = STAT_STEP_W'(i_events.frame_crc_error);
+    link_step[STRUCTURE_ERRORS]     = STAT_STEP_W'(i_events.frame_structure_error);
+    link_step[CTRL_CRC_ERRORS]      = STAT_STEP_W'(i_events.ctrl_crc_error);
+    link_step[NACKS_SENT]           = STAT_STEP_W'(i_events.nack_sent);
+    link_step[NACKS_RECEIVED]       = STAT_STEP_W'(i_events.nack_received);
+    link_step[NACKS_IGNORED]        = STAT_STEP_W'(i_events.nack_ignored);
+    link_step[RETRIES_SENT]         = STAT_STEP_W'(i_events.retry_sent);
+    link_step[FRAMES_RESENT]        = STAT_STEP_W'(i_events.frame_resent);
+    link_step[RESTARTS]             = STAT_STEP_W'(i_events.link_restart);
+    link_step[RESYNCS]              = STAT_STEP_W'(i_events.credit_resync);
+    link_step[RETRY_ECC_SINGLE]     = STAT_STEP_W'(i_events.retry_ecc_single);
+    link_step[RETRY_ECC_DOUBLE]     = STAT_STEP_W'(i_events.retry_ecc_double);
+    link_step[BCAST_LOCAL_REJECTED] = STAT_STEP_W'(i_events.bc_local_rejected);
+    link_step[BCAST_DROPPED]        = STAT_STEP_W'(i_events.bc_dropped);
+    link_step[BCAST_LINK_REJECTED]  = STAT_STEP_W'(i_events.bc_link_rejected);
+    link_step[BCAST_LOCAL_ACCEPTED] = STAT_STEP_W'(i_events.bc_local_accepted);
+    link_step[BCAST_LINK_ACCEPTED]  = STAT_STEP_W'(i_events.bc_link_accepted);
+    link_step[BCAST_TX_FRAMES]      = STAT_STEP_W'(i_events.bc_tx_frame);
+    link_step[BCAST_RX_FRAMES]      = STAT_STEP_W'(i_events.bc_rx_frame);
 
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      vc_event[vc][VC_TX_FRAMES]         = i_events.vc_tx_frame[vc];
-      vc_event[vc][VC_RX_FRAMES]         = i_events.vc_rx_frame[vc];
-      vc_event[vc][VC_TX_PACKETS]        = i_events.vc_tx_packet[vc];
-      vc_event[vc][VC_RX_PACKETS]        = i_events.vc_rx_packet[vc];
-      vc_event[vc][VC_CREDIT_VIOLATIONS] = i_events.vc_credit_violation[vc];
-      vc_event[vc][VC_ECC_SINGLE]        = i_events.vc_tx_ecc_single[vc] ||
-                                           i_events.vc_rx_ecc_single[vc];
-      vc_event[vc][VC_ECC_DOUBLE]        = i_events.vc_tx_ecc_double[vc] ||
-                                           i_events.vc_rx_ecc_double[vc];
+      vc_step[vc][VC_TX_FRAMES]         = STAT_STEP_W'(i_events.vc_tx_frame[vc]);
+      vc_step[vc][VC_RX_FRAMES]         = STAT_STEP_W'(i_events.vc_rx_frame[vc]);
+      vc_step[vc][VC_TX_PACKETS]        = STAT_STEP_W'(i_events.vc_tx_packet[vc]);
+      vc_step[vc][VC_RX_PACKETS]        = STAT_STEP_W'(i_events.vc_rx_packet[vc]);
+      vc_step[vc][VC_CREDIT_VIOLATIONS] = STAT_STEP_W'(i_events.vc_credit_violation[vc]);
+      vc_step[vc][VC_ECC_SINGLE]        = STAT_STEP_W'(i_events.vc_tx_ecc_single[vc]) +
+                                          STAT_STEP_W'(i_events.vc_rx_ecc_single[vc]);
+      vc_step[vc][VC_ECC_DOUBLE]        = STAT_STEP_W'(i_events.vc_tx_ecc_double[vc]) +
+                                          STAT_STEP_W'(i_events.vc_rx_ecc_double[vc]);
     end
   end
 
@@ -113,20 +121,20 @@ module gsl_stats
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int kind = 0; kind < LANE_STATS; kind++) begin
           lane_count_r[lane][kind] <= count_step(
-              lane_count_r[lane][kind], lane_event[lane][kind],
+              lane_count_r[lane][kind], lane_step[lane][kind],
               i_clear && lane_hit && (32'(lane_index) == lane) && (32'(lane_kind) == kind));
         end
       end
 
       for (int index = 0; index < LINK_STATS; index++) begin
-        link_count_r[index] <= count_step(link_count_r[index], link_event[index],
+        link_count_r[index] <= count_step(link_count_r[index], link_step[index],
                                           i_clear && link_hit && (32'(link_index) == index));
       end
 
       for (int vc = 0; vc < NUM_VC; vc++) begin
         for (int kind = 0; kind < VC_STATS; kind++) begin
           vc_count_r[vc][kind] <= count_step(
-              vc_count_r[vc][kind], vc_event[vc][kind],
+              vc_count_r[vc][kind], vc_step[vc][kind],
               i_clear && vc_hit && (32'(vc_index) == vc) && (32'(vc_kind) == kind));
         end
       end
@@ -163,6 +171,14 @@ module gsl_stats
   // Counter regions never overlap
   a_one_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({lane_hit, link_hit, vc_hit}));
+
+  // Link counters never wrap
+  for (genvar index = 0; index < LINK_STATS; index++) begin : g_link_no_wrap
+    a_link_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !(i_clear && link_hit && (32'(link_index) == index)) |=>
+                     (link_count_r[index] >= $past(link_count_r[index])));
+  end
 
   // A cleared counter reads zero next cycle
   a_clear :

@@ -150,6 +150,14 @@
 #define GSL_VC_BABBLING_SHIFT              0u
 #define GSL_VC_BABBLING_MASK               0x000000FFu
 
+#define GSL_LANE_POWER_OFFSET              0x09Cu
+#define GSL_LANE_TX_ASLEEP_SHIFT           0u
+#define GSL_LANE_TX_ASLEEP_MASK            0x0000001Fu
+#define GSL_LANE_RX_ASLEEP_SHIFT           8u
+#define GSL_LANE_RX_ASLEEP_MASK            0x00001F00u
+#define GSL_LANE_COUNT_NOW_SHIFT           16u
+#define GSL_LANE_COUNT_NOW_MASK            0x00070000u
+
 /* Interrupts, the same bits in IRQ_STATUS and IRQ_ENABLE */
 #define GSL_IRQ_STATUS_OFFSET              0x0A0u
 #define GSL_IRQ_ENABLE_OFFSET              0x0A4u
@@ -181,6 +189,10 @@
 #define GSL_IRQ_VC_BABBLING_MASK           0x00001000u
 #define GSL_IRQ_ALL_MASK                   0x00001FFFu
 
+#define GSL_SCHEDULE_STATUS_OFFSET         0x0A8u
+#define GSL_SCHED_SLOT_SHIFT               0u
+#define GSL_SCHED_SLOT_MASK                0x000000FFu
+
 /* Per-VC configuration, n = 0 to 7 */
 #define GSL_VC_CONFIG_OFFSET(n)            (0x100u + 4u * (n))
 #define GSL_VC_PRIORITY_SHIFT              0u
@@ -196,6 +208,7 @@
 #define GSL_LANE_CODE_ERRORS_OFFSET(n)     (0x200u + 16u * (n))
 #define GSL_LANE_ALIGN_ERRORS_OFFSET(n)    (0x204u + 16u * (n))
 #define GSL_LANE_WORD_ERRORS_OFFSET(n)     (0x208u + 16u * (n))
+#define GSL_LANE_HEALTH_LOSSES_OFFSET(n)   (0x20Cu + 16u * (n))
 
 /* Link counters */
 #define GSL_FRAME_CRC_ERRORS_OFFSET        0x280u
@@ -210,8 +223,13 @@
 #define GSL_RESYNCS_OFFSET                 0x2A4u
 #define GSL_RETRY_ECC_SINGLE_OFFSET        0x2A8u
 #define GSL_RETRY_ECC_DOUBLE_OFFSET        0x2ACu
-#define GSL_BCAST_REJECTED_OFFSET          0x2B0u
+#define GSL_BCAST_LOCAL_REJECTED_OFFSET    0x2B0u
 #define GSL_BCAST_DROPPED_OFFSET           0x2B4u
+#define GSL_BCAST_LINK_REJECTED_OFFSET     0x2B8u
+#define GSL_BCAST_LOCAL_ACCEPTED_OFFSET    0x2BCu
+#define GSL_BCAST_LINK_ACCEPTED_OFFSET     0x2C0u
+#define GSL_BCAST_TX_FRAMES_OFFSET         0x2C4u
+#define GSL_BCAST_RX_FRAMES_OFFSET         0x2C8u
 
 /* VC counters, n = 0 to 7 */
 #define GSL_VC_TX_FRAMES_OFFSET(n)         (0x300u + 32u * (n))

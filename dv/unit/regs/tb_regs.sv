@@ -6,6 +6,10 @@ module tb_regs;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned ADDR_SPACE = 4096;
+  localparam int unsigned LANE_COUNTERS = 4;
+  localparam int unsigned LINK_COUNTERS = 19;
+  localparam int unsigned VC_COUNTERS = 7;
+  localparam int unsigned RANDOM_EVENT_CYCLES = 3000;
 
   // Register kinds of the map
   typedef enum int {
@@ -54,6 +58,7 @@ module tb_regs;
   gsl_events_t access_events;
   logic        access_pulse;
   logic [31:0] pending_irq;
+  gsl_events_t pending_pulse;
 
   gsl_regs dut (
     .i_clk         (clk),
@@ -134,8 +139,10 @@ module tb_regs;
     add_reg("VC_CREDIT0", 12'h090, 32'h0, 32'h0, K_STATUS);
     add_reg("VC_CREDIT1", 12'h094, 32'h0, 32'h0, K_STATUS);
     add_reg("VC_STATUS", 12'h098, 32'h0, 32'h0, K_STATUS);
+    add_reg("LANE_POWER", 12'h09C, 32'h0, 32'h0, K_STATUS);
     add_reg("IRQ_STATUS", 12'h0A0, 32'h0, 32'h0, K_W1C);
     add_reg("IRQ_ENABLE", 12'h0A4, 32'h0, 32'h1FFF, K_RW);
+    add_reg("SCHEDULE_STATUS", 12'h0A8, 32'h0, 32'h0, K_STATUS);
     for (int vc = 0; vc < 8; vc++) begin
       add_reg($sformatf("VC_CONFIG%0d", vc), 12'h100 + 12'(4 * vc), 32'h4000, 32'h7F07,
               K_MAX_FRAME);
@@ -144,12 +151,12 @@ module tb_regs;
       add_reg($sformatf("VC_BANDWIDTH%0d", vc), 12'h120 + 12'(4 * vc), 32'h2000, 32'hFFFF, K_RW);
     end
     for (int lane = 0; lane < 5; lane++) begin
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < LANE_COUNTERS; kind++) begin
         add_reg($sformatf("LANE%0d_STAT%0d", lane, kind), 12'h200 + 12'(16 * lane + 4 * kind),
                 32'h0, 32'h0, K_COUNTER);
       end
     end
-    for (int index = 0; index < 14; index++) begin
+    for (int index = 0; index < LINK_COUNTERS; index++) begin
       add_reg($sformatf("LINK_STAT%0d", index), 12'h280 + 12'(4 * index), 32'h0, 32'h0, K_COUNTER);
     end
     for (int vc = 0; vc < 8; vc++) begin
@@ -225,6 +232,12 @@ module tb_regs;
       12'h090: for (int vc = 0; vc < 4; vc++) value[8*vc+:8] = status.tx_credit[vc];
       12'h094: for (int vc = 0; vc < 4; vc++) value[8*vc+:8] = status.tx_credit[vc+4];
       12'h098: value[7:0] = status.vc_babbling;
+      12'h09C: begin
+        value[4:0]   = status.lane_tx_asleep;
+        value[12:8]  = status.lane_rx_asleep;
+        value[18:16] = status.lane_count_now;
+      end
+      12'h0A8: value[7:0] = status.sched_slot;
       default: ;
     endcase
     return value;
@@ -285,15 +298,15 @@ module tb_regs;
   function automatic logic [31:0] irq_of(input gsl_events_t pulse);
     logic [31:0] bits;
     bits     = '0;
-    bits[3]  = (|pulse.vc_ecc_double) || pulse.retry_ecc_double;
-    bits[4]  = (|pulse.vc_ecc_single) || pulse.retry_ecc_single;
+    bits[3]  = (|pulse.vc_tx_ecc_double) || (|pulse.vc_rx_ecc_double) || pulse.retry_ecc_double;
+    bits[4]  = (|pulse.vc_tx_ecc_single) || (|pulse.vc_rx_ecc_single) || pulse.retry_ecc_single;
     bits[5]  = |pulse.vc_credit_violation;
     bits[6]  = pulse.nack_received;
     bits[7]  = pulse.nack_sent;
     bits[8]  = pulse.frame_crc_error || pulse.frame_structure_error || pulse.ctrl_crc_error;
     bits[9]  = pulse.link_restart;
     bits[10] = pulse.credit_resync;
-    bits[11] = pulse.bc_rejected || pulse.bc_dropped;
+    bits[11] = pulse.bc_local_rejected || pulse.bc_link_rejected || pulse.bc_dropped;
     bits[2]  = |pulse.lane_unhealthy;
     return bits;
   endfunction
@@ -312,10 +325,12 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
-    pending_irq = '0;
+    pending_irq   = '0;
+    pending_pulse = '0;
     if (access_pulse) begin
-      events      = access_events;
-      pending_irq = irq_of(access_events);
+      events        = access_events;
+      pending_irq   = irq_of(access_events);
+      pending_pulse = access_events;
     end
     while (!pready) begin
       waits++;
@@ -343,6 +358,7 @@ module tb_regs;
       fail($sformatf("write %h: PSLVERR %b, expected %b", addr, error, expect_error));
     end
     if (waits != 0) fail($sformatf("write %h: %0d wait states", addr, waits));
+    model_events(pending_pulse, (!expect_error && is_counter(addr)) ? int'(addr) : -1);
     if (!expect_error) shadow_write(addr, data, strobe);
     shadow[12'h0A0] |= pending_irq;
   endtask
@@ -351,6 +367,7 @@ module tb_regs;
     int waits;
     apb_transfer(1'b0, addr, '0, 4'h0, data, error, waits);
     if (waits != 0) fail($sformatf("read %h: %0d wait states", addr, waits));
+    model_events(pending_pulse, -1);
     shadow[12'h0A0] |= pending_irq;
   endtask
 
@@ -367,15 +384,26 @@ module tb_regs;
     endcase
   endfunction
 
+  // The read returns the value from before an event in its access phase
   task automatic check_read(input logic [11:0] addr, input string where);
     logic [31:0] data;
+    logic [31:0] expected;
     logic        error;
+    expected = expected_read(addr);
     apb_read(addr, data, error);
     if (error) fail($sformatf("%s: read %h gave PSLVERR", where, addr));
-    if (data !== expected_read(addr)) begin
+    if (data !== expected) begin
       fail($sformatf("%s: %s (%h) read %h, expected %h", where, regs[reg_at[addr]].name,
-                     addr, data, expected_read(addr)));
+                     addr, data, expected));
     end
+  endtask
+
+  // Read a counter and compare it with a value worked out by hand
+  task automatic expect_count(input logic [11:0] addr, input logic [31:0] value,
+                              input string where);
+    if (shadow[addr] !== value) fail($sformatf("%s: model holds %h, expected %h", where,
+                                               shadow[addr], value));
+    check_read(addr, where);
   endtask
 
   task automatic check_all(input string where);
@@ -399,65 +427,131 @@ module tb_regs;
     shadow_reset();
   endtask
 
-  // Event bit of a counter, region 0 lane, 1 link, 2 VC
-  function automatic gsl_events_t counter_event(input logic [11:0] addr);
+  function automatic logic is_counter(input logic [11:0] addr);
+    return reg_at.exists(addr) && regs[reg_at[addr]].kind == K_COUNTER;
+  endfunction
+
+  // Events of one counter in a cycle, as the statistics table counts them
+  function automatic int unsigned events_of(input logic [11:0] addr, input gsl_events_t pulse);
+    int offset;
+    int lane;
+    int vc;
+    offset = int'(addr);
+    if (offset >= 'h200 && offset < 'h200 + 16 * 5) begin
+      lane = (offset - 'h200) / 16;
+      case (((offset - 'h200) % 16) / 4)
+        0: return 32'(pulse.lane_code_error[lane]);
+        1: return 32'(pulse.lane_align_error[lane]);
+        2: return 32'(pulse.lane_word_crc_error[lane]);
+        default: return 32'(pulse.lane_unhealthy[lane]);
+      endcase
+    end
+    if (offset >= 'h280 && offset < 'h280 + 4 * LINK_COUNTERS) begin
+      case ((offset - 'h280) / 4)
+        0: return 32'(pulse.frame_crc_error);
+        1: return 32'(pulse.frame_structure_error);
+        2: return 32'(pulse.ctrl_crc_error);
+        3: return 32'(pulse.nack_sent);
+        4: return 32'(pulse.nack_received);
+        5: return 32'(pulse.nack_ignored);
+        6: return 32'(pulse.retry_sent);
+        7: return 32'(pulse.frame_resent);
+        8: return 32'(pulse.link_restart);
+        9: return 32'(pulse.credit_resync);
+        10: return 32'(pulse.retry_ecc_single);
+        11: return 32'(pulse.retry_ecc_double);
+        12: return 32'(pulse.bc_local_rejected);
+        13: return 32'(pulse.bc_dropped);
+        14: return 32'(pulse.bc_link_rejected);
+        15: return 32'(pulse.bc_local_accepted);
+        16: return 32'(pulse.bc_link_accepted);
+        17: return 32'(pulse.bc_tx_frame);
+        default: return 32'(pulse.bc_rx_frame);
+      endcase
+    end
+    if (offset >= 'h300 && offset < 'h400 && (offset % 32) < 4 * VC_COUNTERS) begin
+      vc = (offset - 'h300) / 32;
+      case ((offset % 32) / 4)
+        0: return 32'(pulse.vc_tx_frame[vc]);
+        1: return 32'(pulse.vc_rx_frame[vc]);
+        2: return 32'(pulse.vc_tx_packet[vc]);
+        3: return 32'(pulse.vc_rx_packet[vc]);
+        4: return 32'(pulse.vc_credit_violation[vc]);
+        5: return 32'(pulse.vc_tx_ecc_single[vc]) + 32'(pulse.vc_rx_ecc_single[vc]);
+        default: return 32'(pulse.vc_tx_ecc_double[vc]) + 32'(pulse.vc_rx_ecc_double[vc]);
+      endcase
+    end
+    return 0;
+  endfunction
+
+  // Most events one counter can see in a cycle
+  function automatic int unsigned most_events(input logic [11:0] addr);
+    int offset;
+    offset = int'(addr);
+    if (offset == 'h294) return 7;
+    if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) return 2;
+    return 1;
+  endfunction
+
+  // Pulse that gives one counter the asked number of events and no other counter any
+  function automatic gsl_events_t counter_pulse(input logic [11:0] addr, input int unsigned amount);
     gsl_events_t pulse;
     int          offset;
-    int          lane;
     int          vc;
-    int          kind;
-    pulse  = '0;
     offset = int'(addr);
-    if (offset >= 'h200 && offset < 'h280) begin
-      lane = (offset - 'h200) / 16;
-      kind = ((offset - 'h200) % 16) / 4;
-      case (kind)
-        0: pulse.lane_code_error[lane] = 1'b1;
-        1: pulse.lane_align_error[lane] = 1'b1;
-        default: pulse.lane_word_crc_error[lane] = 1'b1;
-      endcase
-    end else if (offset >= 'h280 && offset < 'h300) begin
-      case ((offset - 'h280) / 4)
-        0: pulse.frame_crc_error = 1'b1;
-        1: pulse.frame_structure_error = 1'b1;
-        2: pulse.ctrl_crc_error = 1'b1;
-        3: pulse.nack_sent = 1'b1;
-        4: pulse.nack_received = 1'b1;
-        5: pulse.nack_ignored = 1'b1;
-        6: pulse.retry_sent = 1'b1;
-        7: pulse.frame_resent = 1'b1;
-        8: pulse.link_restart = 1'b1;
-        9: pulse.credit_resync = 1'b1;
-        10: pulse.retry_ecc_single = 1'b1;
-        11: pulse.retry_ecc_double = 1'b1;
-        12: pulse.bc_rejected = 1'b1;
-        default: pulse.bc_dropped = 1'b1;
-      endcase
+    pulse  = '0;
+    if (offset == 'h294) begin
+      pulse.nack_ignored = 3'(amount);
+    end else if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) begin
+      vc = (offset - 'h300) / 32;
+      if ((offset % 32) == 'h14) begin
+        pulse.vc_tx_ecc_single[vc] = (amount == 2) || ($urandom_range(1) == 1);
+        pulse.vc_rx_ecc_single[vc] = (amount == 2) || !pulse.vc_tx_ecc_single[vc];
+      end else begin
+        pulse.vc_tx_ecc_double[vc] = (amount == 2) || ($urandom_range(1) == 1);
+        pulse.vc_rx_ecc_double[vc] = (amount == 2) || !pulse.vc_tx_ecc_double[vc];
+      end
     end else begin
-      vc   = (offset - 'h300) / 32;
-      kind = ((offset - 'h300) % 32) / 4;
-      case (kind)
-        0: pulse.vc_tx_frame[vc] = 1'b1;
-        1: pulse.vc_rx_frame[vc] = 1'b1;
-        2: pulse.vc_tx_packet[vc] = 1'b1;
-        3: pulse.vc_rx_packet[vc] = 1'b1;
-        4: pulse.vc_credit_violation[vc] = 1'b1;
-        5: pulse.vc_ecc_single[vc] = 1'b1;
-        default: pulse.vc_ecc_double[vc] = 1'b1;
-      endcase
+      // Find the one event bit of this counter
+      for (int b = 0; b < $bits(gsl_events_t); b++) begin
+        gsl_events_t single;
+        single    = '0;
+        single[b] = 1'b1;
+        if (events_of(addr, single) != 0) pulse = single;
+      end
     end
     return pulse;
   endfunction
+
+  // Add one cycle's events to every counter of the model, a cleared one excepted
+  task automatic model_events(input gsl_events_t pulse, input int cleared);
+    logic [32:0] sum;
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_COUNTER) begin
+        if (int'(regs[i].addr) == cleared) begin
+          shadow[regs[i].addr] = '0;
+        end else begin
+          sum = {1'b0, shadow[regs[i].addr]} + 33'(events_of(regs[i].addr, pulse));
+          shadow[regs[i].addr] = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+        end
+      end
+    end
+  endtask
 
   // Pulse events for some cycles, outside any transfer
   task automatic pulse_events(input gsl_events_t pulse, input int count);
     repeat (count) begin
       events = pulse;
+      model_events(pulse, -1);
       shadow[12'h0A0] |= irq_of(pulse);
       @(negedge clk);
       events = '0;
       @(negedge clk);
     end
+  endtask
+
+  task automatic clear_counters();
+    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, $urandom, 4'($urandom), 1'b0);
   endtask
 
   // Load a counter directly, to reach saturation in reasonable time
@@ -580,8 +674,7 @@ module tb_regs;
     $display("test unmapped addresses: reads and writes over the 4 KB space");
     foreach (regs[i]) begin
       if (regs[i].kind == K_COUNTER) begin
-        pulse_events(counter_event(regs[i].addr), 1);
-        shadow[regs[i].addr] = 32'd1;
+        pulse_events(counter_pulse(regs[i].addr, most_events(regs[i].addr)), 1);
       end
     end
     unmapped = 0;
@@ -617,29 +710,68 @@ module tb_regs;
       status.link_up = 1'b0;
       status.lane_rx_healthy = '0;
       if ((status.vc_babbling & ~previous_babbling) != '0) shadow[12'h0A0] |= 32'h1000;
-      for (int addr = 'h080; addr <= 'h098; addr += 4) check_read(12'(addr), "status");
+      for (int addr = 'h080; addr <= 'h09C; addr += 4) check_read(12'(addr), "status");
+      check_read(12'h0A8, "schedule status");
     end
     status = '0;
     check_all("after status");
   endtask
 
   task automatic test_counters();
-    int          count;
     gsl_events_t pulse;
-    $display("test counters: count, clear, saturation, write against increment");
-    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+    logic [11:0] addr;
+    $display("test counters: each counter on its own, one event and a full cycle of events");
+    clear_counters();
     foreach (regs[i]) begin
       if (regs[i].kind == K_COUNTER) begin
-        pulse = counter_event(regs[i].addr);
-        count = $urandom_range(1, 4);
-        pulse_events(pulse, count);
-        shadow[regs[i].addr] = 32'(count);
-        check_read(regs[i].addr, "count");
+        addr = regs[i].addr;
+        pulse_events(counter_pulse(addr, 1), $urandom_range(1, 3));
+        pulse_events(counter_pulse(addr, most_events(addr)), 1);
+        check_read(addr, "count");
       end
     end
 
-    // Every counter counted only its own event
+    // Every counter counted only its own events
     check_all("counts");
+
+    $display("  several events of one counter in one cycle");
+    clear_counters();
+    pulse = '0;
+    pulse.vc_tx_ecc_single[3] = 1'b1;
+    pulse.vc_rx_ecc_single[3] = 1'b1;
+    pulse_events(pulse, 1);
+    expect_count(12'h374, 32'd2, "two single ECC events of VC 3 in one cycle");
+    pulse = '0;
+    pulse.vc_tx_ecc_double[5] = 1'b1;
+    pulse.vc_rx_ecc_double[5] = 1'b1;
+    pulse_events(pulse, 1);
+    expect_count(12'h3B8, 32'd2, "two double ECC events of VC 5 in one cycle");
+    pulse = '0;
+    pulse.nack_ignored = 3'd6;
+    pulse_events(pulse, 1);
+    expect_count(12'h294, 32'd6, "six ignored NACKs in one cycle");
+    pulse.nack_ignored = 3'd7;
+    pulse_events(pulse, 1);
+    expect_count(12'h294, 32'd13, "seven more ignored NACKs");
+    pulse = '0;
+    pulse.lane_unhealthy = 5'b10110;
+    pulse_events(pulse, 1);
+    expect_count(12'h22C, 32'd1, "health loss of lane 2");
+    expect_count(12'h21C, 32'd1, "health loss of lane 1");
+    expect_count(12'h20C, 32'd0, "no health loss on lane 0");
+    pulse = '0;
+    pulse.bc_local_rejected = 1'b1;
+    pulse.bc_link_rejected  = 1'b1;
+    pulse.bc_dropped        = 1'b1;
+    pulse.bc_local_accepted = 1'b1;
+    pulse.bc_link_accepted  = 1'b1;
+    pulse.bc_tx_frame       = 1'b1;
+    pulse.bc_rx_frame       = 1'b1;
+    pulse_events(pulse, 2);
+    for (int index = 12; index < LINK_COUNTERS; index++) begin
+      expect_count(12'h280 + 12'(4 * index), 32'd2, "broadcast counters side by side");
+    end
+    check_all("several events");
 
     // Clear by writing any value
     foreach (regs[i]) begin
@@ -649,36 +781,88 @@ module tb_regs;
       end
     end
 
-    // Saturation
+    $display("  saturation at FFFF_FFFF");
     foreach (regs[i]) begin
       if (regs[i].kind == K_COUNTER) begin
+        addr = regs[i].addr;
         @(negedge clk);
-        load_counter(regs[i].addr, 32'hFFFF_FFFD);
-        pulse_events(counter_event(regs[i].addr), 5);
-        shadow[regs[i].addr] = 32'hFFFF_FFFF;
-        check_read(regs[i].addr, "saturation");
+        load_counter(addr, 32'hFFFF_FFFD);
+        pulse_events(counter_pulse(addr, most_events(addr)), 3);
+        expect_count(addr, 32'hFFFF_FFFF, "saturation");
       end
     end
+    clear_counters();
+    @(negedge clk);
+    load_counter(12'h294, 32'hFFFF_FFF8);
+    pulse = '0;
+    pulse.nack_ignored = 3'd6;
+    pulse_events(pulse, 1);
+    expect_count(12'h294, 32'hFFFF_FFFE, "six ignored NACKs below the top");
+    pulse_events(pulse, 1);
+    expect_count(12'h294, 32'hFFFF_FFFF, "six ignored NACKs past the top");
+    pulse = '0;
+    pulse.vc_tx_ecc_single[7] = 1'b1;
+    pulse.vc_rx_ecc_single[7] = 1'b1;
+    @(negedge clk);
+    load_counter(12'h3F4, 32'hFFFF_FFFC);
+    pulse_events(pulse, 1);
+    expect_count(12'h3F4, 32'hFFFF_FFFE, "two ECC events below the top");
+    pulse_events(pulse, 1);
+    expect_count(12'h3F4, 32'hFFFF_FFFF, "two ECC events at the top");
 
-    // Write against increment in the access phase, the write wins
+    $display("  write against events in its access phase, read against events");
     foreach (regs[i]) begin
       if (regs[i].kind == K_COUNTER) begin
-        pulse_events(counter_event(regs[i].addr), 1);
-        access_events = counter_event(regs[i].addr);
+        addr = regs[i].addr;
+        pulse_events(counter_pulse(addr, 1), 1);
+        access_events = counter_pulse(addr, most_events(addr));
         access_pulse  = 1'b1;
-        apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
-        check_read(regs[i].addr, "write against increment");
+        apb_write(addr, $urandom, 4'hF, 1'b0);
+        expect_count(addr, 32'd0, "write wins");
 
-        // An event in the next cycle counts
-        access_events = counter_event(regs[i].addr);
+        // Events in the access phase of a read count after it
+        access_events = counter_pulse(addr, most_events(addr));
         access_pulse  = 1'b1;
-        check_read(regs[i].addr, "read with increment");
-        shadow[regs[i].addr] = 32'd1;
-        check_read(regs[i].addr, "count after read");
+        check_read(addr, "read with events");
+        expect_count(addr, 32'(most_events(addr)), "count after read");
       end
     end
     check_all("after counters");
-    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, 32'h0, 4'hF, 1'b0);
+    clear_counters();
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+  endtask
+
+  // Random events on every counter at once, with reads and clears among them
+  task automatic test_random_events();
+    gsl_events_t pulse;
+    int          index;
+    $display("test random events: %0d cycles of events on any counters",
+             RANDOM_EVENT_CYCLES);
+    for (int n = 0; n < RANDOM_EVENT_CYCLES; n++) begin
+      pulse = '0;
+      for (int b = 0; b < $bits(gsl_events_t); b++) pulse[b] = ($urandom_range(3) == 0);
+      if ($urandom_range(15) == 0) pulse = '1;
+      if ($urandom_range(7) == 0) begin
+        do index = $urandom_range(regs.size() - 1);
+        while (regs[index].kind != K_COUNTER);
+        access_events = pulse;
+        access_pulse  = 1'b1;
+        if ($urandom_range(1) == 0) begin
+          apb_write(regs[index].addr, $urandom, 4'($urandom), 1'b0);
+        end else begin
+          check_read(regs[index].addr, "random events");
+        end
+      end else begin
+        events = pulse;
+        model_events(pulse, -1);
+        shadow[12'h0A0] |= irq_of(pulse);
+        @(negedge clk);
+        events = '0;
+      end
+    end
+    @(negedge clk);
+    check_all("after random events");
+    clear_counters();
     apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
   endtask
 
@@ -705,7 +889,10 @@ module tb_regs;
         status.lane_rx_healthy = 5'b00010;
         shadow[12'h0A0] |= 32'h4;
       end
-      3: pulse.vc_ecc_double[$urandom_range(7)] = 1'b1;
+      3: begin
+        if ($urandom_range(1) == 0) pulse.vc_tx_ecc_double[$urandom_range(7)] = 1'b1;
+        else pulse.vc_rx_ecc_double[$urandom_range(7)] = 1'b1;
+      end
       4: pulse.retry_ecc_single = 1'b1;
       5: pulse.vc_credit_violation[$urandom_range(7)] = 1'b1;
       6: pulse.nack_received = 1'b1;
@@ -713,7 +900,13 @@ module tb_regs;
       8: pulse.ctrl_crc_error = 1'b1;
       9: pulse.link_restart = 1'b1;
       10: pulse.credit_resync = 1'b1;
-      11: pulse.bc_dropped = 1'b1;
+      11: begin
+        case ($urandom_range(2))
+          0: pulse.bc_local_rejected = 1'b1;
+          1: pulse.bc_link_rejected = 1'b1;
+          default: pulse.bc_dropped = 1'b1;
+        endcase
+      end
       default: begin
         @(negedge clk);
         status.vc_babbling = 8'h40;
@@ -759,8 +952,8 @@ module tb_regs;
 
     // A new cause meeting a clear stays set
     apb_write(12'h0A4, 32'h1FFF, 4'hF, 1'b0);
-    pulse_events(counter_event(12'h28C), 1);
-    access_events = counter_event(12'h28C);
+    pulse_events(counter_pulse(12'h28C, 1), 1);
+    access_events = counter_pulse(12'h28C, 1);
     access_pulse  = 1'b1;
     apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
     if (shadow[12'h0A0] != 32'h80) fail("irq model out of step");
@@ -768,6 +961,51 @@ module tb_regs;
     check_irq("clear against set");
     apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
     check_irq("after clear");
+
+    // Babbling interrupt follows the rise of a VC's babbling bit only
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    @(negedge clk);
+    status.vc_babbling = 8'h01;
+    repeat (2) @(negedge clk);
+    shadow[12'h0A0] |= 32'h1000;
+    check_read(12'h0A0, "babbling rise");
+    apb_write(12'h0A0, 32'h1000, 4'hF, 1'b0);
+    repeat (4) @(negedge clk);
+    check_read(12'h0A0, "babbling held after clear");
+    check_read(12'h098, "babbling held");
+    status.vc_babbling = 8'h81;
+    repeat (2) @(negedge clk);
+    shadow[12'h0A0] |= 32'h1000;
+    check_read(12'h0A0, "second VC babbling");
+    apb_write(12'h0A0, 32'h1000, 4'hF, 1'b0);
+    status.vc_babbling = 8'h80;
+    repeat (2) @(negedge clk);
+    check_read(12'h0A0, "babbling fall");
+    status.vc_babbling = 8'h81;
+    repeat (2) @(negedge clk);
+    shadow[12'h0A0] |= 32'h1000;
+    check_read(12'h0A0, "babbling rise again");
+    status.vc_babbling = 8'h00;
+    @(negedge clk);
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+
+    // Every broadcast loss sets the broadcast loss bit, other broadcast events set nothing
+    for (int cause = 0; cause < 7; cause++) begin
+      pulse = '0;
+      case (cause)
+        0: pulse.bc_local_rejected = 1'b1;
+        1: pulse.bc_link_rejected = 1'b1;
+        2: pulse.bc_dropped = 1'b1;
+        3: pulse.bc_local_accepted = 1'b1;
+        4: pulse.bc_link_accepted = 1'b1;
+        5: pulse.bc_tx_frame = 1'b1;
+        default: pulse.bc_rx_frame = 1'b1;
+      endcase
+      pulse_events(pulse, 1);
+      if ((shadow[12'h0A0] != 32'h0) != (cause < 3)) fail("irq model out of step");
+      check_read(12'h0A0, $sformatf("broadcast event %0d", cause));
+      apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    end
 
     // Lane health lost outside the receive map raises nothing
     @(negedge clk);
@@ -819,8 +1057,7 @@ module tb_regs;
     $display("test reset in mid traffic");
     repeat (50) apb_write(regs[$urandom_range(regs.size() - 1)].addr, $urandom, 4'hF,
                           1'b0);
-    pulse_events(counter_event(12'h300), 3);
-    shadow[12'h300] += 3;
+    pulse_events(counter_pulse(12'h300, 1), 3);
     @(negedge clk);
     psel    = 1'b1;
     pwrite  = 1'b1;
@@ -860,6 +1097,7 @@ module tb_regs;
     test_unmapped();
     test_status();
     test_counters();
+    test_random_events();
     test_interrupts();
     test_soft_reset();
     test_mid_traffic_reset();
