@@ -15,6 +15,7 @@ module gsl_retry_tx_formal
   input  logic                                  i_grant_bcast,
   input  logic [VC_W-1:0]                       i_grant_vc,
   input  logic [FRAME_LEN_W-1:0]                i_grant_len,
+  input  logic [BC_USER_W-1:0]                  i_grant_bc_field,
   input  logic                                  i_fill_valid,
   input  gsl_word_t                             i_fill_word,
   input  logic                                  i_fill_last,
@@ -24,6 +25,8 @@ module gsl_retry_tx_formal
   input  logic [SEQ_FIELD_W-1:0]                i_nack_field,
   input  logic [NUM_LANES-1:0]                  i_fast_nack_valid,
   input  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
+  input  logic                                  i_tick,
+  input  logic [NUM_VC-1:0]                     i_next_slot_mask,
   input  logic                                  i_frame_ready,
   input  logic                                  i_retry_sent
 );
@@ -37,6 +40,7 @@ module gsl_retry_tx_formal
   logic                        retry_req;
   logic                        retry_pol;
   logic [SEQ_FIELD_W-1:0]      last_sent;
+  logic                        nack_taken;
   logic                        grant_open;
   logic                        release_valid;
   logic [SLOT_W:0]             release_count;
@@ -46,10 +50,14 @@ module gsl_retry_tx_formal
   logic                        sdf_bcast;
   logic [VC_W-1:0]             sdf_vc;
   logic [FRAME_LEN_W-1:0]      sdf_len;
+  logic                        cancel_valid;
+  logic [VC_W-1:0]             cancel_vc;
+  logic                        bw_word_valid;
+  logic [VC_W-1:0]             bw_word_vc;
   logic                        polarity;
   logic [SLOT_W:0]             outstanding;
   logic                        nack_received;
-  logic                        nack_ignored;
+  logic [2:0]                  nack_ignored;
   logic                        frame_resent;
   logic                        ecc_single;
   logic                        ecc_double;
@@ -67,6 +75,7 @@ module gsl_retry_tx_formal
     .i_grant_bcast     (i_grant_bcast),
     .i_grant_vc        (i_grant_vc),
     .i_grant_len       (i_grant_len),
+    .i_grant_bc_field  (i_grant_bc_field),
     .i_fill_valid      (i_fill_valid),
     .i_fill_word       (i_fill_word),
     .i_fill_last       (i_fill_last),
@@ -76,6 +85,8 @@ module gsl_retry_tx_formal
     .i_nack_field      (i_nack_field),
     .i_fast_nack_valid (i_fast_nack_valid),
     .i_fast_nack_field (i_fast_nack_field),
+    .i_tick            (i_tick),
+    .i_next_slot_mask  (i_next_slot_mask),
     .o_frame_valid     (frame_valid),
     .o_frame_kind      (frame_kind),
     .o_frame_word      (frame_word),
@@ -85,6 +96,7 @@ module gsl_retry_tx_formal
     .o_retry_pol       (retry_pol),
     .i_retry_sent      (i_retry_sent),
     .o_last_sent       (last_sent),
+    .o_nack_taken      (nack_taken),
     .o_grant_open      (grant_open),
     .o_release_valid   (release_valid),
     .o_release_count   (release_count),
@@ -94,6 +106,10 @@ module gsl_retry_tx_formal
     .o_sdf_bcast       (sdf_bcast),
     .o_sdf_vc          (sdf_vc),
     .o_sdf_len         (sdf_len),
+    .o_cancel_valid    (cancel_valid),
+    .o_cancel_vc       (cancel_vc),
+    .o_bw_word_valid   (bw_word_valid),
+    .o_bw_word_vc      (bw_word_vc),
     .o_polarity        (polarity),
     .o_outstanding     (outstanding),
     .o_nack_received   (nack_received),
@@ -119,7 +135,7 @@ module gsl_retry_tx_formal
     if (!i_rst_n || i_restart) begin
       mac_out_r <= '0;
     end else begin
-      mac_out_r <= mac_out_r + OUT_W'(i_grant_valid) -
+      mac_out_r <= mac_out_r + OUT_W'(i_grant_valid) - OUT_W'(cancel_valid) -
                    (release_valid ? release_count : '0);
     end
   end
@@ -132,6 +148,7 @@ module gsl_retry_tx_formal
     assume (!(i_restart && i_resume_valid));
     assume (!(i_restart || i_resume_valid || i_resync) || !i_link_up);
     assume (!i_retry_sent || retry_req);
+    assume (!(i_tick && i_grant_valid));
   end
 
   // Note NACKs of the current polarity and what the previous cycle did
@@ -183,6 +200,21 @@ module gsl_retry_tx_formal
     end
   end
 
+  // Note a cancelled frame until its sequence number is granted again
+  logic             cancelled_r;
+  logic [SEQ_W-1:0] cancelled_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      cancelled_r <= 1'b0;
+    end else if (u_dut.cancel) begin
+      cancelled_r     <= 1'b1;
+      cancelled_seq_r <= u_dut.newest_seq;
+    end else if (i_grant_valid) begin
+      cancelled_r <= 1'b0;
+    end
+  end
+
   // Check the properties
   always_comb begin
     if (i_rst_n) begin
@@ -191,6 +223,14 @@ module gsl_retry_tx_formal
       a_no_overwrite : assert (!i_grant_valid ||
                                !u_dut.slot_valid_r[u_dut.next_seq_r[SLOT_W-1:0]]);
       a_retry_owed : assert (!retry_req || retry_owed_r || flip_by_nack);
+      a_cancel_returns_seq : assert (!u_dut.cancel ||
+                                     ((u_dut.next_seq_nxt == u_dut.newest_seq) &&
+                                      !u_dut.slot_valid_nxt[u_dut.newest_slot]));
+      a_cancel_no_fill : assert (!(u_dut.cancel && u_dut.ram_we &&
+                                   (u_dut.fill_seq_r == u_dut.newest_seq)));
+      a_cancelled_no_fill : assert (!(cancelled_r && u_dut.ram_we &&
+                                      (u_dut.fill_seq_r == cancelled_seq_r)));
+      a_cancel_unstarted : assert (!(u_dut.cancel && u_dut.pop_first_start));
     end
     if (i_rst_n && started_r) begin
       a_flip_cause : assert (!flip_by_nack || matching_nack_r);
@@ -202,6 +242,7 @@ module gsl_retry_tx_formal
     if (i_rst_n) begin
       c_retry : cover (retry_req && i_retry_sent);
       c_three_out : cover (32'(outstanding) >= 3);
+      c_cancel : cover (cancel_valid && (32'(outstanding) >= 1));
       c_stale_nack : cover (i_nack_valid && (i_nack_field[SEQ_POL_BIT] != polarity) &&
                             (32'(outstanding) >= 1));
     end

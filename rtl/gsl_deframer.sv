@@ -25,6 +25,8 @@ module gsl_deframer
   output logic [SEQ_FIELD_W-1:0]  o_frame_seq,
   output logic [VC_W-1:0]         o_frame_vc,
   output logic                    o_frame_bcast,
+  output logic [BC_DATA_W-1:0]    o_bc_data,
+  output logic [BC_USER_W-1:0]    o_bc_field,
   output logic                    o_rx_error,
 
   // Control word dispatch
@@ -95,6 +97,10 @@ module gsl_deframer
   logic                      bcast_r;
   logic                      bcast_nxt;
   logic [15:0]               crc_r;
+  logic                      bc_start;
+  logic                      bc_capture;
+  logic [BC_DATA_W-1:0]      bc_data_r;
+  logic [BC_USER_W-1:0]      bc_field_r;
 
   // Output pulses before their registers
   logic                      wr_valid;
@@ -233,6 +239,8 @@ module gsl_deframer
     frame_crc_error       = 1'b0;
     frame_structure_error = 1'b0;
     ctrl_crc_error        = 1'b0;
+    bc_start              = 1'b0;
+    bc_capture            = 1'b0;
 
     if (!i_link_up) begin
       // Accept only INIT before link up, and drop a frame cut by link loss
@@ -257,8 +265,9 @@ module gsl_deframer
                 frame_abort           = !bcast_r;
                 state_nxt             = ST_SKIP;
               end else begin
-                count_nxt = count_r + 1'b1;
-                wr_valid  = !bcast_r;
+                count_nxt  = count_r + 1'b1;
+                wr_valid   = !bcast_r;
+                bc_capture = bcast_r;
               end
             end else if (state_r == ST_IDLE) begin
               rx_error              = 1'b1;
@@ -292,6 +301,7 @@ module gsl_deframer
                   count_nxt   = '0;
                   bcast_nxt   = (ctrl_type == CW_SBF);
                   frame_start = (ctrl_type == CW_SDF);
+                  bc_start    = (ctrl_type == CW_SBF);
                   if (ctrl_type == CW_SDF) vc_nxt = sdf_vc;
                 end
               end
@@ -384,6 +394,12 @@ module gsl_deframer
     if (class_valid_r) out_word_r <= class_word_r;
   end
 
+  // Keep the SBF field and the two data words of a broadcast frame
+  always_ff @(posedge i_clk) begin
+    if (bc_start) bc_field_r <= gsl_ctrl_field(class_word_r);
+    if (bc_capture) bc_data_r[DATA_W*count_r[0]+:DATA_W] <= class_word_r.d;
+  end
+
   assign o_wr_valid              = wr_valid_r;
   assign o_wr_vc                 = frame_vc_r;
   assign o_wr_word               = out_word_r;
@@ -394,6 +410,8 @@ module gsl_deframer
   assign o_frame_seq             = out_word_r.d[15:8];
   assign o_frame_vc              = frame_vc_r;
   assign o_frame_bcast           = frame_bcast_r;
+  assign o_bc_data               = bc_data_r;
+  assign o_bc_field              = bc_field_r;
   assign o_rx_error              = rx_error_r;
   assign o_sif_valid             = sif_valid_r;
   assign o_sif_seq               = out_word_r.d[23:16];

@@ -10,6 +10,7 @@ module gsl_framer
   // Word stream to the multi-lane transmitter
   input  logic                    i_pull,
   output gsl_word_t               o_word,
+  output logic                    o_busy,
 
   // Frame items from the retry transmitter
   input  logic                    i_frame_valid,
@@ -19,6 +20,7 @@ module gsl_framer
   output logic                    o_frame_ready,
 
   // Control word requests
+  input  logic                    i_nack_taken,
   input  logic                    i_retry_req,
   input  logic                    i_retry_pol,
   output logic                    o_retry_sent,
@@ -42,8 +44,6 @@ module gsl_framer
 
   localparam int unsigned IDLE_COUNT_W = $clog2(SIF_INTERVAL_WORDS + 1);
 
-  // Restart value of the last-sent report, frame 127 of polarity 0
-
   typedef enum logic [2:0] {
     SEL_RETRY,
     SEL_NACK,
@@ -64,6 +64,10 @@ module gsl_framer
   logic                      resend_due_nxt;
   logic [15:0]               crc_r;
   logic [15:0]               crc_nxt;
+  logic                      busy_r;
+  logic                      busy_nxt;
+  logic                      retry_owed_r;
+  logic                      retry_owed_nxt;
 
   // Idle frame state
   logic                      idle_open_r;
@@ -109,8 +113,10 @@ module gsl_framer
   end
 
   // Send no SIF before link-up, because a partner that is already up would take
-  // the last-sent value of the previous link as an error
-  assign send_sif = i_link_up &&
+  // the last-sent value of the previous link as an error. Send none either from a
+  // processed NACK until its RETRY has gone, because an SIF with the new polarity would
+  // end the partner's NACK episode before the RETRY and start another one.
+  assign send_sif = i_link_up && !i_nack_taken && !retry_owed_r &&
                     (!idle_open_r || (idle_count_r == IDLE_COUNT_W'(SIF_INTERVAL_WORDS)));
 
   // Build the control word
@@ -179,9 +185,12 @@ module gsl_framer
     crc_nxt        = crc_r;
     idle_open_nxt  = idle_open_r;
     idle_count_nxt = idle_count_r;
+    busy_nxt       = busy_r;
+    retry_owed_nxt = i_nack_taken || (retry_owed_r && !o_retry_sent);
 
     if (i_pull) begin
       word_nxt = ctrl_word;
+      busy_nxt = !(select inside {SEL_IDLE, SEL_FILL});
       unique case (select)
         SEL_RETRY: begin
           in_frame_nxt   = 1'b0;
@@ -207,10 +216,10 @@ module gsl_framer
           endcase
         end
         SEL_IDLE: begin
-          idle_open_nxt = 1'b1;
           if (send_sif) begin
+            idle_open_nxt  = 1'b1;
             idle_count_nxt = '0;
-          end else begin
+          end else if (idle_open_r && (idle_count_r != IDLE_COUNT_W'(SIF_INTERVAL_WORDS))) begin
             idle_count_nxt = idle_count_r + 1'b1;
           end
         end
@@ -225,6 +234,7 @@ module gsl_framer
       resend_due_nxt = 1'b0;
       idle_open_nxt  = 1'b0;
       idle_count_nxt = '0;
+      retry_owed_nxt = 1'b0;
     end
   end
 
@@ -236,6 +246,8 @@ module gsl_framer
       crc_r        <= CRC16_INIT;
       idle_open_r  <= 1'b1;
       idle_count_r <= '0;
+      busy_r       <= 1'b0;
+      retry_owed_r <= 1'b0;
     end else begin
       word_r       <= word_nxt;
       in_frame_r   <= in_frame_nxt;
@@ -243,10 +255,13 @@ module gsl_framer
       crc_r        <= crc_nxt;
       idle_open_r  <= idle_open_nxt;
       idle_count_r <= idle_count_nxt;
+      busy_r       <= busy_nxt;
+      retry_owed_r <= retry_owed_nxt;
     end
   end
 
   assign o_word        = word_r;
+  assign o_busy        = i_pull && busy_r;
   assign o_frame_ready = i_pull && (select == SEL_FRAME);
   assign o_retry_sent  = i_pull && (select == SEL_RETRY);
   assign o_nack_sent   = i_pull && (select == SEL_NACK);
@@ -291,11 +306,21 @@ module gsl_framer
     i_retry_req && !o_retry_sent |=> i_retry_req && $stable(i_retry_pol))
     else $error("RETRY request dropped or changed before it was sent");
 
+  // A processed NACK withdraws every item, and a tick the START of a frame that has not
+  // begun
   a_item_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    i_frame_valid && !o_frame_ready && !i_retry_req |=>
+    i_frame_valid && !o_frame_ready && !i_retry_req && !i_nack_taken &&
+    (i_frame_kind != FI_START) |=>
       i_retry_req || (i_frame_valid && $stable(i_frame_kind) && $stable(i_frame_word) &&
                       $stable(i_frame_seq)))
     else $error("frame item withdrawn or changed before it was taken");
+
+  a_start_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    i_frame_valid && !o_frame_ready && !i_retry_req && !i_nack_taken &&
+    (i_frame_kind == FI_START) |=>
+      i_retry_req || !i_frame_valid ||
+      ((i_frame_kind == FI_START) && $stable(i_frame_word)))
+    else $error("START changed before it was taken");
 
   // Frame structure as taken by the multi-lane transmitter
   logic out_is_ctrl;
@@ -360,6 +385,14 @@ module gsl_framer
   a_idle_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     idle_count_r <= IDLE_COUNT_W'(SIF_INTERVAL_WORDS))
     else $error("idle word count out of range");
+
+  a_no_sif_before_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pull && (i_nack_taken || retry_owed_r) |=> !out_is_sif)
+    else $error("SIF sent between a processed NACK and its RETRY");
+
+  a_busy_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy |-> !(out_is_idle || out_is_sif))
+    else $error("idle word counted as demand");
 `endif
 
 endmodule

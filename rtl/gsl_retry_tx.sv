@@ -19,6 +19,7 @@ module gsl_retry_tx
   input  logic                                  i_grant_bcast,
   input  logic [VC_W-1:0]                       i_grant_vc,
   input  logic [FRAME_LEN_W-1:0]                i_grant_len,
+  input  logic [BC_USER_W-1:0]                  i_grant_bc_field,
   input  logic                                  i_fill_valid,
   input  gsl_word_t                             i_fill_word,
   input  logic                                  i_fill_last,
@@ -34,6 +35,10 @@ module gsl_retry_tx
   input  logic [NUM_LANES-1:0]                  i_fast_nack_valid,
   input  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
 
+  // Schedule tick
+  input  logic                                  i_tick,
+  input  logic [NUM_VC-1:0]                     i_next_slot_mask,
+
   // Frame items and RETRY to the framer
   output logic                                  o_frame_valid,
   output gsl_frame_item_e                       o_frame_kind,
@@ -44,6 +49,7 @@ module gsl_retry_tx
   output logic                                  o_retry_pol,
   input  logic                                  i_retry_sent,
   output logic [SEQ_FIELD_W-1:0]                o_last_sent,
+  output logic                                  o_nack_taken,
 
   // MAC side
   output logic                                  o_grant_open,
@@ -55,12 +61,16 @@ module gsl_retry_tx
   output logic                                  o_sdf_bcast,
   output logic [VC_W-1:0]                       o_sdf_vc,
   output logic [FRAME_LEN_W-1:0]                o_sdf_len,
+  output logic                                  o_cancel_valid,
+  output logic [VC_W-1:0]                       o_cancel_vc,
+  output logic                                  o_bw_word_valid,
+  output logic [VC_W-1:0]                       o_bw_word_vc,
 
   // Status and events
   output logic                                  o_polarity,
   output logic [SLOT_W:0]                       o_outstanding,
   output logic                                  o_nack_received,
-  output logic                                  o_nack_ignored,
+  output logic [2:0]                            o_nack_ignored,
   output logic                                  o_frame_resent,
   output logic                                  o_ecc_single,
   output logic                                  o_ecc_double
@@ -68,6 +78,8 @@ module gsl_retry_tx
 
   localparam int unsigned NACK_SOURCES = NUM_LANES + 1;
   localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned END_COPIES = 3;
+  localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
   localparam logic [FRAME_LEN_W-1:0] LOOKAHEAD = FRAME_LEN_W'(GRANT_LOOKAHEAD_WORDS);
 
@@ -106,18 +118,31 @@ module gsl_retry_tx
   logic [SEQ_W-1:0]                     fill_seq_nxt;
   logic [FRAME_LEN_W-1:0]               fill_count_r;
   logic [FRAME_LEN_W-1:0]               fill_count_nxt;
-  logic                                 fill_header_r;
-  logic                                 fill_header_nxt;
   logic                                 fill_pending;
   logic [SLOT_W-1:0]                    fill_slot;
   logic                                 fill_take;
-  logic                                 fill_is_header;
+  logic                                 fill_end;
   logic                                 ram_we;
   logic [RETRY_ADDR_W-1:0]              ram_waddr;
-  logic [CODEWORD_W-1:0]                ram_wdata;
+  logic [CODEWORD_W-1:0]                fill_codeword;
+  logic [RAM_W-1:0]                     ram_wdata;
   logic                                 ram_re;
   logic [RETRY_ADDR_W-1:0]              ram_raddr;
-  logic [CODEWORD_W-1:0]                ram_rdata;
+  logic [RAM_W-1:0]                     ram_rdata;
+
+  // Tick cancel of the newest grant
+  logic [SEQ_W-1:0]                     newest_seq;
+  logic [SLOT_W-1:0]                    newest_slot;
+  logic                                 newest_waiting;
+  logic                                 cancel;
+  logic                                 fill_drop;
+  logic                                 cancel_valid_r;
+  logic [VC_W-1:0]                      cancel_vc_r;
+
+  // Bandwidth words
+  logic                                 wire_first_r;
+  logic                                 bw_word_valid_r;
+  logic [VC_W-1:0]                      bw_word_vc_r;
 
   // Event outputs
   logic                                 release_valid_r;
@@ -128,7 +153,8 @@ module gsl_retry_tx
   logic [VC_W-1:0]                      sdf_vc_r;
   logic [FRAME_LEN_W-1:0]               sdf_len_r;
   logic                                 nack_received_r;
-  logic                                 nack_ignored_r;
+  logic [2:0]                           nack_ignored_r;
+  logic [2:0]                           nack_ignored_count;
   logic                                 frame_resent_r;
   logic                                 ecc_single_r;
   logic                                 ecc_double_r;
@@ -354,41 +380,64 @@ module gsl_retry_tx
 
   assign pop_slot = pop_seq[SLOT_W-1:0];
 
-  // Fill the slot of the oldest granted frame. A broadcast grant streams its SBF word
-  // first, which is kept in the slot flops and not in the RAM. The frame ends after the
-  // granted number of data words, and the last flag is only checked.
-  assign fill_pending   = fill_seq_r != next_seq_r;
-  assign fill_slot      = fill_seq_r[SLOT_W-1:0];
-  assign fill_take      = i_fill_valid && fill_pending && !i_restart;
-  assign fill_is_header = slot_bcast_r[fill_slot] && !fill_header_r;
-  assign ram_we         = fill_take && !fill_is_header;
-  assign ram_waddr      = {fill_slot, fill_count_r[SLOT_WORD_W-1:0]};
+  // Cancel the newest grant on a tick when its START has not been taken and the next
+  // schedule slot excludes its VC. Only the newest grant can be waiting, because the MAC
+  // grants again only once every granted frame has started.
+  assign newest_seq     = next_seq_r - 1'b1;
+  assign newest_slot    = newest_seq[SLOT_W-1:0];
+  assign newest_waiting = next_seq_r != high_r + 1'b1;
+  assign cancel         = i_tick && newest_waiting && !slot_bcast_r[newest_slot] &&
+                          !i_next_slot_mask[slot_field_r[newest_slot][VC_W-1:0]] &&
+                          !pop_first_start && !i_restart;
+
+  // Fill the slot of the oldest granted frame. The frame ends after the granted number
+  // of data words, and the last flag is only checked. A cancel rewinds the fill side to
+  // the cancelled frame, so its fill word in the cycle of the cancel is dropped and later
+  // ones find no frame pending.
+  assign fill_pending = fill_seq_r != next_seq_r;
+  assign fill_slot    = fill_seq_r[SLOT_W-1:0];
+  assign fill_drop    = cancel && (fill_seq_r == newest_seq);
+  assign fill_take    = i_fill_valid && fill_pending && !i_restart && !fill_drop;
+  assign ram_we       = fill_take;
+  assign ram_waddr    = {fill_slot, fill_count_r[SLOT_WORD_W-1:0]};
+
+  // Store the packet end of each word outside the code word, in three copies, so the end
+  // of a word that turns out uncorrectable is still known
+  always_comb begin
+    fill_end = 1'b0;
+    for (int b = 0; b < BYTES_PER_WORD; b++) begin
+      if (i_fill_word.k[b] && (i_fill_word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) fill_end = 1'b1;
+    end
+  end
+
+  assign ram_wdata = {{END_COPIES{fill_end}}, fill_codeword};
 
   always_comb begin
-    fill_seq_nxt    = fill_seq_r;
-    fill_count_nxt  = fill_count_r;
-    fill_header_nxt = fill_header_r;
+    fill_seq_nxt   = fill_seq_r;
+    fill_count_nxt = fill_count_r;
     if (i_restart) begin
-      fill_seq_nxt    = '0;
-      fill_count_nxt  = '0;
-      fill_header_nxt = 1'b0;
-    end else if (fill_take && fill_is_header) begin
-      fill_header_nxt = 1'b1;
+      fill_seq_nxt   = '0;
+      fill_count_nxt = '0;
+    end else if (cancel && ((fill_seq_r == newest_seq) || !fill_pending)) begin
+      fill_seq_nxt   = newest_seq;
+      fill_count_nxt = '0;
     end else if (fill_take) begin
       if (fill_count_r + 1'b1 >= slot_len_r[fill_slot]) begin
-        fill_seq_nxt    = fill_seq_r + 1'b1;
-        fill_count_nxt  = '0;
-        fill_header_nxt = 1'b0;
+        fill_seq_nxt   = fill_seq_r + 1'b1;
+        fill_count_nxt = '0;
       end else begin
         fill_count_nxt = fill_count_r + 1'b1;
       end
     end
   end
 
-  // Allocate at grant, capture a broadcast header, free at release
+  // Allocate at grant, free at release or cancel. A broadcast keeps its SBF field in
+  // the slot flops and only its two data words in the RAM.
   always_comb begin
-    logic [SLOT_W-1:0] grant_slot;
+    logic [SLOT_W-1:0]       grant_slot;
+    logic [CTRL_FIELD_W-1:0] grant_field;
     grant_slot     = next_seq_r[SLOT_W-1:0];
+    grant_field    = i_grant_bcast ? CTRL_FIELD_W'(i_grant_bc_field) : CTRL_FIELD_W'(i_grant_vc);
     slot_valid_nxt = slot_valid_r & ~release_mask;
     slot_bcast_nxt = slot_bcast_r;
     slot_field_nxt = slot_field_r;
@@ -398,19 +447,16 @@ module gsl_retry_tx
     if (i_restart) begin
       slot_valid_nxt = '0;
       next_seq_nxt   = '0;
-    end else begin
-      if (fill_take && fill_is_header) begin
-        slot_field_nxt[fill_slot] = gsl_ctrl_field(i_fill_word);
-        slot_crc_nxt[fill_slot]   = start_crc(1'b1, gsl_ctrl_field(i_fill_word));
-      end
-      if (i_grant_valid) begin
-        slot_valid_nxt[grant_slot] = 1'b1;
-        slot_bcast_nxt[grant_slot] = i_grant_bcast;
-        slot_field_nxt[grant_slot] = CTRL_FIELD_W'(i_grant_vc);
-        slot_crc_nxt[grant_slot]   = start_crc(1'b0, CTRL_FIELD_W'(i_grant_vc));
-        slot_len_nxt[grant_slot]   = i_grant_len;
-        next_seq_nxt               = next_seq_r + 1'b1;
-      end
+    end else if (cancel) begin
+      slot_valid_nxt[newest_slot] = 1'b0;
+      next_seq_nxt                = newest_seq;
+    end else if (i_grant_valid) begin
+      slot_valid_nxt[grant_slot] = 1'b1;
+      slot_bcast_nxt[grant_slot] = i_grant_bcast;
+      slot_field_nxt[grant_slot] = grant_field;
+      slot_crc_nxt[grant_slot]   = start_crc(i_grant_bcast, grant_field);
+      slot_len_nxt[grant_slot]   = i_grant_bcast ? FRAME_LEN_W'(BC_FRAME_WORDS) : i_grant_len;
+      next_seq_nxt               = next_seq_r + 1'b1;
     end
   end
 
@@ -585,14 +631,12 @@ module gsl_retry_tx
       hold_r          <= '0;
       vc_hold_r       <= '0;
       slot_valid_r    <= '0;
-      fill_header_r   <= 1'b0;
     end else begin
       words_left_r    <= words_left_nxt;
       retry_pending_r <= retry_pending_nxt;
       hold_r          <= hold_nxt;
       vc_hold_r       <= vc_hold_nxt;
       slot_valid_r    <= slot_valid_nxt;
-      fill_header_r   <= fill_header_nxt;
     end
   end
 
@@ -602,6 +646,15 @@ module gsl_retry_tx
     slot_field_r <= slot_field_nxt;
     slot_crc_r   <= slot_crc_nxt;
     slot_len_r   <= slot_len_nxt;
+  end
+
+  // Count the NACKs of the cycle that are not taken
+  always_comb begin
+    nack_ignored_count = '0;
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      nack_ignored_count = nack_ignored_count +
+                           3'(nack_in_valid[src] && !(nack_take && nack_pick[src]));
+    end
   end
 
   // Event registers
@@ -615,10 +668,15 @@ module gsl_retry_tx
       sdf_vc_r        <= '0;
       sdf_len_r       <= '0;
       nack_received_r <= 1'b0;
-      nack_ignored_r  <= 1'b0;
+      nack_ignored_r  <= '0;
       frame_resent_r  <= 1'b0;
       ecc_single_r    <= 1'b0;
       ecc_double_r    <= 1'b0;
+      cancel_valid_r  <= 1'b0;
+      cancel_vc_r     <= '0;
+      wire_first_r    <= 1'b0;
+      bw_word_valid_r <= 1'b0;
+      bw_word_vc_r    <= '0;
     end else begin
       release_valid_r <= release_take && (release_count != '0);
       release_count_r <= release_take ? release_count : '0;
@@ -628,22 +686,27 @@ module gsl_retry_tx
       sdf_vc_r        <= slot_field_r[pop_slot][VC_W-1:0];
       sdf_len_r       <= slot_len_r[pop_slot];
       nack_received_r <= nack_take;
-      nack_ignored_r  <= |(nack_in_valid & ~(nack_take ? nack_pick : '0));
+      nack_ignored_r  <= nack_ignored_count;
       frame_resent_r  <= pop && (pop_kind == FI_START) && !pop_first;
       ecc_single_r    <= pop_ecc_single;
       ecc_double_r    <= pop_ecc_double;
+      cancel_valid_r  <= cancel;
+      cancel_vc_r     <= slot_field_r[newest_slot][VC_W-1:0];
+      if (pop && (pop_kind == FI_START)) wire_first_r <= pop_first;
+      bw_word_valid_r <= pop && (pop_kind == FI_DATA) && wire_first_r && !slot_bcast_r[pop_slot];
+      bw_word_vc_r    <= slot_field_r[pop_slot][VC_W-1:0];
     end
   end
 
   // Retry buffer with SECDED
   gsl_secded_enc u_enc (
     .i_data     (i_fill_word),
-    .o_codeword (ram_wdata)
+    .o_codeword (fill_codeword)
   );
 
   gsl_ram_1r1w #(
     .DEPTH (RETRY_DEPTH),
-    .WIDTH (CODEWORD_W)
+    .WIDTH (RAM_W)
   ) u_ram (
     .i_clk   (i_clk),
     .i_wr_en   (ram_we),
@@ -656,10 +719,12 @@ module gsl_retry_tx
 
   // Send side
   gsl_retry_tx_send #(
-    .DEPTH (FIFO_DEPTH)
+    .DEPTH      (FIFO_DEPTH),
+    .END_COPIES (END_COPIES)
   ) u_send (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
+    .i_restart        (i_restart),
     .i_flush          (flush),
     .i_flush_seq      (flush_seq),
     .i_load_start     (load_start),
@@ -679,6 +744,11 @@ module gsl_retry_tx
     .i_gen_first      (gen_first),
     .i_gen_holdable   (!slot_bcast_r[gen_slot]),
     .i_gen_vc         (slot_field_r[gen_slot][VC_W-1:0]),
+    .i_grant_valid    (i_grant_valid && !i_restart),
+    .i_grant_slot     (next_seq_r[SLOT_W-1:0]),
+    .i_cancel         (cancel),
+    .i_cancel_seq     (newest_seq),
+    .i_cancel_vc      (slot_field_r[newest_slot][VC_W-1:0]),
     .o_rd_en          (ram_re),
     .o_rd_addr        (ram_raddr),
     .i_rd_data        (ram_rdata),
@@ -705,6 +775,7 @@ module gsl_retry_tx
   assign o_retry_req      = retry_pending_r && (retry_only_r || head_start);
   assign o_retry_pol      = pol_r;
   assign o_last_sent      = {pol_r, last_sent_r};
+  assign o_nack_taken     = nack_take;
   assign o_grant_open     = i_link_up && (next_seq_r == high_r + 1'b1) &&
                             (words_left_r <= {1'b0, LOOKAHEAD});
   assign o_release_valid  = release_valid_r;
@@ -715,6 +786,10 @@ module gsl_retry_tx
   assign o_sdf_bcast      = sdf_bcast_r;
   assign o_sdf_vc         = sdf_vc_r;
   assign o_sdf_len        = sdf_len_r;
+  assign o_cancel_valid   = cancel_valid_r;
+  assign o_cancel_vc      = cancel_vc_r;
+  assign o_bw_word_valid  = bw_word_valid_r;
+  assign o_bw_word_vc     = bw_word_vc_r;
   assign o_polarity       = pol_r;
   assign o_outstanding    = (SLOT_W + 1)'(next_seq_r - acked_r - 1'b1);
   assign o_nack_received  = nack_received_r;
@@ -749,7 +824,7 @@ module gsl_retry_tx
 
   // Frame item and RETRY handshakes
   a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_frame_valid && !i_frame_ready && !flush && !i_resync && !i_resume_valid |=>
+    o_frame_valid && !i_frame_ready && !flush && !i_resync && !i_resume_valid && !cancel |=>
       o_frame_valid && $stable(o_frame_kind) && $stable(o_frame_word) && $stable(o_frame_seq));
 
   a_retry_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -777,6 +852,19 @@ module gsl_retry_tx
 
   a_retry_before_resend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_valid && i_frame_ready |-> !retry_pending_r);
+
+  // Tick cancel
+  a_tick_no_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel |-> !i_grant_valid);
+
+  a_cancel_returns_seq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel |=> (next_seq_r == $past(newest_seq)) && !slot_valid_r[$past(newest_slot)]);
+
+  a_cancel_no_fill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel |-> !(fill_take && (fill_seq_r == newest_seq)));
+
+  a_cancel_never_started : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel |-> (newest_seq - acked_r) > (high_r - acked_r));
 `endif
 
 endmodule

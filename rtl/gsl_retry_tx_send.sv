@@ -3,10 +3,12 @@
 module gsl_retry_tx_send
   import gsl_pkg::*;
 #(
-  parameter int unsigned DEPTH = 4
+  parameter int unsigned DEPTH      = 4,
+  parameter int unsigned END_COPIES = 3
 ) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
+  input  logic                    i_restart,
 
   // Restart point
   input  logic                    i_flush,
@@ -33,10 +35,17 @@ module gsl_retry_tx_send
   input  logic                    i_gen_holdable,
   input  logic [VC_W-1:0]         i_gen_vc,
 
+  // Slot of a new grant, and cancel of the newest grant
+  input  logic                    i_grant_valid,
+  input  logic [SLOT_W-1:0]       i_grant_slot,
+  input  logic                    i_cancel,
+  input  logic [SEQ_W-1:0]        i_cancel_seq,
+  input  logic [VC_W-1:0]         i_cancel_vc,
+
   // Retry buffer read port
-  output logic                    o_rd_en,
-  output logic [RETRY_ADDR_W-1:0] o_rd_addr,
-  input  logic [CODEWORD_W-1:0]   i_rd_data,
+  output logic                                 o_rd_en,
+  output logic [RETRY_ADDR_W-1:0]              o_rd_addr,
+  input  logic [CODEWORD_W+END_COPIES-1:0]     i_rd_data,
 
   // Frame items
   input  logic [NUM_VC-1:0]       i_vc_hold,
@@ -59,6 +68,7 @@ module gsl_retry_tx_send
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned KIND_W = $bits(gsl_frame_item_e);
   localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
+  localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
 
   // Generator, tripled because it points into the retry buffer
   logic [SEQ_W-1:0]         gen_seq_r;
@@ -93,6 +103,32 @@ module gsl_retry_tx_send
   logic                     decoder_valid;
   logic                     decode_single;
   logic                     decode_double;
+  logic [END_COPIES-1:0]    decode_end_copies_r;
+  logic                     decode_end_voted;
+  logic                     decoded_end;
+  logic                     data_end;
+  logic                     push_start_cut;
+
+  // Packet cut state. A VC stays cut from an uncorrectable word up to the word that
+  // holds the packet's real end, and each slot records the state its frame starts in.
+  logic                     ctx_bcast_r;
+  logic                     ctx_bcast_nxt;
+  logic [VC_W-1:0]          ctx_vc_r;
+  logic [VC_W-1:0]          ctx_vc_nxt;
+  logic                     ctx_cut_r;
+  logic                     ctx_cut_nxt;
+  logic [NUM_VC-1:0]        vc_cut_r;
+  logic [NUM_VC-1:0]        vc_cut_nxt;
+  logic [RETRY_SLOTS-1:0]   slot_known_r;
+  logic [RETRY_SLOTS-1:0]   slot_known_nxt;
+  logic [RETRY_SLOTS-1:0]   slot_cut_r;
+  logic [RETRY_SLOTS-1:0]   slot_cut_nxt;
+
+  // Cancel of the newest grant
+  logic                     cancel_gen;
+  logic                     cancel_read;
+  logic                     cancel_decode;
+  logic [COUNT_W-1:0]       count_kept;
 
   // Item FIFO, entry 0 is the head and drives the framer
   logic [COUNT_W-1:0]                     count_r;
@@ -121,9 +157,13 @@ module gsl_retry_tx_send
   assign gen_last_word = ({1'b0, gen_index_r} + 1'b1) >= i_gen_len;
 
   // Give the read port to the early read in its cycle
+  assign cancel_gen    = i_cancel && (gen_seq_r == i_cancel_seq);
+  assign cancel_read   = i_cancel && (read_seq_r == i_cancel_seq);
+  assign cancel_decode = i_cancel && (decode_seq_r == i_cancel_seq);
+
   always_comb begin
     issue = 1'b0;
-    if (space) begin
+    if (space && !cancel_gen) begin
       case (gen_kind_r)
         FI_START: issue = i_gen_exists && (i_gen_avail != '0);
         FI_DATA:  issue = ({1'b0, gen_index_r} < i_gen_avail) && !i_early_en;
@@ -152,6 +192,10 @@ module gsl_retry_tx_send
       end else if (i_load_start) begin
         gen_kind_nxt = FI_DATA;
       end
+    end else if (cancel_gen || (i_cancel && (gen_seq_r == i_cancel_seq + 1'b1))) begin
+      gen_seq_nxt   = i_cancel_seq;
+      gen_kind_nxt  = FI_START;
+      gen_index_nxt = '0;
     end else if (issue) begin
       case (gen_kind_r)
         FI_START: begin
@@ -208,24 +252,102 @@ module gsl_retry_tx_send
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_valid    (read_valid_r && (read_kind_r == FI_DATA)),
-    .i_codeword (i_rd_data),
+    .i_codeword (i_rd_data[CODEWORD_W-1:0]),
     .o_valid    (decoder_valid),
     .o_data     (decoded),
     .o_single   (decode_single),
     .o_double   (decode_double)
   );
 
+  // Find the packet end of a data word, from the stored copies when it is uncorrectable
+  always_comb begin
+    decoded_end = 1'b0;
+    for (int b = 0; b < BYTES_PER_WORD; b++) begin
+      if (decoded.k[b] && (decoded.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) decoded_end = 1'b1;
+    end
+  end
+
+  assign decode_end_voted = 32'($countones(decode_end_copies_r)) >= END_VOTES;
+  assign data_end         = decode_double ? decode_end_voted : decoded_end;
+
+  // Send an EEP word in place of an uncorrectable word and of every later word of its
+  // packet. The EEP ends the packet at the receiver, and each further EEP in byte 0 is
+  // an empty packet that the receiver drops.
   always_comb begin
     decode_item_word = decode_word_r;
-    if (decode_kind_r == FI_DATA) decode_item_word = decode_double ? EEP_WORD : decoded;
+    if (decode_kind_r == FI_DATA) begin
+      decode_item_word = decoded;
+      if (decode_double || (ctx_cut_r && !ctx_bcast_r)) decode_item_word = EEP_WORD;
+    end
+  end
+
+  // Track the cut through the frames of each VC in send order
+  assign push_start_cut = slot_known_r[decode_seq_r[SLOT_W-1:0]] ?
+                          slot_cut_r[decode_seq_r[SLOT_W-1:0]] : vc_cut_r[decode_vc_r];
+
+  always_comb begin
+    ctx_bcast_nxt  = ctx_bcast_r;
+    ctx_vc_nxt     = ctx_vc_r;
+    ctx_cut_nxt    = ctx_cut_r;
+    vc_cut_nxt     = vc_cut_r;
+    slot_known_nxt = slot_known_r;
+    slot_cut_nxt   = slot_cut_r;
+    if (i_grant_valid) slot_known_nxt[i_grant_slot] = 1'b0;
+
+    if (i_restart) begin
+      ctx_cut_nxt    = 1'b0;
+      vc_cut_nxt     = '0;
+      slot_known_nxt = '0;
+    end else if (i_flush) begin
+      // Load the context of a resent START, which skips the decode stage
+      if (i_load_start) begin
+        ctx_bcast_nxt = !i_load_holdable;
+        ctx_vc_nxt    = i_load_vc;
+        ctx_cut_nxt   = slot_cut_r[i_flush_seq[SLOT_W-1:0]] && i_load_holdable;
+      end
+    end else begin
+      // Undo the state that a cancelled frame left behind
+      if (i_cancel && slot_known_r[i_cancel_seq[SLOT_W-1:0]]) begin
+        vc_cut_nxt[i_cancel_vc] = slot_cut_r[i_cancel_seq[SLOT_W-1:0]];
+      end
+
+      if (push) begin
+        case (decode_kind_r)
+          FI_START: begin
+            ctx_bcast_nxt = !decode_holdable_r;
+            ctx_vc_nxt    = decode_vc_r;
+            ctx_cut_nxt   = push_start_cut && decode_holdable_r;
+            slot_known_nxt[decode_seq_r[SLOT_W-1:0]] = 1'b1;
+            slot_cut_nxt[decode_seq_r[SLOT_W-1:0]]   = push_start_cut;
+          end
+          FI_DATA: begin
+            if (!ctx_bcast_r) ctx_cut_nxt = (ctx_cut_r || decode_double) && !data_end;
+          end
+          default: begin
+            if (!ctx_bcast_r) vc_cut_nxt[ctx_vc_r] = ctx_cut_r;
+          end
+        endcase
+      end
+    end
   end
 
   // Present the FIFO head only
   assign head_valid    = count_r != '0;
   assign o_frame_valid = head_valid && !(fifo_holdable_r[0] && i_vc_hold[fifo_vc_r[0]]);
   assign pop           = o_frame_valid && i_frame_ready;
-  assign push          = decode_valid_r;
-  assign count_after_pop = count_r - COUNT_W'(pop);
+  assign push          = decode_valid_r && !cancel_decode;
+
+  // Keep the entries ahead of the cancelled frame, which are the oldest ones
+  always_comb begin
+    count_kept = count_r;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (i_cancel && (COUNT_W'(entry) < count_r) && (fifo_seq_r[entry] == i_cancel_seq)) begin
+        count_kept = COUNT_W'(entry);
+      end
+    end
+  end
+
+  assign count_after_pop = count_kept - COUNT_W'(pop);
 
   // Shift out the head, append the decode stage, or restart after a flush
   always_comb begin
@@ -280,10 +402,23 @@ module gsl_retry_tx_send
       read_valid_r   <= 1'b0;
       decode_valid_r <= 1'b0;
       count_r        <= '0;
+      ctx_bcast_r    <= 1'b0;
+      ctx_vc_r       <= '0;
+      ctx_cut_r      <= 1'b0;
+      vc_cut_r       <= '0;
+      slot_known_r   <= '0;
+      slot_cut_r     <= '0;
     end else begin
       read_valid_r   <= read_valid_nxt;
       decode_valid_r <= read_valid_r && !i_flush;
+      if (cancel_read) decode_valid_r <= 1'b0;
       count_r        <= count_nxt;
+      ctx_bcast_r    <= ctx_bcast_nxt;
+      ctx_vc_r       <= ctx_vc_nxt;
+      ctx_cut_r      <= ctx_cut_nxt;
+      vc_cut_r       <= vc_cut_nxt;
+      slot_known_r   <= slot_known_nxt;
+      slot_cut_r     <= slot_cut_nxt;
     end
   end
 
@@ -303,6 +438,7 @@ module gsl_retry_tx_send
     read_word_r       <= i_gen_start_word;
     read_vc_r         <= i_gen_vc;
     decode_kind_r     <= read_kind_r;
+    decode_end_copies_r <= i_rd_data[CODEWORD_W+:END_COPIES];
     decode_seq_r      <= read_seq_r;
     decode_first_r    <= read_first_r;
     decode_word_r     <= read_word_r;
@@ -339,11 +475,28 @@ module gsl_retry_tx_send
     decode_valid_r && (decode_kind_r == FI_DATA) |-> decoder_valid);
 
   a_head_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && !pop && !i_flush |=>
+    head_valid && !pop && !i_flush && !i_cancel |=>
       head_valid && $stable(fifo_kind_r[0]) && $stable(fifo_word_r[0]) && $stable(fifo_seq_r[0]));
 
   a_early_word_loaded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_word0 |-> i_flush && i_load_start && i_early_en);
+
+  // A cancelled frame has never been taken, and none of its items is left behind
+  a_cancel_not_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cancel |-> !(pop && (fifo_seq_r[0] == i_cancel_seq)));
+
+  a_cancel_leaves_nothing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cancel && !i_flush && !i_restart |=>
+      !(head_valid && (fifo_seq_r[0] == $past(i_cancel_seq))) &&
+      !(read_valid_r && (read_seq_r == $past(i_cancel_seq))) &&
+      !(decode_valid_r && (decode_seq_r == $past(i_cancel_seq))));
+
+  a_cut_only_data_frames : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctx_bcast_r |-> !ctx_cut_r);
+
+  // A resent START loaded at a flush always belongs to a frame whose START has been decoded
+  a_load_cut_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush && i_load_start && !i_restart |-> slot_known_r[i_flush_seq[SLOT_W-1:0]]);
 `endif
 
 endmodule

@@ -62,6 +62,8 @@ module tb_framer;
     bit                      crc_error;
     bit                      structure_error;
     bit                      ctrl_crc_error;
+    logic [63:0]             bc_data;
+    logic [11:0]             bc_field;
   } expect_t;
 
   class frame_c;
@@ -70,6 +72,7 @@ module tb_framer;
     logic [VC_W-1:0]        vc;
     logic [CTRL_FIELD_W-1:0] bfield;
     logic [SEQ_FIELD_W-1:0] seq;
+    bit                     resent;
     gsl_word_t              data[$];
   endclass
 
@@ -91,6 +94,8 @@ module tb_framer;
   logic                    link_up;
   logic                    pull;
   gsl_word_t               fr_word;
+  logic                    busy;
+  logic                    nack_taken;
   logic                    f_valid;
   gsl_frame_item_e         f_kind;
   gsl_word_t               f_word;
@@ -128,6 +133,8 @@ module tb_framer;
   logic [SEQ_FIELD_W-1:0]  o_frame_seq;
   logic [VC_W-1:0]         o_frame_vc;
   logic                    o_frame_bcast;
+  logic [63:0]             o_bc_data;
+  logic [11:0]             o_bc_field;
   logic                    o_rx_error;
   logic                    o_sif_valid;
   logic [SEQ_FIELD_W-1:0]  o_sif_seq;
@@ -152,11 +159,13 @@ module tb_framer;
     .i_link_up     (link_up),
     .i_pull        (pull),
     .o_word        (fr_word),
+    .o_busy        (busy),
     .i_frame_valid (f_valid),
     .i_frame_kind  (f_kind),
     .i_frame_word  (f_word),
     .i_frame_seq   (f_seq),
     .o_frame_ready (f_ready),
+    .i_nack_taken  (nack_taken),
     .i_retry_req   (retry_req),
     .i_retry_pol   (retry_pol),
     .o_retry_sent  (retry_sent),
@@ -193,6 +202,8 @@ module tb_framer;
     .o_frame_seq             (o_frame_seq),
     .o_frame_vc              (o_frame_vc),
     .o_frame_bcast           (o_frame_bcast),
+    .o_bc_data               (o_bc_data),
+    .o_bc_field              (o_bc_field),
     .o_rx_error              (o_rx_error),
     .o_sif_valid             (o_sif_valid),
     .o_sif_seq               (o_sif_seq),
@@ -264,6 +275,11 @@ module tb_framer;
   int          ack_moved;
   int          nack_withdrawn;
   int          last_progress_cycle;
+  int          nack_gaps;
+  int          sif_blocked;
+  int          busy_pulls;
+  int          bcast_checked;
+  int          bcast_resent;
 
   function automatic void fail(input string msg);
     $display("FAIL: cycle %0d phase %s: %s", cycle, phase, msg);
@@ -417,6 +433,10 @@ module tb_framer;
   bit        presented;
   int        max_gap;
 
+  // A processed NACK withdraws the frame items and asks for RETRY a few cycles later
+  int        nack_wait;
+  frame_c    nack_pick;
+
   // Control requesters
   int        rate_nack;
   int        rate_ack;
@@ -468,7 +488,12 @@ module tb_framer;
         default: len = $urandom_range(64, 1);
       endcase
     end
-    for (int i = 0; i < len; i++) frame.data.push_back(random_data());
+    for (int i = 0; i < len; i++) begin
+      gsl_word_t word;
+      word = random_data();
+      if (frame.bcast) word = {4'b0000, word.d};
+      frame.data.push_back(word);
+    end
     frame.seq = {retry_pol_state, next_seq};
     next_seq++;
     return frame;
@@ -482,6 +507,7 @@ module tb_framer;
     copy.vc = frame.vc;
     copy.bfield = frame.bfield;
     copy.seq = {retry_pol_state, frame.seq[6:0]};
+    copy.resent = 1'b1;
     copy.data = frame.data;
     return copy;
   endfunction
@@ -491,6 +517,7 @@ module tb_framer;
     cur_idx = 0;
     gap = 0;
     resend_wait = 1'b0;
+    nack_wait = -1;
     history.delete();
     stall = 1'b0;
     presented = 1'b0;
@@ -541,6 +568,7 @@ module tb_framer;
       ack_req    = 1'b0;
       fct_req    = 1'b0;
       init_req   = 1'b0;
+      nack_taken = 1'b0;
     end else begin
       if (retry_drop) retry_req = 1'b0;
       if (nack_drop) begin
@@ -578,33 +606,46 @@ module tb_framer;
       end
 
       // Link down abandons the frame on the interface
+      nack_taken = 1'b0;
       if (!link_up) begin
         cur = null;
         retry_req = 1'b0;
         resend_wait = 1'b0;
+        nack_wait = -1;
       end
 
-      // Retry with the resent START already on the interface
-      if (link_up && retries_on && !retry_req && !resend_wait && history.size() > 0 &&
-          $urandom_range(299, 0) == 0) begin
-        frame_c pick;
-        retry_pol_state = !retry_pol_state;
-        if (cur != null && $urandom_range(1, 0) == 0) begin
-          pick = cur;
-        end else begin
-          pick = history[$urandom_range(history.size() - 1, 0)];
-        end
-        cur = resend_copy(pick);
+      // Withdraw the items in the cycle after a processed NACK, then put up the resent
+      // START with its RETRY request up to six cycles later
+      if (nack_wait == 0) begin
+        cur = resend_copy(nack_pick);
         cur_idx = 0;
         presented = 1'b0;
         retry_req = 1'b1;
         retry_pol = retry_pol_state;
         resend_wait = 1'b1;
+        nack_wait = -1;
         retries++;
+      end else if (nack_wait > 0) begin
+        cur = null;
+        nack_wait--;
+      end
+
+      if (link_up && retries_on && !retry_req && !resend_wait && nack_wait < 0 &&
+          history.size() > 0 && $urandom_range(299, 0) == 0) begin
+        bit bcast_only;
+        retry_pol_state = !retry_pol_state;
+        bcast_only = ($urandom_range(3, 0) == 0);
+        nack_pick = null;
+        if (cur != null && $urandom_range(1, 0) == 0) nack_pick = cur;
+        if (bcast_only) foreach (history[i]) if (history[i].bcast) nack_pick = history[i];
+        if (nack_pick == null) nack_pick = history[$urandom_range(history.size() - 1, 0)];
+        nack_taken = 1'b1;
+        nack_wait = $urandom_range(6, 0);
+        nack_gaps++;
       end
 
       // Next frame after a gap
-      if (cur == null && link_up && source_on) begin
+      if (cur == null && link_up && source_on && nack_wait < 0) begin
         if (gap > 0) begin
           gap--;
         end else begin
@@ -680,6 +721,7 @@ module tb_framer;
   bit          m_idle_open;
   int          m_idle_count;
   logic [15:0] m_crc;
+  bit          m_retry_owed;
 
   function automatic void model_framer_reset();
     m_word = ref_ctrl(4'd0, 12'h000);
@@ -688,6 +730,7 @@ module tb_framer;
     m_idle_open = 1'b0;
     m_idle_count = 0;
     m_crc = 16'hFFFF;
+    m_retry_owed = 1'b0;
   endfunction
 
   function automatic tag_e model_select();
@@ -716,6 +759,7 @@ module tb_framer;
   int          w_idle_count;
   logic [15:0] w_crc;
   bit          w_crc_on;
+  bit          w_retry_owed;
 
   // Check the rules on each word as the framer chooses it
   function automatic void wire_monitor(input gsl_word_t word, input tag_e tag);
@@ -734,6 +778,9 @@ module tb_framer;
 
     if (w_after_retry && tag != T_START) fail("RETRY not followed by START");
     w_after_retry = (tag == T_RETRY);
+    if (is_ctrl && kind == 4'd3 && w_retry_owed)
+      fail("SIF sent between a processed NACK and its RETRY");
+    if (tag == T_RETRY || !link_up) w_retry_owed = 1'b0;
 
     case (tag)
       T_START: begin
@@ -764,20 +811,20 @@ module tb_framer;
         if (!link_up) begin
           // IDLE words only before link-up
         end else if (kind == 4'd3) begin
-          if (w_idle_open && w_idle_count != SIF_INTERVAL_WORDS) begin
+          if (w_idle_open && w_idle_count < SIF_INTERVAL_WORDS) begin
             fail($sformatf("SIF after %0d IDLE words", w_idle_count));
           end
           w_idle_open = 1'b1;
           w_idle_count = 0;
           sif_seen++;
         end else begin
-          if (!w_idle_open) fail("idle frame without SIF");
-          w_idle_count++;
-          if (w_idle_count > SIF_INTERVAL_WORDS) fail("no SIF after 64 IDLE words");
+          if (!w_idle_open && !w_retry_owed) fail("idle frame without SIF");
+          if (w_idle_open && w_idle_count < SIF_INTERVAL_WORDS) w_idle_count++;
+          else if (!w_retry_owed) fail("no SIF after 64 IDLE words");
         end
       end
       T_FILL: begin
-        if (!underrun_on) fail("IDLE inside a frame without an underrun");
+        if (!underrun_on && !w_retry_owed) fail("IDLE inside a frame without an underrun");
         idle_in_frame++;
       end
       default: begin
@@ -798,6 +845,9 @@ module tb_framer;
     exp_ready = pull && (sel inside {T_START, T_DATA, T_END});
     if (f_ready !== exp_ready) fail($sformatf("frame ready %b, expected %b", f_ready, exp_ready));
     if (retry_sent !== (pull && sel == T_RETRY)) fail("retry sent pulse");
+    if (busy !== (pull && !(m_last_tag inside {T_SIF, T_FILL})))
+      fail($sformatf("busy %b for a word chosen as %s", busy, m_last_tag.name()));
+    if (busy) busy_pulls++;
     if (nack_sent !== (pull && sel == T_NACK)) fail("NACK sent pulse");
     if (ack_sent !== (pull && sel == T_ACK)) fail("ACK sent pulse");
     if (fct_sent !== (pull && sel == T_FCT)) fail("FCT sent pulse");
@@ -836,14 +886,20 @@ module tb_framer;
           if (!link_up) begin
             next = ref_ctrl(4'd0, 12'h0);
             m_idle_count = 0;
+            m_idle_open = 1'b0;
+          end else if (m_retry_owed || nack_taken) begin
+            // Hold back SIF from a processed NACK until its RETRY has gone
+            next = ref_ctrl(4'd0, 12'h0);
+            if (m_idle_open && m_idle_count < SIF_INTERVAL_WORDS) m_idle_count++;
+            if (!m_idle_open || m_idle_count == SIF_INTERVAL_WORDS) sif_blocked++;
           end else if (!m_idle_open || m_idle_count == SIF_INTERVAL_WORDS) begin
             next = ref_ctrl(4'd3, {4'b0, last_sent});
             m_idle_count = 0;
+            m_idle_open = 1'b1;
           end else begin
             next = ref_ctrl(4'd0, 12'h0);
             m_idle_count++;
           end
-          m_idle_open = link_up;
         end
       endcase
 
@@ -852,13 +908,16 @@ module tb_framer;
       wire_take(fr_word);
       m_word = next;
       m_last_tag = sel;
+      if (sel == T_RETRY) m_retry_owed = 1'b0;
       if (sel inside {T_RETRY, T_NACK, T_ACK, T_FCT, T_INIT}) ctrl_sent[sel]++;
     end
+    if (nack_taken) m_retry_owed = 1'b1;
     if (!link_up) begin
       m_in_frame = 1'b0;
       m_resend_due = 1'b0;
       m_idle_open = 1'b0;
       m_idle_count = 0;
+      m_retry_owed = 1'b0;
       w_in_frame = 1'b0;
       w_after_retry = 1'b0;
     end
@@ -935,6 +994,8 @@ module tb_framer;
   logic [VC_W-1:0] e_vc;
   bit          e_bcast;
   logic [15:0] e_crc;
+  logic [63:0] e_bc_data;
+  logic [11:0] e_bc_field;
 
   // Word sampled by the deframer, and its expected results one cycle later, so the
   // outputs are compared two cycles after the word was delivered
@@ -1021,6 +1082,7 @@ module tb_framer;
           e.abort = !e_bcast;
           e_state = E_SKIP;
         end else begin
+          if (e_bcast) e_bc_data[32*e_count+:32] = word.d;
           e_count++;
           e_crc = ref_crc16_word(e_crc, word);
           e.wr = !e_bcast;
@@ -1038,6 +1100,8 @@ module tb_framer;
         crc_ok = ref_crc16_word(e_crc, ref_end(word.d[15:8], 16'h0)) == word.d[31:16];
         e.frame_end = 1'b1;
         e.ok = length_ok && crc_ok;
+        e.bc_data = e_bc_data;
+        e.bc_field = e_bc_field;
         e.crc_error = !crc_ok;
         e.structure_error = !length_ok;
       end else if (e_state == E_IDLE) begin
@@ -1057,6 +1121,7 @@ module tb_framer;
             e_state = E_FRAME;
             e_count = 0;
             e_bcast = (kind == 4'd2);
+            if (e_bcast) e_bc_field = field;
             e.bcast = e_bcast;
             if (!e_bcast) e_vc = field[2:0];
             e.vc = e_vc;
@@ -1117,6 +1182,12 @@ module tb_framer;
       fail($sformatf("frame end ok %b seq %h bcast %b, expected %b %h %b", o_frame_ok,
                      o_frame_seq, o_frame_bcast, e.ok, e.seq, e.bcast));
     end
+    if (e.frame_end && e.ok && e.bcast) begin
+      if (o_bc_data !== e.bc_data || o_bc_field !== e.bc_field)
+        fail($sformatf("broadcast data %h field %h, expected %h %h", o_bc_data, o_bc_field,
+                       e.bc_data, e.bc_field));
+      bcast_checked++;
+    end
     if (e.sif && o_sif_seq !== e.field[7:0]) fail("SIF field");
     if (e.retry && o_retry_pol !== e.field[0]) fail("RETRY field");
     if (e.ack && o_ack_seq !== e.field[7:0]) fail("ACK field");
@@ -1153,8 +1224,11 @@ module tb_framer;
         frame_c frame;
         frame = wire_frames[wire_match++];
         if (frame.bcast == o_frame_bcast && frame.seq == o_frame_seq &&
-            (o_frame_bcast || (col_open && frame.vc == col_vc && same_words(frame.data)))) begin
+            (o_frame_bcast ? (o_bc_field == frame.bfield &&
+                              o_bc_data == {frame.data[1].d, frame.data[0].d}) :
+                             (col_open && frame.vc == col_vc && same_words(frame.data)))) begin
           found = 1'b1;
+          if (frame.bcast && frame.resent) bcast_resent++;
         end
       end
       // A lost word that leaves the CRC-16 unchanged cannot be detected by design
@@ -1230,6 +1304,7 @@ module tb_framer;
       if (d_valid) delivered++;
 
       // Framer reference
+      if (nack_taken) w_retry_owed = 1'b1;
       model_framer_step();
 
       // Source bookkeeping
@@ -1397,6 +1472,14 @@ module tb_framer;
     d_error = 1'b0;
     capture_on = 1'b0;
     last_progress_cycle = 0;
+    nack_taken = 1'b0;
+    nack_wait = -1;
+    nack_gaps = 0;
+    sif_blocked = 0;
+    busy_pulls = 0;
+    bcast_checked = 0;
+    bcast_resent = 0;
+    w_retry_owed = 1'b0;
 
     check_crc_units();
 
@@ -1513,6 +1596,12 @@ module tb_framer;
     if (chan.size() > 0) fail("channel not drained");
     if (ack_moved == 0 || nack_withdrawn == 0) fail("no waiting ACK moved or NACK withdrawn");
     report("final");
+    $display("[%0d] %0d processed NACKs, %0d SIFs held back until RETRY, %0d busy pulls",
+             cycle, nack_gaps, sif_blocked, busy_pulls);
+    $display("[%0d] %0d broadcast frames checked at the deframer, %0d resent broadcasts accepted",
+             cycle, bcast_checked, bcast_resent);
+    if (sif_blocked == 0) fail("no SIF fell due between a processed NACK and its RETRY");
+    if (bcast_resent == 0) fail("no resent broadcast frame accepted");
     $display("PASS: tb_framer");
     $finish;
   end

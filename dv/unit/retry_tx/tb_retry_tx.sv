@@ -30,6 +30,7 @@ module tb_retry_tx;
   logic                                  grant_bcast;
   logic [VC_W-1:0]                       grant_vc;
   logic [FRAME_LEN_W-1:0]                grant_len;
+  logic [BC_USER_W-1:0]                  grant_bc_field;
   logic                                  fill_valid;
   gsl_word_t                             fill_word;
   logic                                  fill_last;
@@ -39,6 +40,8 @@ module tb_retry_tx;
   logic [SEQ_FIELD_W-1:0]                nack_field;
   logic [NUM_LANES-1:0]                  fast_nack_valid;
   logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] fast_nack_field;
+  logic                                  tick;
+  logic [NUM_VC-1:0]                     next_slot_mask;
   logic                                  frame_valid;
   gsl_frame_item_e                       frame_kind;
   gsl_word_t                             frame_word;
@@ -48,6 +51,7 @@ module tb_retry_tx;
   logic                                  retry_pol;
   logic                                  retry_sent;
   logic [SEQ_FIELD_W-1:0]                last_sent;
+  logic                                  nack_taken;
   logic                                  grant_open;
   logic                                  release_valid;
   logic [SLOT_W:0]                       release_count;
@@ -57,10 +61,14 @@ module tb_retry_tx;
   logic                                  sdf_bcast;
   logic [VC_W-1:0]                       sdf_vc;
   logic [FRAME_LEN_W-1:0]                sdf_len;
+  logic                                  cancel_valid;
+  logic [VC_W-1:0]                       cancel_vc;
+  logic                                  bw_word_valid;
+  logic [VC_W-1:0]                       bw_word_vc;
   logic                                  polarity;
   logic [SLOT_W:0]                       outstanding;
   logic                                  nack_received;
-  logic                                  nack_ignored;
+  logic [2:0]                            nack_ignored;
   logic                                  frame_resent;
   logic                                  ecc_single;
   logic                                  ecc_double;
@@ -78,6 +86,7 @@ module tb_retry_tx;
     .i_grant_bcast     (grant_bcast),
     .i_grant_vc        (grant_vc),
     .i_grant_len       (grant_len),
+    .i_grant_bc_field  (grant_bc_field),
     .i_fill_valid      (fill_valid),
     .i_fill_word       (fill_word),
     .i_fill_last       (fill_last),
@@ -87,6 +96,8 @@ module tb_retry_tx;
     .i_nack_field      (nack_field),
     .i_fast_nack_valid (fast_nack_valid),
     .i_fast_nack_field (fast_nack_field),
+    .i_tick            (tick),
+    .i_next_slot_mask  (next_slot_mask),
     .o_frame_valid     (frame_valid),
     .o_frame_kind      (frame_kind),
     .o_frame_word      (frame_word),
@@ -96,6 +107,7 @@ module tb_retry_tx;
     .o_retry_pol       (retry_pol),
     .i_retry_sent      (retry_sent),
     .o_last_sent       (last_sent),
+    .o_nack_taken      (nack_taken),
     .o_grant_open      (grant_open),
     .o_release_valid   (release_valid),
     .o_release_count   (release_count),
@@ -105,6 +117,10 @@ module tb_retry_tx;
     .o_sdf_bcast       (sdf_bcast),
     .o_sdf_vc          (sdf_vc),
     .o_sdf_len         (sdf_len),
+    .o_cancel_valid    (cancel_valid),
+    .o_cancel_vc       (cancel_vc),
+    .o_bw_word_valid   (bw_word_valid),
+    .o_bw_word_vc      (bw_word_vc),
     .o_polarity        (polarity),
     .o_outstanding     (outstanding),
     .o_nack_received   (nack_received),
@@ -156,6 +172,10 @@ module tb_retry_tx;
   int             bank_index;
   int             bank_header;
   int             bank_wait;
+  bit             bank_stray;
+  gsl_word_t      stray_word;
+  bit             stray_last;
+  int             strays;
 
   // Framer model
   int             lanes;
@@ -219,6 +239,51 @@ module tb_retry_tx;
   int             loss_per_mille;
   int             stale_acks;
   int             nacks_delivered;
+
+  // Packet mode, in which frames carry whole packets and the partner's VC receive side is
+  // modelled from the specification's packet rules
+  bit             pkt_mode;
+  int             pkt_plan[NUM_VC][$];
+  int             pkt_left[NUM_VC];
+  int             pkt_next[NUM_VC];
+  int             word_pkt[MAX_FRAMES][MAX_FRAME_WORDS];
+  int             word_pos[MAX_FRAMES][MAX_FRAME_WORDS];
+  int             exp_len[NUM_VC][$];
+  bit             exp_err[NUM_VC][$];
+  int unsigned    exp_hash[NUM_VC][$];
+  int             exp_number[NUM_VC][$];
+  bit             exp_cut[NUM_VC][$];
+  int             rx_len[NUM_VC];
+  int unsigned    rx_hash[NUM_VC];
+  bit             rx_open[NUM_VC];
+  int             rx_got_len[NUM_VC][$];
+  bit             rx_got_err[NUM_VC][$];
+  int unsigned    rx_got_hash[NUM_VC][$];
+  int             rx_empty;
+
+  // Polarity in the previous cycle
+  bit             prev_polarity;
+  bit             prev_relink;
+
+  // Tick model
+  int             tick_delay;
+  int             tick_due;
+  int             tick_rate;
+  bit             tb_cancel_due;
+  int             tb_cancel_vc;
+  int             cancels;
+  int             ticks_sent;
+
+  // Bandwidth words expected in the next cycle
+  bit             wire_first;
+  bit             wire_bcast;
+  int             wire_vc;
+  int             wire_id;
+  int             wire_index;
+  bit             bw_due;
+  int             bw_due_vc;
+  int             bw_words;
+  int             bcast_resends;
 
   // Sender-side bookkeeping
   bit [SEQ_W-1:0] tb_acked;
@@ -329,6 +394,151 @@ module tb_retry_tx;
     p_in_frame     = 1'b0;
   endtask
 
+  function automatic int unsigned hash_byte(input int unsigned hash, input bit [7:0] value);
+    return (hash * 32'd16777619) ^ 32'(value);
+  endfunction
+
+  // Make the next data word of a VC's packet stream. The last word of a packet holds two
+  // bytes, EOP and FILL.
+  function automatic gsl_word_t packet_word(input int vc, input int id, input int index);
+    gsl_word_t word;
+    if (pkt_left[vc] == 0) begin
+      pkt_left[vc] = (pkt_plan[vc].size() != 0) ? pkt_plan[vc].pop_front() :
+                     int'($urandom_range(1, 90));
+      exp_len[vc].push_back(0);
+      exp_err[vc].push_back(1'b0);
+      exp_hash[vc].push_back(32'd2166136261);
+      exp_number[vc].push_back(pkt_next[vc]);
+      exp_cut[vc].push_back(1'b0);
+      pkt_next[vc]++;
+    end
+    word_pkt[id][index] = pkt_next[vc] - 1;
+    word_pos[id][index] = exp_len[vc][$] / 4;
+    if (pkt_left[vc] == 1) begin
+      word.k = 4'b1100;
+      word.d = {CODE_FILL, CODE_EOP, 8'(index), 8'(id)};
+    end else begin
+      word.k = 4'b0000;
+      word.d = {8'($urandom_range(0, 255)), 8'(vc), 8'(index), 8'(id)};
+    end
+    if (!exp_cut[vc][$]) begin
+      exp_len[vc][$] += (pkt_left[vc] == 1) ? 2 : 4;
+      for (int b = 0; b < ((pkt_left[vc] == 1) ? 2 : 4); b++)
+        exp_hash[vc][$] = hash_byte(exp_hash[vc][$], word.d[8*b+:8]);
+    end
+    pkt_left[vc]--;
+    return word;
+  endfunction
+
+  // Expect the packet of an uncorrectable word to end with EEP after the words before it.
+  // A packet whose first word is lost is dropped as empty.
+  task automatic expect_cut(input int id, input int index);
+    int vc;
+    int number;
+    vc = frame_vc[id];
+    number = word_pkt[id][index];
+    foreach (exp_number[vc][i]) begin
+      if (exp_number[vc][i] == number) begin
+        int keep;
+        keep = 4 * word_pos[id][index];
+        exp_cut[vc][i] = 1'b1;
+        if (keep == 0) begin
+          exp_len[vc][i] = -1;
+        end else begin
+          int unsigned hash;
+          hash = 32'd2166136261;
+          for (int w = 0; w < word_pos[id][index]; w++) begin
+            for (int b = 0; b < 4; b++) begin
+              int src_id;
+              int src_index;
+              src_id = id;
+              src_index = index - word_pos[id][index] + w;
+              while (src_index < 0) begin
+                src_id--;
+                while (frame_bcast[src_id] || frame_vc[src_id] != vc) src_id--;
+                src_index += frame_len[src_id];
+              end
+              hash = hash_byte(hash, frame_data[src_id][src_index].d[8*b+:8]);
+            end
+          end
+          exp_len[vc][i] = keep;
+          exp_err[vc][i] = 1'b1;
+          exp_hash[vc][i] = hash;
+        end
+        return;
+      end
+    end
+    fail($sformatf("no packet for frame %0d word %0d", id, index));
+  endtask
+
+  // Pass a word to the VC receive side. The first EOP or EEP ends a packet, and one in
+  // byte 0 of the word after a packet end is an empty packet, which is dropped.
+  task automatic rx_packet_word(input int vc, input gsl_word_t word);
+    int marker;
+    marker = -1;
+    for (int b = 3; b >= 0; b--)
+      if (word.k[b] && (word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) marker = b;
+    if (!rx_open[vc]) begin
+      rx_len[vc] = 0;
+      rx_hash[vc] = 32'd2166136261;
+    end
+    if (marker < 0) begin
+      if (word.k != 0) fail($sformatf("VC %0d word %h has a K code but no packet end", vc, word));
+      for (int b = 0; b < 4; b++) rx_hash[vc] = hash_byte(rx_hash[vc], word.d[8*b+:8]);
+      rx_len[vc] += 4;
+      rx_open[vc] = 1'b1;
+    end else if (marker == 0 && !rx_open[vc]) begin
+      rx_empty++;
+    end else begin
+      for (int b = 0; b < marker; b++) rx_hash[vc] = hash_byte(rx_hash[vc], word.d[8*b+:8]);
+      rx_got_len[vc].push_back(rx_len[vc] + marker);
+      rx_got_err[vc].push_back(word.d[8*marker+:8] == CODE_EEP);
+      rx_got_hash[vc].push_back(rx_hash[vc]);
+      rx_open[vc] = 1'b0;
+    end
+  endtask
+
+  // Compare the packets the partner's VC side delivered with the expected ones
+  task automatic check_packets(input string label);
+    int packets;
+    int cut;
+    packets = 0;
+    cut = 0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      while (rx_got_len[vc].size() != 0) begin
+        while (exp_len[vc].size() != 0 && exp_len[vc][0] < 0) begin
+          void'(exp_len[vc].pop_front());
+          void'(exp_err[vc].pop_front());
+          void'(exp_hash[vc].pop_front());
+          void'(exp_number[vc].pop_front());
+          void'(exp_cut[vc].pop_front());
+        end
+        if (exp_len[vc].size() == 0) begin
+          fail($sformatf("%s: VC %0d delivered an unexpected packet", label, vc));
+          break;
+        end
+        if (rx_got_len[vc][0] != exp_len[vc][0] || rx_got_err[vc][0] != exp_err[vc][0] ||
+            rx_got_hash[vc][0] != exp_hash[vc][0])
+          fail($sformatf("%s: VC %0d packet %0d has %0d bytes error %0b, expected %0d bytes error %0b%s",
+                         label, vc, exp_number[vc][0], rx_got_len[vc][0], rx_got_err[vc][0],
+                         exp_len[vc][0], exp_err[vc][0],
+                         rx_got_hash[vc][0] != exp_hash[vc][0] ? ", bytes differ" : ""));
+        if (exp_err[vc][0]) cut++;
+        packets++;
+        void'(rx_got_len[vc].pop_front());
+        void'(rx_got_err[vc].pop_front());
+        void'(rx_got_hash[vc].pop_front());
+        void'(exp_len[vc].pop_front());
+        void'(exp_err[vc].pop_front());
+        void'(exp_hash[vc].pop_front());
+        void'(exp_number[vc].pop_front());
+        void'(exp_cut[vc].pop_front());
+      end
+    end
+    expect_true(packets > 0, $sformatf("%s: %0d packets delivered as expected, %0d cut with EEP, %0d empty packets dropped",
+                                       label, packets, cut, rx_empty));
+  endtask
+
   // Check a frame the partner accepts against the grant record
   task automatic partner_deliver(input bit [SEQ_W-1:0] seq);
     int id;
@@ -342,6 +552,8 @@ module tb_retry_tx;
       fail($sformatf("frame %0d start word %h", id, p_start));
     if (p_words.size() != frame_len[id])
       fail($sformatf("frame %0d has %0d words, expected %0d", id, p_words.size(), frame_len[id]));
+    else if (pkt_mode && !frame_bcast[id])
+      foreach (p_words[i]) rx_packet_word(frame_vc[id], p_words[i]);
     else
       for (int i = 0; i < frame_len[id]; i++)
         if (p_words[i] !== frame_data[id][i]) fail($sformatf("frame %0d word %0d", id, i));
@@ -503,7 +715,39 @@ module tb_retry_tx;
         released += int'(release_count);
         if (seq_span(tb_acked, p_g) > RETRY_SLOTS) fail("released a frame not yet delivered");
       end
-      if (nack_ignored) nack_ignored_count++;
+      nack_ignored_count += int'(nack_ignored);
+
+      // Check that a processed NACK is reported in the cycle its polarity flip shows
+      if (nack_received && (polarity == prev_polarity))
+        fail("NACK reported as processed without a polarity flip");
+      if (!nack_received && (polarity != prev_polarity) && !prev_relink)
+        fail("polarity flipped without a processed NACK report");
+      prev_polarity = polarity;
+      prev_relink   = restart || resume_valid;
+
+      // Check the bandwidth word one cycle after a data word of a first transmission
+      if (bw_word_valid !== bw_due || (bw_due && (int'(bw_word_vc) != bw_due_vc)))
+        fail($sformatf("bandwidth word %0b VC %0d, expected %0b VC %0d", bw_word_valid,
+                       bw_word_vc, bw_due, bw_due_vc));
+      if (bw_word_valid) bw_words++;
+      bw_due = 1'b0;
+
+      // Check the cancel one cycle after the tick that the model says cancels
+      if (cancel_valid !== tb_cancel_due || (tb_cancel_due && (int'(cancel_vc) != tb_cancel_vc)))
+        fail($sformatf("cancel %0b VC %0d, expected %0b VC %0d", cancel_valid, cancel_vc,
+                       tb_cancel_due, tb_cancel_vc));
+      tb_cancel_due = 1'b0;
+      if (tick) begin
+        int newest;
+        newest = next_id - 1;
+        if (newest >= 0 && newest > (tb_high_valid ? seq_frame[tb_high] : -1) &&
+            !frame_bcast[newest] && !next_slot_mask[frame_vc[newest]] &&
+            !(pull && link_up && !retry_req && frame_valid && frame_kind == FI_START &&
+              seq_frame[7'(last_sent[6:0] + 1'b1)] == newest)) begin
+          tb_cancel_due = 1'b1;
+          tb_cancel_vc  = frame_vc[newest];
+        end
+      end
       if (nack_received) begin
         nack_received_count++;
         take_cycle          = cycle - 1;
@@ -573,6 +817,12 @@ module tb_retry_tx;
                 tb_high_valid = 1'b1;
               end
               tb_last_start     = seq;
+              wire_first        = first;
+              wire_id           = seq_frame[seq];
+              wire_index        = 0;
+              wire_bcast        = frame_bcast[wire_id];
+              if (wire_bcast && !first) bcast_resends++;
+              wire_vc           = frame_vc[wire_id];
               pending_sdf_check = 1'b1;
               pending_sdf_seq   = seq;
               pending_sdf_first = first;
@@ -584,6 +834,9 @@ module tb_retry_tx;
             end
             FI_DATA: begin
               if (!in_frame) fail("DATA outside a frame");
+              bw_due    = wire_first && !wire_bcast;
+              bw_due_vc = wire_vc;
+              wire_index++;
               partner_word(1, frame_word, '0);
             end
             default: begin
@@ -659,12 +912,41 @@ module tb_retry_tx;
         end
       end
 
+      // Tick a set number of cycles after a grant, or at random
+      tick = (cycle == tick_due) || (tick_rate > 0 && $urandom_range(0, tick_rate - 1) == 0);
+      if (tick) ticks_sent++;
+      if (tick_rate > 0) next_slot_mask = NUM_VC'($urandom_range(0, (1 << NUM_VC) - 1));
+
       // MAC model grants from its own free count
       grant_valid = 1'b0;
       grant_bcast = 1'b0;
       grant_vc    = '0;
       grant_len   = '0;
-      if (mac_enable && grant_open && mac_free > 0 && !restart && !resume_valid && link_up &&
+      grant_bc_field = '0;
+
+      // Return the slot, sequence number and frame of a cancelled grant
+      if (cancel_valid) begin
+        int id;
+        id = next_id - 1;
+        mac_free++;
+        cancels++;
+        seq_frame[7'(id)] = -1;
+        next_id--;
+        grants--;
+        // Let the bank send one more word of the cancelled frame now and then, as it may
+        if (bank_id == id) begin
+          bank_stray = (bank_wait == 0) && (bank_index < frame_len[id]) && ($urandom_range(0, 1) == 0);
+          if (bank_stray) begin
+            stray_word = frame_data[id][bank_index];
+            stray_last = bank_index == frame_len[id] - 1;
+            strays++;
+          end
+          bank_id = -1;
+        end
+        foreach (grant_queue[i]) if (grant_queue[i] == id) grant_queue.delete(i);
+        if (pkt_mode) fail("cancel in packet mode");
+      end
+      if (mac_enable && grant_open && mac_free > 0 && !restart && !resume_valid && link_up && !tick &&
           next_id < int'(MAX_FRAMES) && $urandom_range(0, 3) != 0) begin
         int id;
         int vc;
@@ -678,15 +960,21 @@ module tb_retry_tx;
         else frame_len[id] = int'($urandom_range(1, MAX_FRAME_WORDS));
         frame_field[id] = frame_bcast[id] ? 12'($urandom_range(0, 4095)) : 12'(vc);
         for (int i = 0; i < frame_len[id]; i++) begin
-          frame_data[id][i].k = 4'($urandom_range(0, 15)) & 4'b0001;
-          frame_data[id][i].d = {16'(id), 8'(i), 8'($urandom_range(0, 255))};
+          if (pkt_mode && !frame_bcast[id]) begin
+            frame_data[id][i] = packet_word(vc, id, i);
+          end else begin
+            frame_data[id][i].k = frame_bcast[id] ? 4'b0000 : 4'($urandom_range(0, 15)) & 4'b0001;
+            frame_data[id][i].d = {16'(id), 8'(i), 8'($urandom_range(0, 255))};
+          end
         end
         seq_frame[7'(id)] = id;
         grant_valid = 1'b1;
         grant_bcast = frame_bcast[id];
         grant_vc    = VC_W'(vc);
         grant_len   = FRAME_LEN_W'(frame_len[id]);
+        grant_bc_field = frame_field[id];
         grant_queue.push_back(id);
+        if (tick_delay > 0) tick_due = cycle + tick_delay;
         mac_free--;
         next_id++;
         grants++;
@@ -697,19 +985,19 @@ module tb_retry_tx;
       fill_valid = 1'b0;
       fill_word  = '0;
       fill_last  = 1'b0;
-      if (bank_id < 0 && grant_queue.size() != 0) begin
+      if (bank_stray) begin
+        fill_valid = 1'b1;
+        fill_word  = stray_word;
+        fill_last  = stray_last;
+        bank_stray = 1'b0;
+      end else if (bank_id < 0 && grant_queue.size() != 0) begin
         bank_id     = grant_queue.pop_front();
         bank_index  = 0;
-        bank_header = frame_bcast[bank_id];
         bank_wait   = grant_valid ? int'($urandom_range(1, 5)) : 0;
       end
       if (bank_id >= 0) begin
         if (bank_wait > 0) begin
           bank_wait--;
-        end else if (bank_header != 0) begin
-          fill_valid  = 1'b1;
-          fill_word   = gsl_ctrl_word(CW_SBF, frame_field[bank_id]);
-          bank_header = 0;
         end else begin
           fill_valid = 1'b1;
           fill_word  = frame_data[bank_id][bank_index];
@@ -769,6 +1057,66 @@ module tb_retry_tx;
     #0.2;
     ack_valid = 1'b1;
     ack_seq   = {1'b0, seq};
+  endtask
+
+  // Deliver copies of one NACK on several lanes and the deframer in one cycle
+  task automatic deliver_nacks(input bit [NUM_LANES-1:0] lanes_mask, input bit deframer,
+                               input bit [7:0] field);
+    @(negedge clk);
+    #0.2;
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      if (lanes_mask[l]) begin
+        fast_nack_valid[l] = 1'b1;
+        fast_nack_field[l] = field;
+      end
+    end
+    if (deframer) begin
+      nack_valid = 1'b1;
+      nack_field = field;
+    end
+  endtask
+
+  // Upset two bits of a data word in a frame held before the framer, with packets
+  // planned so the cut lands where the case needs it. A NACK can follow while the upset
+  // frame (stage 1) or the next frame of its VC (stage 2) is on the wire.
+  task automatic cut_case(input string label, input int vc, input int plan[$], input int index,
+                          input int nack_stage);
+    int id;
+    int start;
+    int other;
+    other = NUM_VC - 1;
+    lanes        = 0;
+    mac_len_mode = 0;
+    mac_bcast    = 1'b0;
+    mac_vc_mask  = NUM_VC'(1) << vc;
+    pkt_plan[vc] = plan;
+    start        = next_id;
+    mac_enable   = 1'b1;
+    while (next_id == start) step();
+    mac_enable = 1'b0;
+    id = next_id - 1;
+    step(100);
+    flip_bit({4'(id), 6'(index)}, 3);
+    flip_bit({4'(id), 6'(index)}, 20);
+    expect_cut(id, index);
+    mac_vc_mask = (NUM_VC'(1) << vc) | (NUM_VC'(1) << other);
+    mac_bcast   = 1'b1;
+    lanes       = 4;
+    mac_enable  = 1'b1;
+    if (nack_stage > 0) begin
+      start = cycle;
+      while (!(in_frame && wire_index > 50 &&
+               ((nack_stage == 1) ? (wire_id == id) :
+                                    (wire_id > id && !wire_bcast && wire_vc == vc))) &&
+             cycle - start < 3000)
+        step();
+      if (cycle - start >= 3000) fail($sformatf("%s: NACK point not reached", label));
+      partner_error();
+    end
+    step(1500);
+    mac_enable = 1'b0;
+    wait_drained();
+    check_packets(label);
   endtask
 
   // Partner error whose NACK the test delivers itself, with an ACK beside it
@@ -935,6 +1283,28 @@ module tb_retry_tx;
     nack_field        = '0;
     fast_nack_valid   = '0;
     fast_nack_field   = '0;
+    tick              = 1'b0;
+    next_slot_mask    = '1;
+    prev_polarity     = 1'b0;
+    prev_relink       = 1'b1;
+    tick_delay        = 0;
+    tick_due          = -1;
+    tick_rate         = 0;
+    tb_cancel_due     = 1'b0;
+    cancels           = 0;
+    ticks_sent        = 0;
+    bw_due            = 1'b0;
+    bank_stray        = 1'b0;
+    strays            = 0;
+    bw_words          = 0;
+    bcast_resends     = 0;
+    pkt_mode          = 1'b0;
+    rx_empty          = 0;
+    for (int v = 0; v < NUM_VC; v++) begin
+      pkt_left[v] = 0;
+      pkt_next[v] = 0;
+      rx_open[v]  = 1'b0;
+    end
     pull              = 1'b0;
     lanes             = 4;
     mac_enable        = 1'b0;
@@ -1408,8 +1778,125 @@ module tb_retry_tx;
     rev_spread = 5;
     ecc_case(1);
     expect_true(ecc_single_count == 1 && ecc_double_count == 0, "single error corrected and counted");
-    ecc_case(2);
-    expect_true(ecc_double_count == 1, "double error counted and the word sent as EEP");
+    $display("[%0d] test: double-bit upset cuts its packet at the receiver", cycle);
+    pkt_mode = 1'b1;
+    count_before = ecc_double_count;
+    cut_case("cut packet continues into the next frame", 2, '{30, 80, 20}, 40, 0);
+    cut_case("upset in the word that ends its packet", 5, '{30, 20, 40}, 49, 0);
+    cut_case("upset in the first word of a packet", 1, '{30, 20}, 30, 0);
+    cut_case("resend of the upset frame after a NACK", 6, '{30, 80, 20}, 40, 1);
+    cut_case("resend of the continuation frame after a NACK", 3, '{30, 80, 20}, 40, 2);
+    expect_true(ecc_double_count - count_before >= 6,
+                $sformatf("%0d uncorrectable reads counted", ecc_double_count - count_before));
+    pkt_mode = 1'b0;
+    for (int v = 0; v < NUM_VC; v++) begin
+      pkt_left[v] = 0;
+      rx_open[v] = 1'b0;
+      exp_len[v].delete();
+      exp_err[v].delete();
+      exp_hash[v].delete();
+      exp_number[v].delete();
+      exp_cut[v].delete();
+      pkt_plan[v].delete();
+    end
+    mac_vc_mask = '1;
+
+    // Count ignored NACKs one by one over five lanes and the deframer
+    $display("[%0d] test: ignored NACKs counted one by one", cycle);
+    lanes = 4;
+    mac_len_mode = 1;
+    p_ack_hold = 1'b1;
+    mac_enable = 1'b1;
+    step(200);
+    mac_enable = 1'b0;
+    step(200);
+    count_before = nack_ignored_count;
+    deliver_nacks(5'b10101, 1'b1, {!polarity, p_g});
+    step(3);
+    expect_true(nack_ignored_count == count_before + 4 && !retry_req,
+                "four NACKs of the other polarity in one cycle counted as four");
+    count_before = nack_ignored_count;
+    t0 = nack_received_count;
+    partner_error();
+    p_nack_pending = 1'b0;
+    field          = p_nack_field;
+    p_sent_pol     = field[7];
+    p_sent_cycle   = cycle;
+    p_repeat_due   = cycle + REPEAT_CYCLES;
+    deliver_nacks(5'b11111, 1'b1, field);
+    step(3);
+    expect_true(nack_received_count == t0 + 1 && nack_ignored_count == count_before + 5,
+                "six copies of one NACK in one cycle: one processed, five counted as ignored");
+    p_ack_hold = 1'b0;
+    partner_send_ack();
+    wait_drained();
+
+    // Tick one cycle further from the grant each round, until the SDF wins
+    $display("[%0d] test: tick in every cycle from a grant to its SDF", cycle);
+    mac_len_mode = 2;
+    mac_bcast    = 1'b0;
+    rev_latency  = 10;
+    rev_spread   = 5;
+    begin
+      int kept;
+      int cancelled;
+      int cancels_before;
+      kept      = 0;
+      cancelled = 0;
+      for (int delay = 1; delay < 40 && kept < 3; delay++) begin
+        int vc;
+        int start;
+        wait_drained();
+        lanes          = 1 + delay % 4;
+        vc             = delay % NUM_VC;
+        mac_vc_mask    = NUM_VC'(1) << vc;
+        next_slot_mask = ~(NUM_VC'(1) << vc);
+        tick_delay     = delay;
+        cancels_before = cancels;
+        start          = next_id;
+        mac_enable     = 1'b1;
+        while (next_id == start) step();
+        mac_enable = 1'b0;
+        tick_delay = 0;
+        step(delay + 3);
+        if (cancels != cancels_before) cancelled++;
+        else kept++;
+        $display("[%0d]   tick %0d cycles after the grant on %0d lanes: %0s", cycle, delay, lanes,
+                 cancels != cancels_before ? "cancelled" : "SDF already taken, frame kept");
+        next_slot_mask = '1;
+        mac_vc_mask    = '1;
+        mac_enable     = 1'b1;
+        step(300);
+        mac_enable = 1'b0;
+      end
+      wait_drained();
+      expect_true(cancelled > 0 && kept > 0 && errors == 0,
+                  $sformatf("%0d grants cancelled, %0d kept once the SDF was taken, frames after each cancel delivered in order",
+                            cancelled, kept));
+    end
+
+    // Send random ticks and masks over traffic with NACKs and resends
+    $display("[%0d] test: random ticks during resends", cycle);
+    begin
+      int cancels_before;
+      cancels_before = cancels;
+      lanes             = 2;
+      mac_len_mode      = 2;
+      mac_bcast         = 1'b1;
+      corrupt_per_mille = 4;
+      tick_rate         = 40;
+      mac_enable        = 1'b1;
+      step(20_000);
+      mac_enable        = 1'b0;
+      tick_rate         = 0;
+      next_slot_mask    = '1;
+      corrupt_per_mille = 0;
+      wait_drained(40_000);
+      expect_true(cancels > cancels_before && strays > 0 && errors == 0,
+                  $sformatf("%0d ticks, %0d cancels, %0d stray fill words after a cancel, every frame delivered once and in order",
+                            ticks_sent, cancels - cancels_before, strays));
+    end
+    expect_true(bw_words > 0, $sformatf("%0d bandwidth words, each checked in its cycle", bw_words));
 
     // Random traffic with corruption, loss, duplicates and reordering
     $display("[%0d] test: random traffic with faults", cycle);
@@ -1430,6 +1917,8 @@ module tb_retry_tx;
                nack_ignored_count, stale_acks, bubbles);
     end
     loss_per_mille = 0;
+    expect_true(bcast_resends > 0,
+                $sformatf("%0d broadcast frames resent after a NACK and delivered once", bcast_resends));
 
     // Single upsets of every tripled register in mid traffic with errors
     $display("[%0d] test: single upsets of the tripled registers", cycle);
