@@ -28,10 +28,15 @@ module gsl_lane
 
   // Power requests from the multi-lane unit
   input logic i_tx_sleep,
-  input logic i_rx_sleep,
+  input logic i_rx_wake,
+
+  // Receive map and health from the multi-lane unit
+  input logic i_rx_mapped,
+  input logic i_rx_health,
 
   // Multi-lane transmit
   input logic      i_row_strobe,
+  input logic      i_skip_row,
   input gsl_word_t i_tx_word,
   input logic      i_tx_word_valid,
 
@@ -45,6 +50,10 @@ module gsl_lane
   output logic       o_active,
   output logic       o_rx_healthy,
   output logic [2:0] o_state,
+  output logic       o_tx_awake,
+  output logic       o_partner_active,
+  output logic       o_tx_asleep,
+  output logic       o_rx_asleep,
 
   // NACK fast path
   output logic                   o_nack_valid,
@@ -53,7 +62,8 @@ module gsl_lane
   // Events
   output logic o_code_error,
   output logic o_align_error,
-  output logic o_word_crc_error
+  output logic o_word_crc_error,
+  output logic o_unhealthy
 );
 
   localparam int unsigned BUCKET_W = 8;
@@ -81,10 +91,9 @@ module gsl_lane
   logic            rx_standby_word;
   logic            rx_asleep;
 
-  assign rx_asleep = (state_r == LS_ACTIVE) && (rx_standby_word || rx_standby_r);
+  assign rx_asleep = (state_r == LS_ACTIVE) && (rx_standby_word || (rx_standby_r && !i_rx_wake));
   assign tx_want   = (state_r == LS_DISABLED) || ((state_r == LS_ACTIVE) && standby_sent_r);
-  assign rx_want   = (state_r == LS_DISABLED) || rx_asleep ||
-                     ((state_r == LS_ACTIVE) && i_rx_sleep);
+  assign rx_want   = (state_r == LS_DISABLED) || rx_asleep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,8 +115,15 @@ module gsl_lane
 
   assign o_phy_tx_standby_req = tx_req_r;
   assign o_phy_rx_standby_req = rx_req_r;
+  assign o_tx_awake           = tx_awake_r;
+  assign o_tx_asleep          = tx_ack_r;
+  assign o_rx_asleep          = rx_ack_r;
 
   // Send STANDBY as the last word before the transmitter sleeps
+  logic standby_finish;
+
+  assign standby_finish = (state_r == LS_ACTIVE) && i_tx_sleep && standby_pending_r && standby_done;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       standby_pending_r <= 1'b0;
@@ -116,7 +132,7 @@ module gsl_lane
       standby_pending_r <= 1'b0;
       standby_sent_r    <= 1'b0;
     end else if (standby_pending_r) begin
-      if (standby_done) begin
+      if (standby_finish) begin
         standby_pending_r <= 1'b0;
         standby_sent_r    <= 1'b1;
       end
@@ -125,7 +141,8 @@ module gsl_lane
     end
   end
 
-  // Sleep the receiver on STANDBY, wake it once the partner's signal has gone and come back
+  // Sleep the receiver on STANDBY. Wake it on an intent, when no mapped lane is healthy, or once
+  // the partner's signal has gone and come back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rx_standby_r     <= 1'b0;
@@ -138,7 +155,7 @@ module gsl_lane
       rx_signal_gone_r <= !signal;
     end else if (rx_standby_r) begin
       if (!signal) rx_signal_gone_r <= 1'b1;
-      if (rx_signal_gone_r && signal) rx_standby_r <= 1'b0;
+      if (i_rx_wake || (rx_signal_gone_r && signal)) rx_standby_r <= 1'b0;
     end
   end
 
@@ -247,7 +264,7 @@ module gsl_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r != LS_STARTED)) started_sent_r <= '0;
-    else if (i_row_strobe && (started_sent_r != 2'(STARTED_WORDS)))
+    else if (i_row_strobe && !i_skip_row && (started_sent_r != 2'(STARTED_WORDS)))
       started_sent_r <= started_sent_r + 1'b1;
   end
 
@@ -288,7 +305,31 @@ module gsl_lane
     end
   end
 
-  // Status
+  // Note a partner lane in ACTIVE, the only state that sends ALIGN or STANDBY, so a STANDBY from
+  // this side is never lost in the partner's STARTED
+  logic partner_active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != LS_ACTIVE)) partner_active_r <= 1'b0;
+    else if (rx_align_valid || rx_standby_word) partner_active_r <= 1'b1;
+  end
+
+  assign o_partner_active = partner_active_r;
+
+  // Status, with one unhealthy event whether the bucket or the deskew loses the lane first
+  logic health_before_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      health_before_r <= 1'b0;
+      o_unhealthy     <= 1'b0;
+    end else begin
+      health_before_r <= i_rx_health;
+      o_unhealthy     <= (health_before_r && !i_rx_health && i_rx_mapped) ||
+                         (over && !(health_before_r && i_rx_mapped));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_active     <= 1'b0;
@@ -326,10 +367,11 @@ module gsl_lane
     end
   end
 
-  // Send only while the transmitter is awake and the lane initializes or is active
+  // Send only while the transmitter is awake and the lane initializes or is active. Stop one cycle
+  // before the standby request rises, so the symbols are zero once the PHY can acknowledge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tx_on_r <= 1'b0;
-    else tx_on_r <= tx_awake_r && (state_r >= LS_ALIGNING);
+    else tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING);
   end
 
   // Transmit path
@@ -337,6 +379,7 @@ module gsl_lane
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_row_strobe   (i_row_strobe),
+    .i_skip_row     (i_skip_row),
     .i_tx_word      (i_tx_word),
     .i_tx_word_valid(i_tx_word_valid),
     .i_tx_on        (tx_on_r),
@@ -352,33 +395,33 @@ module gsl_lane
   // Standby requested through reset and while disabled
   a_standby_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_DISABLED && $past(
-    state_r
+      state_r
   ) == LS_DISABLED && $past(
-    tx_ack_r == tx_req_r
+      tx_ack_r == tx_req_r
   ) |-> tx_req_r);
   // Requests change only while the acknowledge equals them
   a_tx_four_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_req_r != $past(
-    tx_req_r
+      tx_req_r
   ) |-> $past(
-    tx_ack_r
+      tx_ack_r
   ) == $past(
-    tx_req_r
+      tx_req_r
   ));
   a_rx_four_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_req_r != $past(
-    rx_req_r
+      rx_req_r
   ) |-> $past(
-    rx_ack_r
+      rx_ack_r
   ) == $past(
-    rx_req_r
+      rx_req_r
   ));
   // Active is reached through STARTED
   a_active_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_ACTIVE && $past(
-    state_r
+      state_r
   ) != LS_ACTIVE |-> $past(
-    state_r
+      state_r
   ) == LS_STARTED);
   // Words go to the multi-lane unit only from an active lane
   a_rx_active :

@@ -49,6 +49,7 @@ module gsl_lane_rx
   localparam int unsigned CHECK_W = $clog2(CHECK_WORDS + 1);
   localparam int unsigned PHASE_W = $clog2(BYTES_PER_WORD);
   localparam int unsigned HELD_SYMBOLS = BYTES_PER_WORD - 1;
+  localparam gsl_word_t SKIP_WORD = gsl_skip_word();
 
   typedef enum logic [1:0] {
     AL_HUNT,
@@ -143,6 +144,8 @@ module gsl_lane_rx
   logic         is_align;
   logic         align_good;
   logic         crc_bad;
+  logic         is_skip;
+  logic         skip_whole;
   gsl_cw_type_e ctrl_type;
 
   always_comb begin
@@ -157,7 +160,9 @@ module gsl_lane_rx
     ctrl_good    = gsl_ctrl_ok(word_r);
     is_align     = word_r.k[0] && (word_r.d[7:0] == COMMA_ALIGN);
     align_good   = gsl_align_ok(word_r);
-    crc_bad      = (is_lane_word && !ctrl_good) || (is_align && !align_good);
+    is_skip      = is_ctrl && (ctrl_type == CW_SKIP);
+    skip_whole   = (word_r == SKIP_WORD) && !word_cerr_r;
+    crc_bad      = ((is_lane_word || is_skip) && !ctrl_good) || (is_align && !align_good);
   end
 
   // Track alignment, given up only on a realign request, loss of signal or receiver standby
@@ -166,7 +171,7 @@ module gsl_lane_rx
   logic               checked;
 
   assign word_clean = comma_low && !comma_high && !word_cerr_r;
-  assign checked    = word_valid_r && word_signal_r && (align_state_r == AL_LOCKED);
+  assign checked    = word_valid_r && word_signal_r && (align_state_r == AL_LOCKED) && !skip_whole;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,7 +204,7 @@ module gsl_lane_rx
 
   assign o_aligned = (align_state_r == AL_LOCKED);
 
-  // Register checked results
+  // Register checked results, a whole SKIP word counts as no word at all
   logic pass_word;
 
   assign pass_word = checked && i_pass && !is_lane_word;
@@ -232,7 +237,7 @@ module gsl_lane_rx
     o_lane_state_lane <= word_r.d[16+:LANE_W];
     o_lane_state      <= word_r.d[16+LANE_STATE_LSB+:3];
     o_rx_word         <= word_r;
-    o_rx_error        <= word_cerr_r || comma_high || (is_align && !align_good);
+    o_rx_error        <= word_cerr_r || comma_high || (is_align && !align_good) || is_skip;
     o_rx_align        <= align_good && !word_cerr_r;
     o_nack_field      <= word_r.d[16+:SEQ_FIELD_W];
   end
@@ -241,7 +246,7 @@ module gsl_lane_rx
   // Words only while aligned or checking
   a_word_in_hunt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r |-> $past(
-    align_state_r
+      align_state_r
   ) != AL_HUNT);
   // One word in four symbols at most
   a_word_rate :

@@ -8,6 +8,7 @@ module gsl_lane_tx
 
   // Row from the multi-lane transmitter
   input logic      i_row_strobe,
+  input logic      i_skip_row,
   input gsl_word_t i_tx_word,
   input logic      i_tx_word_valid,
 
@@ -24,6 +25,7 @@ module gsl_lane_tx
 );
 
   localparam gsl_word_t STANDBY_WORD = gsl_ctrl_word(CW_STANDBY, '0);
+  localparam gsl_word_t SKIP_WORD = gsl_skip_word();
   localparam int unsigned REST_BYTES = BYTES_PER_WORD - 1;
 
   // Pick the word for the next row
@@ -33,9 +35,29 @@ module gsl_lane_tx
   logic      standby_rows_r;
 
   always_comb begin
-    if (i_standby && !standby_loaded_r) word = STANDBY_WORD;
+    if (i_skip_row) word = SKIP_WORD;
+    else if (i_standby && !standby_loaded_r) word = STANDBY_WORD;
     else if (i_use_row && i_tx_word_valid) word = i_tx_word;
     else word = i_own_word;
+  end
+
+  // Go quiet after the word that follows STANDBY, ahead of the standby request
+  logic quiet;
+  logic quiet_r;
+
+  assign quiet = i_standby && i_row_strobe && !i_skip_row && standby_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_standby) quiet_r <= 1'b0;
+    else if (quiet) quiet_r <= 1'b1;
+  end
+
+  // Start on a whole word once the transmitter is on
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_tx_on) started_r <= 1'b0;
+    else if (i_row_strobe) started_r <= 1'b1;
   end
 
   // Serialize, byte 0 in the cycle after the strobe, zero while the transmitter is off
@@ -43,7 +65,7 @@ module gsl_lane_tx
   logic [REST_BYTES-1:0]               rest_k_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_tx_on) begin
+    if (!i_rst_n || !i_tx_on || quiet || quiet_r || !(i_row_strobe || started_r)) begin
       o_phy_tx_symbol <= '0;
       o_phy_tx_k      <= 1'b0;
     end else if (i_row_strobe) begin
@@ -73,8 +95,8 @@ module gsl_lane_tx
       standby_rows_r   <= 1'b0;
       o_standby_done   <= 1'b0;
     end else begin
-      o_standby_done <= i_row_strobe && standby_rows_r;
-      if (i_row_strobe) begin
+      o_standby_done <= quiet;
+      if (i_row_strobe && !i_skip_row) begin
         standby_loaded_r <= 1'b1;
         standby_rows_r   <= standby_loaded_r;
       end

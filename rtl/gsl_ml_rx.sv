@@ -25,9 +25,9 @@ module gsl_ml_rx
   // Status
   output logic [NUM_LANES-1:0] o_rx_map,
   output logic [NUM_LANES-1:0] o_partner_health,
-  output logic [NUM_LANES-1:0] o_partner_intent,
   output logic [NUM_LANES-1:0] o_lane_locked,
-  output logic [NUM_LANES-1:0] o_lane_rx_sleep,
+  output logic [NUM_LANES-1:0] o_lane_rx_wake,
+  output logic                 o_partner_known,
   output logic                 o_rx_up
 );
 
@@ -92,19 +92,27 @@ module gsl_ml_rx
     row_t   in_row;
     logic   silent;
     logic   overflow;
+    logic   late_align;
+    logic   error_last_r;
     entry_t in_entry;
 
     assign in_row = i_lane_word[lane].d[8+:ROW_W];
     assign in_valid[lane] = i_lane_valid[lane] && i_lane_active[lane];
     assign silent = (silence_r[lane] == SILENCE_W'(SILENCE_CYCLES));
 
+    // Drop an ALIGN word one row late behind an error word. A damaged SKIP took its place in the
+    // ALIGN row, so the lane is still in step.
+    assign late_align = in_valid[lane] && i_lane_align[lane] && known_r[lane] && error_last_r &&
+                        (in_row == row_t'(wr_tag_r[lane] - 1'b1));
+
     // Resynchronize on an ALIGN whose row does not follow the last word
-    assign resync[lane] = in_valid[lane] && i_lane_align[lane] &&
+    assign resync[lane] = in_valid[lane] && i_lane_align[lane] && !late_align &&
                           (!known_r[lane] || (in_row != wr_tag_r[lane]));
     assign overflow = in_valid[lane] && known_r[lane] && !resync[lane] && full[lane] && !pop[lane];
     assign drop[lane] = !i_lane_active[lane] || silent || overflow || stuck[lane];
     assign flush[lane] = drop[lane] || resync[lane];
-    assign write[lane] = in_valid[lane] && !drop[lane] && (resync[lane] || known_r[lane]);
+    assign write[lane] = in_valid[lane] && !drop[lane] && !late_align &&
+                         (resync[lane] || known_r[lane]);
 
     assign in_entry.error = i_lane_error[lane];
     assign in_entry.align = i_lane_align[lane];
@@ -142,7 +150,11 @@ module gsl_ml_rx
         known_r[lane]   <= 1'b0;
         locked_r[lane]  <= 1'b0;
         silence_r[lane] <= '0;
+        error_last_r    <= 1'b0;
       end else begin
+        if (flush[lane] && !write[lane]) error_last_r <= 1'b0;
+        else if (write[lane]) error_last_r <= i_lane_error[lane];
+
         if (drop[lane]) known_r[lane] <= 1'b0;
         else if (resync[lane]) known_r[lane] <= 1'b1;
 
@@ -268,14 +280,12 @@ module gsl_ml_rx
 
   // Partner announcements
   lane_mask_t partner_health_r;
-  lane_mask_t partner_intent_r;
   logic       partner_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       partner_valid_r  <= 1'b0;
       partner_health_r <= '0;
-      partner_intent_r <= '0;
       rx_map_r         <= '0;
     end else if (i_lane_active == '0) begin
       partner_valid_r <= 1'b0;
@@ -283,7 +293,6 @@ module gsl_ml_rx
     end else if (read_ok && agree) begin
       partner_valid_r  <= 1'b1;
       partner_health_r <= field_or.health;
-      partner_intent_r <= field_or.intent;
       rx_map_r         <= field_or.map;
     end
   end
@@ -293,20 +302,44 @@ module gsl_ml_rx
     if (!i_rst_n) begin
       o_rx_map         <= '0;
       o_partner_health <= '0;
-      o_partner_intent <= '0;
       o_lane_locked    <= '0;
       o_rx_up          <= 1'b0;
+      o_partner_known  <= 1'b0;
     end else begin
       o_rx_map         <= rx_map_r;
       o_partner_health <= partner_valid_r ? partner_health_r : i_lane_active;
-      o_partner_intent <= partner_valid_r ? partner_intent_r : '0;
       o_lane_locked    <= locked_r & i_lane_healthy;
       o_rx_up          <= ((rx_map_r & locked_r) != '0);
+      o_partner_known  <= partner_valid_r;
     end
   end
 
-  // Receivers sleep with the lane-count policy
-  assign o_lane_rx_sleep = '0;
+  // Wake receivers named in an intent before deskew, or all of them while no mapped lane is healthy
+  lane_mask_t intent_seen;
+  logic       up_seen_r;
+  logic       stranded_r;
+
+  always_comb begin
+    intent_seen = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (in_valid[lane] && i_lane_align[lane]) begin
+        intent_seen = intent_seen | gsl_align_field(i_lane_word[lane]).intent;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_seen_r  <= 1'b0;
+      stranded_r <= 1'b0;
+    end else begin
+      if (i_lane_active == '0) up_seen_r <= 1'b0;
+      else if (o_rx_up) up_seen_r <= 1'b1;
+      stranded_r <= up_seen_r && ((o_rx_map & o_lane_locked) == '0);
+    end
+  end
+
+  assign o_lane_rx_wake = intent_seen | {NUM_LANES{stranded_r}};
 
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check

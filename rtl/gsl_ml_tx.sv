@@ -6,11 +6,23 @@ module gsl_ml_tx
   input logic i_clk,
   input logic i_rst_n,
 
-  // Configuration and lane status
+  // Configuration
   input logic [          2:0] i_lane_count,
+  input logic                 i_lane_count_fixed,
+  input logic [          7:0] i_up_threshold,
+  input logic [          7:0] i_down_threshold,
+  input logic [  TIMER_W-1:0] i_lane_window,
+  input logic [  TIMER_W-1:0] i_lane_dwell,
+  input logic [          7:0] i_wake_lead,
+  input logic [          7:0] i_join_guard,
   input logic [NUM_LANES-1:0] i_lane_enable,
+
+  // Lane status
   input logic [NUM_LANES-1:0] i_lane_active,
+  input logic [NUM_LANES-1:0] i_lane_tx_awake,
+  input logic [NUM_LANES-1:0] i_lane_partner_active,
   input logic [NUM_LANES-1:0] i_partner_health,
+  input logic                 i_partner_known,
   input logic [NUM_LANES-1:0] i_rx_health,
 
   // Lanes
@@ -18,19 +30,23 @@ module gsl_ml_tx
   output gsl_word_t [NUM_LANES-1:0] o_lane_word,
   output logic      [NUM_LANES-1:0] o_lane_word_valid,
   output logic      [NUM_LANES-1:0] o_lane_tx_sleep,
+  output logic                      o_skip_row,
 
   // Framer
   output logic      o_pull,
   input  gsl_word_t i_word,
+  input  logic      i_busy,
 
   // Status
   output logic [NUM_LANES-1:0] o_tx_map,
+  output logic [          2:0] o_lane_count_now,
   output logic                 o_tx_up
 );
 
   localparam int unsigned PHASE_W = $clog2(BYTES_PER_WORD);
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(BYTES_PER_WORD - 1);
   localparam int unsigned PERIOD_W = $clog2(ALIGN_PERIOD_ROWS);
+  localparam int unsigned SKIP_W = $clog2(SKIP_PERIOD_ROWS);
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
   typedef logic [LANE_W-1:0] lane_index_t;
@@ -51,23 +67,72 @@ module gsl_ml_tx
     end
   end
 
+  // Lane count from the demand
+  logic [2:0] policy_count;
+
+  gsl_ml_policy u_policy (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_busy            (i_busy),
+    .i_lane_count      (i_lane_count),
+    .i_lane_count_fixed(i_lane_count_fixed),
+    .i_up_threshold    (i_up_threshold),
+    .i_down_threshold  (i_down_threshold),
+    .i_window          (i_lane_window),
+    .i_dwell           (i_lane_dwell),
+    .o_lane_count      (policy_count)
+  );
+
+  // Sleep and wake of the lane transmitters
+  lane_mask_t usable;
+  lane_mask_t intent;
+  lane_mask_t waking;
+  lane_mask_t map_r;
+  lane_mask_t sent_intent_r;
+  lane_mask_t wanted_map;
+  logic       align_row;
+
+  gsl_ml_wake u_wake (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_row_end            (last_phase),
+    .i_align_row          (align_row),
+    .i_map                (map_r),
+    .i_wanted_map         (wanted_map),
+    .i_sent_intent        (sent_intent_r),
+    .i_lane_count         (policy_count),
+    .i_wake_lead          (i_wake_lead),
+    .i_join_guard         (i_join_guard),
+    .i_lane_enable        (i_lane_enable),
+    .i_lane_active        (i_lane_active),
+    .i_lane_tx_awake      (i_lane_tx_awake),
+    .i_lane_partner_active(i_lane_partner_active),
+    .i_partner_health     (i_partner_health),
+    .i_partner_known      (i_partner_known),
+    .o_usable             (usable),
+    .o_intent             (intent),
+    .o_waking             (waking),
+    .o_sleep              (o_lane_tx_sleep)
+  );
+
   // Register lane status
   lane_mask_t       usable_r;
   logic       [2:0] count_r;
   lane_mask_t       health_r;
+  lane_mask_t       intent_r;
   lane_mask_t       wanted;
-  lane_mask_t       wanted_map;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       usable_r <= '0;
       count_r  <= 3'(NUM_DATA_LANES);
       health_r <= '0;
+      intent_r <= '0;
     end else begin
-      usable_r <= i_lane_active & i_partner_health & i_lane_enable;
+      usable_r <= usable;
       health_r <= i_rx_health;
-      count_r  <= ((i_lane_count == '0) || (i_lane_count > 3'(NUM_DATA_LANES))) ?
-                  3'(NUM_DATA_LANES) : i_lane_count;
+      intent_r <= intent;
+      count_r  <= policy_count;
     end
   end
 
@@ -95,26 +160,37 @@ module gsl_ml_tx
 
   assign pull_retry = o_pull && (i_word.k == 4'b0001) && (i_word.d[7:0] == COMMA_CTRL) &&
                       (gsl_ctrl_type(
-    i_word
+      i_word
   ) == CW_RETRY);
 
   // Plan the next row in the last phase
-  lane_mask_t                       map_r;
   lane_mask_t                       sent_health_r;
   lane_mask_t                       data_lanes_r;
   logic        [      PERIOD_W-1:0] period_r;
   logic        [         ROW_W-1:0] row_r;
   logic                             align_due;
-  logic                             align_row;
+  logic                             align_ready;
+  logic        [        SKIP_W-1:0] skip_count_r;
+  logic                             skip_ahead_r;
+  logic                             skip_row_r;
+  logic                             joined_r;
+  logic                             skip_block;
+  logic                             skip_row;
   lane_mask_t                       next_map;
   logic        [BYTES_PER_WORD-1:0] pull_plan;
   lane_index_t [BYTES_PER_WORD-1:0] lane_plan;
   logic        [BYTES_PER_WORD-1:0] pull_sched_r;
   lane_index_t [BYTES_PER_WORD-1:0] lane_sched_r;
 
-  assign align_due = (period_r == '1) || (wanted_map != map_r) || (health_r != sent_health_r);
-  assign align_row = align_due && !retry_seen_r && !pull_retry;
-  assign next_map  = align_row ? wanted_map : map_r;
+  assign align_due = (period_r == '1) || (wanted_map != map_r) || (health_r != sent_health_r) ||
+                     (intent_r != sent_intent_r);
+  assign align_ready = align_due && !retry_seen_r && !pull_retry;
+
+  // Put a SKIP row in front of an ALIGN row once 511 rows have gone, but never into a wake
+  assign skip_block = (waking != '0) || ((intent_r & ~sent_intent_r) != '0) || joined_r;
+  assign skip_row = align_ready && (skip_count_r == '1) && !skip_ahead_r && !skip_block;
+  assign align_row = (align_ready && !skip_row) || skip_ahead_r;
+  assign next_map = align_row ? wanted_map : map_r;
 
   // List mapped lanes in order, the last one pulled in the last phase
   always_comb begin
@@ -128,7 +204,7 @@ module gsl_ml_tx
     end
     slot = BYTES_PER_WORD - used;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (next_map[lane] && !align_row && (slot < BYTES_PER_WORD)) begin
+      if (next_map[lane] && !align_row && !skip_row && (slot < BYTES_PER_WORD)) begin
         pull_plan[slot] = 1'b1;
         lane_plan[slot] = lane_index_t'(lane);
         slot++;
@@ -140,26 +216,37 @@ module gsl_ml_tx
     if (!i_rst_n) begin
       map_r         <= '0;
       sent_health_r <= '0;
+      sent_intent_r <= '0;
       data_lanes_r  <= '0;
       period_r      <= '0;
       row_r         <= '0;
       retry_seen_r  <= 1'b0;
       pull_sched_r  <= '0;
+      skip_count_r  <= '0;
+      skip_ahead_r  <= 1'b0;
+      skip_row_r    <= 1'b0;
+      joined_r      <= 1'b0;
     end else begin
       pull_sched_r <= pull_sched_r >> 1;
       lane_sched_r <= lane_sched_r >> LANE_W;
       if (pull_retry) retry_seen_r <= 1'b1;
       if (last_phase) begin
-        row_r        <= row_r + 1'b1;
         retry_seen_r <= 1'b0;
         pull_sched_r <= pull_plan;
         lane_sched_r <= lane_plan;
-        data_lanes_r <= align_row ? '0 : next_map;
+        data_lanes_r <= (align_row || skip_row) ? '0 : next_map;
+        skip_ahead_r <= skip_row;
+        skip_row_r   <= skip_row;
+        joined_r     <= align_row && ((waking & wanted_map) != '0);
+        if (!skip_row) row_r <= row_r + 1'b1;
+        if (skip_row) skip_count_r <= '0;
+        else if (skip_count_r != '1) skip_count_r <= skip_count_r + 1'b1;
         if (align_row) begin
           map_r         <= wanted_map;
           sent_health_r <= health_r;
+          sent_intent_r <= intent_r;
           period_r      <= '0;
-        end else begin
+        end else if (!skip_row && (period_r != '1)) begin
           period_r <= period_r + 1'b1;
         end
       end
@@ -168,13 +255,18 @@ module gsl_ml_tx
 
   assign o_pull = pull_sched_r[0];
 
+  // Mark a SKIP row for every lane, loaded with the lane words
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_skip_row <= 1'b0;
+    else if (phase_r == '0) o_skip_row <= skip_row_r;
+  end
+
   // Fill lane words, ALIGN on awake lanes without data in phase 0
   gsl_word_t  align_word;
   gsl_align_t align_field;
 
   always_comb begin
-    // Wake intent stays clear until lanes can sleep
-    align_field.intent = '0;
+    align_field.intent = sent_intent_r;
     align_field.health = sent_health_r;
     align_field.map    = map_r;
     align_field.row    = row_r;
@@ -192,7 +284,7 @@ module gsl_ml_tx
       end else if (take) begin
         o_lane_word_valid[lane] <= 1'b1;
       end else if ((phase_r == '0) && !data_lanes_r[lane]) begin
-        o_lane_word_valid[lane] <= i_lane_active[lane];
+        o_lane_word_valid[lane] <= 1'b1;
       end
     end
 
@@ -205,17 +297,16 @@ module gsl_ml_tx
     end
   end
 
-  // Power control comes with the lane-count policy
-  assign o_lane_tx_sleep = '0;
-
   // Status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_tx_map <= '0;
-      o_tx_up  <= 1'b0;
+      o_tx_map         <= '0;
+      o_lane_count_now <= 3'(NUM_DATA_LANES);
+      o_tx_up          <= 1'b0;
     end else begin
-      o_tx_map <= map_r;
-      o_tx_up  <= (map_r != '0);
+      o_tx_map         <= map_r;
+      o_lane_count_now <= count_r;
+      o_tx_up          <= (map_r != '0);
     end
   end
 
@@ -226,9 +317,9 @@ module gsl_ml_tx
   // Exactly one pull per data lane in every row
   a_pull_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_phase |=> $countones(
-    pull_sched_r
+      pull_sched_r
   ) == $countones(
-    data_lanes_r
+      data_lanes_r
   ));
   // Pulls only for data lanes
   a_pull_lane :

@@ -5,6 +5,7 @@ module tb_lane;
 
   localparam int unsigned MAX_DELAY = 15;
   localparam int unsigned WAKE_CYCLES = 12;
+  localparam int unsigned MAX_WAKE_CYCLES = 200;
   localparam int unsigned QUIET_CYCLES = 64;
   localparam int unsigned INIT_TIMEOUT = 3000;
   localparam longint unsigned WATCHDOG_CYCLES = 400000;
@@ -18,6 +19,8 @@ module tb_lane;
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   longint unsigned cycle = 0;
+  logic            random_wake = 1'b0;
+  logic            words_lost = 1'b0;
 
   always #1 clk = !clk;
 
@@ -42,7 +45,14 @@ module tb_lane;
   logic      [NUM_UNITS-1:0]               rx_ack;
   logic      [NUM_UNITS-1:0]               signal_detect;
   logic      [NUM_UNITS-1:0]               tx_sleep;
+  logic      [NUM_UNITS-1:0]               rx_wake;
+  logic      [NUM_UNITS-1:0]               rx_mapped;
+  logic      [NUM_UNITS-1:0]               tx_awake;
+  logic      [NUM_UNITS-1:0]               tx_asleep;
+  logic      [NUM_UNITS-1:0]               rx_asleep;
+  logic      [NUM_UNITS-1:0]               unhealthy;
   logic      [NUM_UNITS-1:0]               strobe;
+  logic      [NUM_UNITS-1:0]               skip_row;
   gsl_word_t [NUM_UNITS-1:0]               tx_word;
   logic      [NUM_UNITS-1:0]               tx_word_valid;
   gsl_word_t [NUM_UNITS-1:0]               rx_word;
@@ -58,6 +68,7 @@ module tb_lane;
   logic      [NUM_UNITS-1:0]               align_error;
   logic      [NUM_UNITS-1:0]               crc_error;
   logic      [          1:0]               strobe_phase  [NUM_UNITS];
+  logic      [NUM_UNITS-1:0]               skip_pending;
 
   for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
     gsl_lane #(
@@ -80,8 +91,11 @@ module tb_lane;
       .i_phy_rx_standby_ack(rx_ack[unit]),
       .i_phy_signal_detect (signal_detect[unit]),
       .i_tx_sleep          (tx_sleep[unit]),
-      .i_rx_sleep          (1'b0),
+      .i_rx_wake           (rx_wake[unit]),
+      .i_rx_mapped         (rx_mapped[unit]),
+      .i_rx_health         (healthy[unit]),
       .i_row_strobe        (strobe[unit]),
+      .i_skip_row          (skip_row[unit]),
       .i_tx_word           (tx_word[unit]),
       .i_tx_word_valid     (tx_word_valid[unit]),
       .o_rx_word           (rx_word[unit]),
@@ -91,38 +105,48 @@ module tb_lane;
       .o_active            (active[unit]),
       .o_rx_healthy        (healthy[unit]),
       .o_state             (state[unit]),
+      .o_tx_awake          (tx_awake[unit]),
+      .o_partner_active    (),
+      .o_tx_asleep         (tx_asleep[unit]),
+      .o_rx_asleep         (rx_asleep[unit]),
       .o_nack_valid        (nack_valid[unit]),
       .o_nack_field        (nack_field[unit]),
       .o_code_error        (code_error[unit]),
       .o_align_error       (align_error[unit]),
-      .o_word_crc_error    (crc_error[unit])
+      .o_word_crc_error    (crc_error[unit]),
+      .o_unhealthy         (unhealthy[unit])
     );
 
-    // PHY standby model, waking takes a while
+    // PHY standby model, waking takes a while, drawn afresh for every wake when random_wake is set
     int unsigned tx_wake_count;
     int unsigned rx_wake_count;
+    int unsigned tx_wake_cycles;
+    int unsigned rx_wake_cycles;
 
     always @(posedge clk) begin
       if (tx_req[unit]) begin
-        tx_ack[unit]  <= 1'b1;
-        tx_wake_count <= 0;
-      end else if (tx_wake_count < WAKE_CYCLES) begin
+        tx_ack[unit]   <= 1'b1;
+        tx_wake_count  <= 0;
+        tx_wake_cycles <= random_wake ? $urandom_range(MAX_WAKE_CYCLES, 1) : WAKE_CYCLES;
+      end else if (tx_wake_count < tx_wake_cycles) begin
         tx_wake_count <= tx_wake_count + 1;
       end else begin
         tx_ack[unit] <= 1'b0;
       end
       if (rx_req[unit]) begin
-        rx_ack[unit]  <= 1'b1;
-        rx_wake_count <= 0;
-      end else if (rx_wake_count < WAKE_CYCLES) begin
+        rx_ack[unit]   <= 1'b1;
+        rx_wake_count  <= 0;
+        rx_wake_cycles <= random_wake ? $urandom_range(MAX_WAKE_CYCLES, 1) : WAKE_CYCLES;
+      end else if (rx_wake_count < rx_wake_cycles) begin
         rx_wake_count <= rx_wake_count + 1;
       end else begin
         rx_ack[unit] <= 1'b0;
       end
     end
 
-    // Row strobes with a per-unit phase
+    // Row strobes with a per-unit phase, and a SKIP row on request
     always_comb strobe[unit] = ((cycle % 4) == longint'(strobe_phase[unit]));
+    always_comb skip_row[unit] = strobe[unit] && skip_pending[unit];
   end
 
   // Symbol channels, each delayed by its own number of cycles
@@ -185,15 +209,17 @@ module tb_lane;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       tx_word_valid[unit] = 1'b1;
       tx_word[unit] = special_pending[unit] ? special_word[unit] : '{
-        k: 4'b0000,
-        d: next_data[unit]
+          k: 4'b0000,
+          d: next_data[unit]
       };
     end
   end
 
   always @(posedge clk) begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      if (strobe[unit] && active[unit]) begin
+      if (skip_row[unit]) begin
+        skip_pending[unit] <= 1'b0;
+      end else if (strobe[unit] && active[unit]) begin
         if (special_pending[unit]) begin
           special_pending[unit]      <= (special_repeat[unit] > 1);
           special_repeat[unit]       <= special_repeat[unit] - 1;
@@ -210,7 +236,7 @@ module tb_lane;
 
   always @(posedge clk) begin
     if (!rst_n || !active[UNIT_A] || !active[UNIT_B] || !healthy[UNIT_A] || !healthy[UNIT_B] ||
-        inject_error || cut_back || valid_gap || crossed)
+        inject_error || cut_back || valid_gap || crossed || words_lost)
       quiet <= 0;
     else if (quiet < QUIET_CYCLES) quiet <= quiet + 1;
   end
@@ -229,12 +255,12 @@ module tb_lane;
         if (synced[unit] && quiet == QUIET_CYCLES) begin
           if (rx_word[unit].d != expect_data[unit] || rx_error[unit])
             $fatal(
-              1,
-              "FAIL: unit %0d received %h, expected %h at cycle %0d",
-              unit,
-              rx_word[unit].d,
-              expect_data[unit],
-              cycle
+                1,
+                "FAIL: unit %0d received %h, expected %h at cycle %0d",
+                unit,
+                rx_word[unit].d,
+                expect_data[unit],
+                cycle
             );
           words_checked[unit] <= words_checked[unit] + 1;
         end else if (rx_word[unit].d != expect_data[unit]) begin
@@ -247,20 +273,25 @@ module tb_lane;
   end
 
   // Event counters
-  int unsigned       code_errors     [NUM_UNITS];
-  int unsigned       align_errors    [NUM_UNITS];
-  int unsigned       crc_errors      [NUM_UNITS];
-  int unsigned       nacks           [NUM_UNITS];
-  int unsigned       aligns          [NUM_UNITS];
-  int unsigned       restarts        [NUM_UNITS];
-  int unsigned       max_bucket;
-  int unsigned       standby_words;
-  int unsigned       standby_words_a;
-  int unsigned       deactivations;
-  int unsigned       asleep_words;
-  int unsigned       realigned;
-  int unsigned       nack_latency;
-  logic        [7:0] nack_seen_field;
+  int unsigned           code_errors          [NUM_UNITS];
+  int unsigned           align_errors         [NUM_UNITS];
+  int unsigned           crc_errors           [NUM_UNITS];
+  int unsigned           nacks                [NUM_UNITS];
+  int unsigned           aligns               [NUM_UNITS];
+  int unsigned           restarts             [NUM_UNITS];
+  int unsigned           max_bucket;
+  int unsigned           standby_words;
+  int unsigned           standby_words_a;
+  int unsigned           deactivations;
+  int unsigned           asleep_words;
+  int unsigned           realigned;
+  int unsigned           nack_latency;
+  logic            [7:0] nack_seen_field;
+  int unsigned           unhealthy_events     [NUM_UNITS];
+  int unsigned           skips_passed;
+  int unsigned           skips_flagged;
+  longint unsigned       standby_loaded_cycle;
+  int unsigned           early_requests;
 
   always @(posedge clk) begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
@@ -277,6 +308,21 @@ module tb_lane;
     if ($fell(active[UNIT_A])) deactivations <= deactivations + 1;
     if (rx_word_valid[UNIT_A] && rx_req[UNIT_A]) asleep_words <= asleep_words + 1;
     if ($fell(g_unit[0].u_lane.aligned)) realigned <= realigned + 1;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (unhealthy[unit]) unhealthy_events[unit] <= unhealthy_events[unit] + 1;
+    end
+    if (rx_word_valid[UNIT_A] && gsl_ctrl_type(
+            rx_word[UNIT_A]
+        ) == CW_SKIP && rx_word[UNIT_A].d[7:0] == COMMA_CTRL && rx_word[UNIT_A].k == 4'b0001) begin
+      if (rx_error[UNIT_A]) skips_flagged <= skips_flagged + 1;
+      else skips_passed <= skips_passed + 1;
+    end
+
+    // The transmit standby request rises only after the STANDBY word has left
+    if ($rose(g_unit[0].u_lane.u_tx.standby_loaded_r)) standby_loaded_cycle <= cycle;
+    if (rst_n && active[UNIT_A] && $rose(tx_req[UNIT_A]) && cycle < standby_loaded_cycle + 4)
+      early_requests <= early_requests + 1;
+
     if (nack_valid[UNIT_A]) begin
       // Last NACK symbol left B four cycles after its strobe and took delay_back to reach A
       nack_latency    <= int'(cycle - special_strobe_cycle[UNIT_B]) - 4 - int'(delay_back);
@@ -287,15 +333,18 @@ module tb_lane;
   // Clear counters
   task automatic clear_counts();
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      code_errors[unit]   = 0;
-      align_errors[unit]  = 0;
-      crc_errors[unit]    = 0;
-      nacks[unit]         = 0;
-      aligns[unit]        = 0;
-      restarts[unit]      = 0;
-      words_checked[unit] = 0;
-      resyncs[unit]       = 0;
+      code_errors[unit]      = 0;
+      align_errors[unit]     = 0;
+      crc_errors[unit]       = 0;
+      nacks[unit]            = 0;
+      aligns[unit]           = 0;
+      restarts[unit]         = 0;
+      words_checked[unit]    = 0;
+      resyncs[unit]          = 0;
+      unhealthy_events[unit] = 0;
     end
+    skips_passed    = 0;
+    skips_flagged   = 0;
     max_bucket      = 0;
     standby_words   = 0;
     standby_words_a = 0;
@@ -384,14 +433,14 @@ module tb_lane;
     if (state[UNIT_A] != 3'(LS_ACTIVE) || deactivations != 0 || !rx_req[UNIT_A] ||
         !rx_ack[UNIT_A] || healthy[UNIT_A] || standby_words_a != 1)
       $fatal(
-        1,
-        "FAIL: gap %0d mode %0d, state %0d, %0d exits from ACTIVE, request %b, healthy %b",
-        gap,
-        mode,
-        state[UNIT_A],
-        deactivations,
-        rx_req[UNIT_A],
-        healthy[UNIT_A]
+          1,
+          "FAIL: gap %0d mode %0d, state %0d, %0d exits from ACTIVE, request %b, healthy %b",
+          gap,
+          mode,
+          state[UNIT_A],
+          deactivations,
+          rx_req[UNIT_A],
+          healthy[UNIT_A]
       );
 
     // Wake the far end, which sends commas to align on
@@ -410,15 +459,15 @@ module tb_lane;
     if (rx_req[UNIT_A] || deactivations != 0 || asleep_words != 0 || code_errors[UNIT_A] != 0 ||
         align_errors[UNIT_A] != 0 || crc_errors[UNIT_A] != 0 || max_bucket != 0)
       $fatal(
-        1,
-        "FAIL: gap %0d mode %0d, %0d exits, %0d words asleep, errors %0d/%0d/%0d",
-        gap,
-        mode,
-        deactivations,
-        asleep_words,
-        code_errors[UNIT_A],
-        align_errors[UNIT_A],
-        crc_errors[UNIT_A]
+          1,
+          "FAIL: gap %0d mode %0d, %0d exits, %0d words asleep, errors %0d/%0d/%0d",
+          gap,
+          mode,
+          deactivations,
+          asleep_words,
+          code_errors[UNIT_A],
+          align_errors[UNIT_A],
+          crc_errors[UNIT_A]
       );
     $display("  gap %0d mode %0d: request %0d cycles after the last symbol, awake after %0d", gap,
              mode, request_latency, waited);
@@ -432,17 +481,22 @@ module tb_lane;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    enable       = '0;
-    threshold    = 8'd8;
-    leak         = 8'd16;
-    tx_sleep     = '0;
-    crossed      = 1'b0;
-    cut_back     = 1'b0;
-    valid_gap    = 1'b0;
-    inject_error = 1'b0;
-    delay_fwd    = 0;
-    delay_back   = 0;
-    max_latency  = 0;
+    enable               = '0;
+    threshold            = 8'd8;
+    leak                 = 8'd16;
+    tx_sleep             = '0;
+    skip_pending         = '0;
+    rx_wake              = '0;
+    rx_mapped            = '1;
+    early_requests       = 0;
+    standby_loaded_cycle = 0;
+    crossed              = 1'b0;
+    cut_back             = 1'b0;
+    valid_gap            = 1'b0;
+    inject_error         = 1'b0;
+    delay_fwd            = 0;
+    delay_back           = 0;
+    max_latency          = 0;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       next_data[unit]       = 32'h1000_0000 * (unit + 1);
       special_pending[unit] = 1'b0;
@@ -502,12 +556,15 @@ module tb_lane;
       send_from_b(word);
       if (crc_errors[UNIT_A] != 1 || aligns[UNIT_A] != 1)
         $fatal(
-          1, "FAIL: ALIGN checks, %0d CRC-4 errors and %0d good", crc_errors[UNIT_A], aligns[UNIT_A]
+            1,
+            "FAIL: ALIGN checks, %0d CRC-4 errors and %0d good",
+            crc_errors[UNIT_A],
+            aligns[UNIT_A]
         );
       run_traffic(200);
       if (resyncs[UNIT_A] > 1 || resyncs[UNIT_B] > 1)
         $fatal(
-          1, "FAIL: data lost after initialization (%0d, %0d)", resyncs[UNIT_A], resyncs[UNIT_B]
+            1, "FAIL: data lost after initialization (%0d, %0d)", resyncs[UNIT_A], resyncs[UNIT_B]
         );
     end
     $display("  worst fast NACK latency %0d cycles", max_latency);
@@ -519,7 +576,7 @@ module tb_lane;
     send_from_b(word, 3);
     if (align_errors[UNIT_A] != 3 || realigned != 0 || !active[UNIT_A] || !healthy[UNIT_A])
       $fatal(
-        1, "FAIL: misplaced commas, %0d errors, %0d realigns", align_errors[UNIT_A], realigned
+          1, "FAIL: misplaced commas, %0d errors, %0d realigns", align_errors[UNIT_A], realigned
       );
     $display("  %0d alignment errors counted, lane still aligned and active", align_errors[UNIT_A]);
     run_traffic(400);
@@ -534,7 +591,7 @@ module tb_lane;
     if (active[UNIT_A] || active[UNIT_C]) $fatal(1, "FAIL: crossed lane became active");
     if (align_errors[UNIT_A] == 0 || align_errors[UNIT_C] == 0)
       $fatal(
-        1, "FAIL: crossed lane not counted (%0d, %0d)", align_errors[UNIT_A], align_errors[UNIT_C]
+          1, "FAIL: crossed lane not counted (%0d, %0d)", align_errors[UNIT_A], align_errors[UNIT_C]
       );
     $display("  lanes %0d and %0d stay in state %0d/%0d, errors counted %0d/%0d", LANE_AB, LANE_C,
              state[UNIT_A], state[UNIT_C], align_errors[UNIT_A], align_errors[UNIT_C]);
@@ -566,9 +623,16 @@ module tb_lane;
       @(negedge clk);
       inject_error = 1'b0;
     end
-    $display("  dense errors: %0d code errors, bucket peak %0d, %0d realigns", code_errors[UNIT_A],
-             max_bucket, restarts[UNIT_A]);
+    $display("  dense errors: %0d code errors, bucket peak %0d, %0d realigns, %0d unhealthy events",
+             code_errors[UNIT_A], max_bucket, restarts[UNIT_A], unhealthy_events[UNIT_A]);
     if (restarts[UNIT_A] == 0 || max_bucket < threshold) $fatal(1, "FAIL: threshold not reached");
+    if (unhealthy_events[UNIT_A] != restarts[UNIT_A])
+      $fatal(
+          1,
+          "FAIL: %0d unhealthy events for %0d realigns",
+          unhealthy_events[UNIT_A],
+          restarts[UNIT_A]
+      );
     wait_active(UNIT_B, took);
     $display("  recovered, active after %0d cycles", took);
     run_traffic(400);
@@ -606,11 +670,11 @@ module tb_lane;
     if (!active[UNIT_A] || !active[UNIT_B] || !rx_req[UNIT_B] || healthy[UNIT_B] ||
         standby_words != 1 || tx_symbol[UNIT_A] != '0)
       $fatal(
-        1,
-        "FAIL: standby, active %b, receive request %b, %0d STANDBY words",
-        active,
-        rx_req[UNIT_B],
-        standby_words
+          1,
+          "FAIL: standby, active %b, receive request %b, %0d STANDBY words",
+          active,
+          rx_req[UNIT_B],
+          standby_words
       );
     $display("  standby requested %0d cycles after the sleep request, partner receiver asleep",
              took);
@@ -636,6 +700,134 @@ module tb_lane;
         run_traffic(400);
       end
     end
+
+    // Sleep and wake with random PHY delays, the receiver woken by an intent pulse
+    $display("tb_lane: sleep and wake by intent, random PHY delays");
+    random_wake = 1'b1;
+    rx_mapped   = '0;
+    for (int i = 0; i < 10; i++) begin
+      int unsigned asked;
+      clear_counts();
+      tx_sleep[UNIT_A] = 1'b1;
+      words_lost       = 1'b1;
+      took             = 0;
+      while (!(tx_ack[UNIT_A] && rx_ack[UNIT_B])) begin
+        @(negedge clk);
+        took++;
+        if (took > 4 * MAX_WAKE_CYCLES) $fatal(1, "FAIL: lane did not reach standby");
+      end
+      repeat (2) @(negedge clk);
+      if (!tx_asleep[UNIT_A] || !rx_asleep[UNIT_B] || tx_awake[UNIT_A] || standby_words != 1 ||
+          healthy[UNIT_B] || !active[UNIT_A] || !active[UNIT_B] || early_requests != 0)
+        $fatal(
+            1,
+            "FAIL: sleep %0d, status %b/%b, %0d STANDBY words, %0d early requests",
+            i,
+            tx_asleep[UNIT_A],
+            rx_asleep[UNIT_B],
+            standby_words,
+            early_requests
+        );
+      repeat ($urandom_range(100)) @(negedge clk);
+
+      // Wake the transmitter, which sends commas, and pulse the partner's intent a little later
+      tx_sleep[UNIT_A]        = 1'b0;
+      special_word[UNIT_A]    = gsl_ctrl_word(CW_IDLE, '0);
+      special_repeat[UNIT_A]  = MAX_WAKE_CYCLES / 2;
+      special_pending[UNIT_A] = 1'b1;
+      repeat ($urandom_range(8)) @(negedge clk);
+      rx_wake[UNIT_B] = 1'b1;
+      @(negedge clk);
+      rx_wake[UNIT_B] = 1'b0;
+      asked           = 1;
+      while (rx_req[UNIT_B]) begin
+        @(negedge clk);
+        asked++;
+        if (asked > 3) $fatal(1, "FAIL: receive wake not asked within 3 cycles of the intent");
+      end
+      took = 0;
+      while (!healthy[UNIT_B]) begin
+        @(negedge clk);
+        took++;
+        if (took > 6 * MAX_WAKE_CYCLES) $fatal(1, "FAIL: receiver %0d not awake and aligned", i);
+      end
+      if (tx_asleep[UNIT_A] || rx_asleep[UNIT_B] || !tx_awake[UNIT_A] || !active[UNIT_B] ||
+          code_errors[UNIT_B] != 0 || align_errors[UNIT_B] != 0 || crc_errors[UNIT_B] != 0 ||
+          deactivations != 0)
+        $fatal(
+            1,
+            "FAIL: wake %0d, errors %0d/%0d/%0d",
+            i,
+            code_errors[UNIT_B],
+            align_errors[UNIT_B],
+            crc_errors[UNIT_B]
+        );
+      $display("  wake %0d: receive wake asked %0d cycles after the intent, aligned %0d later", i,
+               asked, took);
+      while (special_pending[UNIT_A]) @(negedge clk);
+      words_lost = 1'b0;
+      run_traffic(400);
+    end
+    random_wake = 1'b0;
+    rx_mapped   = '1;
+
+    // A mapped lane that loses its health gives one unhealthy event, an unmapped one none
+    $display("tb_lane: unhealthy events");
+    clear_counts();
+    cut_back = 1'b1;
+    repeat (100) @(negedge clk);
+    if (unhealthy_events[UNIT_A] != 1)
+      $fatal(1, "FAIL: %0d unhealthy events for a lost mapped lane", unhealthy_events[UNIT_A]);
+    cut_back = 1'b0;
+    wait_active(UNIT_B, took);
+    rx_mapped[UNIT_A] = 1'b0;
+    clear_counts();
+    cut_back = 1'b1;
+    repeat (100) @(negedge clk);
+    if (unhealthy_events[UNIT_A] != 0) $fatal(1, "FAIL: unhealthy event for an unmapped lane");
+    cut_back          = 1'b0;
+    rx_mapped[UNIT_A] = 1'b1;
+    wait_active(UNIT_B, took);
+    $display("  one event for the mapped lane, none for the unmapped one");
+    run_traffic(400);
+
+    // SKIP rows from B are removed by A without a trace, the data around them stays in order
+    $display("tb_lane: SKIP words");
+    clear_counts();
+    for (int i = 0; i < 20; i++) begin
+      skip_pending[UNIT_B] = 1'b1;
+      while (skip_pending[UNIT_B]) @(negedge clk);
+      repeat ($urandom_range(4, 40)) @(negedge clk);
+    end
+    run_traffic(200);
+    if (skips_passed != 0 || skips_flagged != 0 || code_errors[UNIT_A] != 0 ||
+        crc_errors[UNIT_A] != 0 || align_errors[UNIT_A] != 0 || resyncs[UNIT_A] != 0)
+      $fatal(
+          1,
+          "FAIL: whole SKIP words reached the multi-lane unit (%0d) or counted errors",
+          skips_passed
+      );
+
+    // SKIP with a bad CRC-8 is a lane word error passed on marked, one with a code error likewise
+    word          = gsl_skip_word();
+    word.d[23:16] = word.d[23:16] ^ 8'h04;
+    send_from_b(word);
+    special_word[UNIT_B]    = gsl_skip_word();
+    special_repeat[UNIT_B]  = 1;
+    special_pending[UNIT_B] = 1'b1;
+    while (special_pending[UNIT_B]) @(negedge clk);
+    repeat (delay_back) @(negedge clk);
+    inject_error = 1'b1;
+    repeat (4) @(negedge clk);
+    inject_error = 1'b0;
+    repeat (24) @(negedge clk);
+    $display(
+        "  20 SKIP rows removed, damaged SKIP words: %0d passed marked, %0d CRC and %0d code errors",
+        skips_flagged, crc_errors[UNIT_A], code_errors[UNIT_A]);
+    if (skips_flagged != 2 || skips_passed != 0 || crc_errors[UNIT_A] != 1 ||
+        code_errors[UNIT_A] != 1)
+      $fatal(1, "FAIL: damaged SKIP words not passed as errors and counted");
+    run_traffic(400);
 
     // Reset in the middle of traffic
     $display("tb_lane: reset under traffic");

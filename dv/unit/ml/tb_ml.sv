@@ -34,6 +34,7 @@ module tb_ml;
   gsl_word_t  [NUM_LANES-1:0] lane_tx_word  [SIDES];
   lane_mask_t                 lane_tx_valid [SIDES];
   lane_mask_t                 tx_sleep      [SIDES];
+  logic                       skip_row      [SIDES];
   logic                       pull          [SIDES];
   gsl_word_t                  source_word   [SIDES];
   lane_mask_t                 tx_map        [SIDES];
@@ -47,28 +48,54 @@ module tb_ml;
   logic                       merged_error  [SIDES];
   lane_mask_t                 rx_map        [SIDES];
   lane_mask_t                 partner_health[SIDES];
-  lane_mask_t                 partner_intent[SIDES];
   lane_mask_t                 lane_locked   [SIDES];
-  lane_mask_t                 rx_sleep      [SIDES];
+  lane_mask_t                 rx_wake       [SIDES];
+  logic                       partner_known [SIDES];
   logic                       rx_up         [SIDES];
+
+  // Lane power and policy
+  lane_mask_t                 tx_awake      [SIDES];
+  lane_mask_t                 rx_awake      [SIDES];
+  lane_mask_t                 rx_healthy    [SIDES];
+  lane_mask_t                 health_raw    [SIDES];
+  logic                       busy          [SIDES];
+  logic                       count_fixed   [SIDES];
+  logic       [          2:0] count_now     [SIDES];
+  logic       [  TIMER_W-1:0] window;
+  logic       [  TIMER_W-1:0] dwell;
+  logic       [          7:0] wake_lead;
+  logic       [          7:0] join_guard;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
     gsl_ml_tx u_ml_tx (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_lane_count     (lane_count[side]),
-      .i_lane_enable    (lane_enable),
-      .i_lane_active    (lane_active),
-      .i_partner_health (partner_health[side]),
-      .i_rx_health      (lane_locked[side]),
-      .o_row_strobe     (strobe[side]),
-      .o_lane_word      (lane_tx_word[side]),
-      .o_lane_word_valid(lane_tx_valid[side]),
-      .o_lane_tx_sleep  (tx_sleep[side]),
-      .o_pull           (pull[side]),
-      .i_word           (source_word[side]),
-      .o_tx_map         (tx_map[side]),
-      .o_tx_up          (tx_up[side])
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_lane_count         (lane_count[side]),
+      .i_lane_count_fixed   (count_fixed[side]),
+      .i_up_threshold       (8'd230),
+      .i_down_threshold     (8'd205),
+      .i_lane_window        (window),
+      .i_lane_dwell         (dwell),
+      .i_wake_lead          (wake_lead),
+      .i_join_guard         (join_guard),
+      .i_lane_enable        (lane_enable),
+      .i_lane_active        (lane_active),
+      .i_lane_tx_awake      (tx_awake[side]),
+      .i_lane_partner_active(lane_active),
+      .i_partner_known      (partner_known[side]),
+      .i_partner_health     (partner_health[side]),
+      .i_rx_health          (lane_locked[side]),
+      .o_row_strobe         (strobe[side]),
+      .o_lane_word          (lane_tx_word[side]),
+      .o_lane_word_valid    (lane_tx_valid[side]),
+      .o_lane_tx_sleep      (tx_sleep[side]),
+      .o_skip_row           (skip_row[side]),
+      .o_pull               (pull[side]),
+      .i_word               (source_word[side]),
+      .i_busy               (busy[side]),
+      .o_tx_map             (tx_map[side]),
+      .o_lane_count_now     (count_now[side]),
+      .o_tx_up              (tx_up[side])
     );
 
     gsl_ml_rx u_ml_rx (
@@ -79,15 +106,15 @@ module tb_ml;
       .i_lane_error    (lane_rx_error[side]),
       .i_lane_align    (lane_rx_align[side]),
       .i_lane_active   (lane_active),
-      .i_lane_healthy  (lane_active),
+      .i_lane_healthy  (rx_healthy[side]),
       .o_word          (merged_word[side]),
       .o_valid         (merged_valid[side]),
       .o_error         (merged_error[side]),
       .o_rx_map        (rx_map[side]),
-      .o_partner_health(partner_health[side]),
-      .o_partner_intent(partner_intent[side]),
+      .o_partner_health(health_raw[side]),
       .o_lane_locked   (lane_locked[side]),
-      .o_lane_rx_sleep (rx_sleep[side]),
+      .o_lane_rx_wake  (rx_wake[side]),
+      .o_partner_known (partner_known[side]),
       .o_rx_up         (rx_up[side])
     );
   end
@@ -106,7 +133,7 @@ module tb_ml;
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
       source_word[side] = is_retry_slot(source_count[side]) ?
-        RETRY_WORD : '{k: 4'h0, d: source_count[side]};
+          RETRY_WORD : '{k: 4'h0, d: source_count[side]};
     end
   end
 
@@ -123,10 +150,10 @@ module tb_ml;
       end else if (pull[side]) begin
         if (retry_pulled[side] && cycle - retry_pull_cycle[side] > 4)
           $fatal(
-            1,
-            "FAIL: side %0d, word after RETRY pulled %0d cycles later",
-            side,
-            cycle - retry_pull_cycle[side]
+              1,
+              "FAIL: side %0d, word after RETRY pulled %0d cycles later",
+              side,
+              cycle - retry_pull_cycle[side]
           );
         retry_pulled[side]     <= (source_word[side] == RETRY_WORD);
         retry_pull_cycle[side] <= cycle;
@@ -145,30 +172,306 @@ module tb_ml;
     end
   end
 
+  // Partner health reaches the transmitter after health_delay cycles
+  localparam int unsigned HEALTH_SLOTS = 1024;
+  int unsigned health_delay;
+  lane_mask_t  health_line  [SIDES][HEALTH_SLOTS];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      health_line[side][cycle%HEALTH_SLOTS] <= health_raw[side];
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      partner_health[side] = (health_delay == 0) ? health_raw[side] :
+        health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS];
+    end
+  end
+
+  // Offered load, a pulled word is demand while the token bucket holds a word
+  real offered[SIDES];
+  real tokens [SIDES];
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) busy[side] = pull[side] && (tokens[side] >= 1.0);
+  end
+
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      if (!rst_n) begin
+        tokens[side] <= 0.0;
+      end else begin
+        tokens[side] <= ((tokens[side] + offered[side] > 8.0) ? 8.0 : tokens[side] + offered[side]) -
+                        (busy[side] ? 1.0 : 0.0);
+      end
+    end
+  end
+
+  // Lane power model. A transmitter stops two rows after its sleep request, as the lane sends
+  // STANDBY first, and the far receiver sleeps when the last word arrives. Each wake draws one
+  // PHY delay that the transmitter and the far receiver both take.
+  localparam int unsigned STANDBY_ROWS = 2;
+  localparam int unsigned MIN_WAKE = 8;
+  int unsigned max_wake;
+  lane_mask_t  tx_on       [SIDES];
+  int unsigned tx_timer    [SIDES] [NUM_LANES];
+  int unsigned wake_draw   [SIDES] [NUM_LANES];
+  int unsigned rx_timer    [SIDES] [NUM_LANES];
+  int unsigned rx_words    [SIDES] [NUM_LANES];
+  longint      rx_sleep_at [SIDES] [NUM_LANES];
+  lane_mask_t  rx_waking   [SIDES];
+  int unsigned intents_seen[SIDES] [NUM_LANES];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int unsigned far;
+        far = 1 - side;
+        if (!rst_n) begin
+          tx_on[side][lane]       <= 1'b1;
+          tx_awake[side][lane]    <= 1'b1;
+          tx_timer[side][lane]    <= 0;
+          rx_awake[side][lane]    <= 1'b1;
+          rx_waking[side][lane]   <= 1'b0;
+          rx_sleep_at[side][lane] <= -1;
+        end else begin
+          // Transmitter
+          if (tx_sleep[side][lane] && tx_on[side][lane]) begin
+            if (strobe[side]) tx_timer[side][lane] <= tx_timer[side][lane] + 1;
+            if (strobe[side] && tx_timer[side][lane] + 1 >= STANDBY_ROWS) begin
+              tx_on[side][lane]    <= 1'b0;
+              tx_awake[side][lane] <= 1'b0;
+              tx_timer[side][lane] <= 0;
+              rx_sleep_at[far][lane] <= longint'(cycle + LANE_LATENCY + skew[side][lane] + 12);
+            end
+          end else if (!tx_sleep[side][lane] && !tx_on[side][lane]) begin
+            if (tx_timer[side][lane] == 0)
+              wake_draw[side][lane] <= $urandom_range(max_wake, MIN_WAKE);
+            tx_timer[side][lane] <= tx_timer[side][lane] + 1;
+            if (tx_timer[side][lane] > 0 && tx_timer[side][lane] >= wake_draw[side][lane]) begin
+              tx_on[side][lane]    <= 1'b1;
+              tx_awake[side][lane] <= 1'b1;
+              tx_timer[side][lane] <= 0;
+            end
+          end else begin
+            tx_timer[side][lane] <= 0;
+          end
+
+          // Far receiver, asleep after the last word, awake a PHY delay after its wake
+          if (rx_sleep_at[side][lane] >= 0 && longint'(cycle) >= rx_sleep_at[side][lane]) begin
+            rx_awake[side][lane]    <= 1'b0;
+            rx_waking[side][lane]   <= 1'b0;
+            rx_sleep_at[side][lane] <= -1;
+          end else if (!rx_awake[side][lane] && !rx_waking[side][lane] && rx_wake[side][lane]) begin
+            rx_waking[side][lane] <= 1'b1;
+            rx_timer[side][lane] <= 0;
+            intents_seen[side][lane] <= intents_seen[side][lane] + 1;
+          end else if (rx_waking[side][lane]) begin
+            rx_timer[side][lane] <= rx_timer[side][lane] + 1;
+            if (rx_timer[side][lane] + 1 >= wake_draw[far][lane] && rx_timer[side][lane] >= 1) begin
+              rx_awake[side][lane]  <= 1'b1;
+              rx_waking[side][lane] <= 1'b0;
+            end
+          end
+          if (!rx_awake[side][lane]) rx_words[side][lane] <= 0;
+          else if (lane_rx_valid[side][lane] && rx_words[side][lane] < 2)
+            rx_words[side][lane] <= rx_words[side][lane] + 1;
+        end
+      end
+    end
+  end
+
+  // A receiver is healthy once awake and aligned on two words
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rx_healthy[side][lane] = lane_active[lane] && rx_awake[side][lane] &&
+                                 (rx_words[side][lane] >= 2);
+      end
+    end
+  end
+
+  // Policy model of side A. At every window end it predicts the count from the words counted, the
+  // thresholds against m and m - 1 lanes of capacity and the dwell, and checks it shortly after.
+  // Times count from the first cycle after reset, which counts as a change for the dwell.
+  localparam int unsigned POLICY_SETTLE = 20;
+  localparam int unsigned POLICY_DELAY = 12;
+  longint unsigned       model_time;
+  longint unsigned       model_pending;
+  logic                  policy_check;
+  int unsigned           model_cycle;
+  longint unsigned       model_words;
+  longint unsigned       model_last_change;
+  longint unsigned       model_due;
+  logic            [2:0] model_count;
+  logic            [2:0] model_before;
+  int unsigned           policy_checks;
+  int unsigned           policy_changes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_cycle       <= 0;
+      model_words       <= 0;
+      model_due         <= 0;
+      model_time        <= 0;
+      model_last_change <= 0;
+    end else begin
+      model_time <= model_time + 1;
+      if (model_cycle + 1 >= int'(window)) begin
+        longint unsigned words;
+        longint unsigned capacity_up;
+        longint unsigned capacity_down;
+        int unsigned     m;
+        int unsigned     limit;
+        logic            allowed;
+        words         = model_words + longint'(busy[0]);
+        m             = int'(count_now[0]);
+        limit         = (lane_count[0] == 0 || lane_count[0] > 4) ? 4 : int'(lane_count[0]);
+        capacity_up   = longint'(m) * longint'(window);
+        capacity_down = longint'(m - 1) * longint'(window);
+        allowed       = (model_time + POLICY_DELAY - model_last_change) > longint'(dwell);
+        model_pending <= model_time + POLICY_DELAY;
+        model_before  <= 3'(m);
+        model_count   <= 3'(m);
+        if (allowed && words * 1024 > 230 * capacity_up && m < limit) model_count <= 3'(m + 1);
+        else if (allowed && m > 1 && words * 1024 < 205 * capacity_down) model_count <= 3'(m - 1);
+        model_due   <= cycle + POLICY_SETTLE;
+        model_cycle <= 0;
+        model_words <= 0;
+      end else begin
+        model_cycle <= model_cycle + 1;
+        model_words <= model_words + longint'(busy[0]);
+      end
+      if (cycle == model_due && policy_check && !count_fixed[0]) begin
+        if (count_now[0] != model_count)
+          $fatal(
+              1, "FAIL: policy count %0d, model %0d at cycle %0d", count_now[0], model_count, cycle
+          );
+        policy_checks <= policy_checks + 1;
+        if (model_count != model_before) begin
+          policy_changes    <= policy_changes + 1;
+          model_last_change <= model_pending;
+        end
+      end
+    end
+  end
+
   // Lane model, a word sent at a strobe arrives after the lane latency plus its skew
   int unsigned skew      [SIDES] [NUM_LANES];
   lane_mask_t  stop      [SIDES];
   lane_mask_t  flag      [SIDES];
   gsl_word_t   pipe_word [SIDES] [NUM_LANES] [PIPE_SLOTS];
   logic        pipe_valid[SIDES] [NUM_LANES] [PIPE_SLOTS];
+  logic        pipe_error[SIDES] [NUM_LANES] [PIPE_SLOTS];
+
+  // PHY elastic buffers drop or repeat a SKIP word when slips are on, keeping each lane within
+  // one word of its centre. A damaged SKIP is marked as a lane error.
+  localparam gsl_word_t SKIP_WORD = gsl_skip_word();
+  logic        slips_on;
+  int          slip           [SIDES] [NUM_LANES];
+  lane_mask_t  damage_skip    [SIDES];
+  int unsigned skips_dropped;
+  int unsigned skips_repeated;
+  int unsigned skips_damaged;
 
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         int unsigned slot;
         int unsigned now;
-        now  = int'(cycle % longint'(PIPE_SLOTS));
-        slot = (now + LANE_LATENCY + skew[side][lane]) % PIPE_SLOTS;
+        gsl_word_t   word;
+        now = int'(cycle % longint'(PIPE_SLOTS));
+        slot = (now + LANE_LATENCY + skew[side][lane] + 4 + slip[side][lane]) % PIPE_SLOTS;
+        word = skip_row[side] ? SKIP_WORD :
+               lane_tx_valid[side][lane] ? lane_tx_word[side][lane] : gsl_ctrl_word(CW_IDLE, '0);
         pipe_valid[side][lane][now] <= 1'b0;
         if (!rst_n) begin
           for (int i = 0; i < PIPE_SLOTS; i++) pipe_valid[side][lane][i] <= 1'b0;
-        end else if (strobe[side] && lane_active[lane]) begin
+          slip[side][lane] <= 0;
+        end else if (strobe[side] && lane_active[lane] && tx_on[side][lane]) begin
           pipe_valid[side][lane][slot] <= 1'b1;
-          pipe_word[side][lane][slot]  <= lane_tx_valid[side][lane] ? lane_tx_word[side][lane] :
-                                          gsl_ctrl_word(
-            CW_IDLE, '0
-          );
+          pipe_word[side][lane][slot]  <= word;
+          pipe_error[side][lane][slot] <= skip_row[side] && damage_skip[side][lane];
+          if (skip_row[side] && damage_skip[side][lane]) begin
+            damage_skip[side][lane] <= 1'b0;
+            skips_damaged <= skips_damaged + 1;
+          end else if (skip_row[side] && slips_on) begin
+            case ($urandom_range(
+                2
+            ))
+              0:
+              if (slip[side][lane] > -4) begin
+                slip[side][lane] <= slip[side][lane] - 4;
+                skips_dropped    <= skips_dropped + 1;
+              end
+              1:
+              if (slip[side][lane] < 4) begin
+                slip[side][lane] <= slip[side][lane] + 4;
+                skips_repeated   <= skips_repeated + 1;
+              end
+              default: ;
+            endcase
+          end
         end
+      end
+    end
+  end
+
+  // SKIP rows, each followed by an ALIGN row, and the rows between two of them. In steady state
+  // they come 513 rows apart, one or two more where a RETRY held back an ALIGN row.
+  localparam int unsigned SKIP_GAP_STEADY = SKIP_PERIOD_ROWS + 1;
+  logic            skip_gap_exact;
+  int unsigned     skip_rows;
+  longint unsigned skip_gap_min;
+  longint unsigned skip_gap_max;
+  longint unsigned rows_sent      [SIDES];
+  longint unsigned last_skip      [SIDES];
+  logic            after_skip     [SIDES];
+  int unsigned     lock_losses    [SIDES] [NUM_LANES];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      if (!rst_n) begin
+        after_skip[side] <= 1'b0;
+        last_skip[side]  <= 0;
+        rows_sent[side]  <= 0;
+      end else if (strobe[side]) begin
+        rows_sent[side] <= rows_sent[side] + 1;
+        if (after_skip[side]) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (lane_active[lane] && lane_tx_valid[side][lane] && !gsl_align_ok(
+                    lane_tx_word[side][lane]
+                ))
+              $fatal(
+                  1,
+                  "FAIL: side %0d lane %0d sent %h after a SKIP row, not ALIGN",
+                  side,
+                  lane,
+                  lane_tx_word[side][lane]
+              );
+          end
+        end
+        after_skip[side] <= skip_row[side];
+        if (skip_row[side]) begin
+          longint unsigned gap;
+          gap = rows_sent[side] - last_skip[side];
+          skip_rows <= skip_rows + 1;
+          if (last_skip[side] != 0) begin
+            if (gap < SKIP_PERIOD_ROWS)
+              $fatal(1, "FAIL: side %0d SKIP rows %0d rows apart", side, gap);
+            if (skip_gap_exact && (gap < SKIP_GAP_STEADY || gap > SKIP_GAP_STEADY + 2))
+              $fatal(1, "FAIL: side %0d SKIP rows %0d rows apart in steady state", side, gap);
+            if (gap < skip_gap_min) skip_gap_min <= gap;
+            if (gap > skip_gap_max) skip_gap_max <= gap;
+          end
+          last_skip[side] <= rows_sent[side];
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (rst_n && locked_before[side][lane] && !lane_locked[side][lane])
+          lock_losses[side][lane] <= lock_losses[side][lane] + 1;
       end
     end
   end
@@ -183,11 +486,14 @@ module tb_ml;
         now = int'(cycle % longint'(PIPE_SLOTS));
         from = 1 - side;
         word = pipe_word[from][lane][now];
+        lane_rx_error[side][lane] = flag[from][lane] || pipe_error[from][lane][now];
+
+        // The lane receiver removes a whole SKIP word
         lane_rx_valid[side][lane] = pipe_valid[from][lane][now] && !stop[from][lane] &&
-                                    lane_active[lane];
+                                    lane_active[lane] && rx_awake[side][lane] &&
+                                    !(word == SKIP_WORD && !lane_rx_error[side][lane]);
         lane_rx_word[side][lane] = word;
-        lane_rx_error[side][lane] = flag[from][lane];
-        lane_rx_align[side][lane] = gsl_align_ok(word) && !flag[from][lane];
+        lane_rx_align[side][lane] = gsl_align_ok(word) && !lane_rx_error[side][lane];
       end
     end
   end
@@ -247,8 +553,8 @@ module tb_ml;
     if (rst_n && strobe[0]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_tx_valid[0][lane] && lane_tx_word[0][lane].k == 4'h0 && pull_cycle.exists(
-            lane_tx_word[0][lane].d
-          )) begin
+                lane_tx_word[0][lane].d
+            )) begin
           int unsigned latency;
           latency = int'(cycle + 1 - pull_cycle[lane_tx_word[0][lane].d]);
           pull_cycle.delete(lane_tx_word[0][lane].d);
@@ -298,7 +604,23 @@ module tb_ml;
     return map;
   endfunction
 
-  // Wait until both directions carry their full map on locked lanes
+  // A lane that sleeps is not usable, so the map is the lowest awake usable lanes. While four
+  // lanes are wanted nothing sleeps, otherwise every active lane outside the map does.
+  function automatic logic power_settled(input logic [2:0] count, input lane_mask_t usable,
+                                         input lane_mask_t map, input lane_mask_t sleep,
+                                         input lane_mask_t locked);
+    logic full;
+    full = (count == 0 || count >= 4);
+    if (map != count_map(count, usable & ~sleep)) return 1'b0;
+    if (full && (sleep & lane_enable & lane_active) != '0) return 1'b0;
+    if (!full && (sleep & lane_enable & lane_active) != (lane_enable & lane_active & ~map))
+      return 1'b0;
+    if ($countones(map) != ((int'(count) < $countones(usable)) ? int'(count) : $countones(usable)))
+      return 1'b0;
+    return locked == (usable & ~sleep);
+  endfunction
+
+  // Wait until both directions carry their full map on locked lanes and the rest sleep
   task automatic wait_settled(input lane_mask_t usable, output int unsigned took);
     int unsigned stable;
     took   = 0;
@@ -309,22 +631,27 @@ module tb_ml;
       took++;
       good = 1'b1;
       for (int side = 0; side < SIDES; side++) begin
-        if (tx_map[side] != count_map(lane_count[side], usable)) good = 1'b0;
+        logic [2:0] count;
+        count = count_fixed[side] ? lane_count[side] : count_now[side];
+        if (count == 0 || count > 4) count = 3'd4;
+        if (!power_settled(count, usable, tx_map[side], tx_sleep[side], lane_locked[1-side]))
+          good = 1'b0;
         if (rx_map[1-side] != tx_map[side]) good = 1'b0;
-        if (lane_locked[1-side] != usable) good = 1'b0;
       end
       stable = good ? stable + 1 : 0;
       if (took > SETTLE_TIMEOUT)
         $fatal(
-          1,
-          "FAIL: not settled after %0d cycles, maps %b/%b, rx maps %b/%b, locked %b/%b",
-          took,
-          tx_map[0],
-          tx_map[1],
-          rx_map[0],
-          rx_map[1],
-          lane_locked[0],
-          lane_locked[1]
+            1,
+            "FAIL: not settled after %0d cycles, maps %b/%b, rx maps %b/%b, locked %b/%b, sleep %b/%b",
+            took,
+            tx_map[0],
+            tx_map[1],
+            rx_map[0],
+            rx_map[1],
+            lane_locked[0],
+            lane_locked[1],
+            tx_sleep[0],
+            tx_sleep[1]
         );
     end
   endtask
@@ -419,18 +746,115 @@ module tb_ml;
     strict = 1'b0;
   endtask
 
-  int unsigned     seed;
-  int unsigned     took;
-  longint unsigned errors_before;
-  real             rate_ab;
-  real             rate_ba;
-  real             rates         [5];
+  // Wait for the policy's count on side A
+  task automatic wait_count(input logic [2:0] count, output int unsigned took);
+    took = 0;
+    while (count_now[0] != count) begin
+      @(negedge clk);
+      took++;
+      if (took > 100000) $fatal(1, "FAIL: count %0d, waiting for %0d", count_now[0], count);
+    end
+  endtask
+
+  // Measure a wake on side A from the transmitter's PHY acknowledge to its first data word
+  localparam int unsigned WAKE_PART_LIMIT = 60;
+  task automatic measure_wake(output int unsigned lane, output int unsigned part);
+    longint unsigned awake_cycle;
+    int unsigned     waited;
+    lane_mask_t      asleep;
+    asleep = tx_sleep[0];
+    waited = 0;
+    while ((asleep & ~tx_sleep[0]) == '0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: no lane woke");
+    end
+    for (int l = NUM_LANES - 1; l >= 0; l--) if (asleep[l] && !tx_sleep[0][l]) lane = l;
+    if (lane != $clog2((asleep & ~(asleep - 1)) + 1) - 1)
+      $fatal(1, "FAIL: lane %0d woke, not the lowest sleeping lane of %b", lane, asleep);
+    while (!tx_on[0][lane]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d did not wake", lane);
+    end
+    awake_cycle = cycle;
+    while (!(strobe[0] && lane_tx_valid[0][lane] && lane_tx_word[0][lane].k == 4'h0)) begin
+      @(negedge clk);
+      if (cycle > awake_cycle + 1000) $fatal(1, "FAIL: lane %0d woke but never carried data", lane);
+    end
+    part = int'(cycle - awake_cycle);
+  endtask
+
+  function automatic int unsigned lowest_lane(input lane_mask_t lanes);
+    for (int lane = 0; lane < NUM_LANES; lane++) if (lanes[lane]) return lane;
+    return 0;
+  endfunction
+
+  // Follow a join on side A through the guard, expecting a withdrawal or none
+  task automatic guard_case(input int unsigned lane, input logic withdraw);
+    longint unsigned joined;
+    longint unsigned left;
+    int unsigned     waited;
+    waited = 0;
+    while (!tx_map[0][lane]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d never joined", lane);
+    end
+    joined = cycle;
+    left   = 0;
+    while (cycle < joined + 4 * longint'(join_guard) + 2000) begin
+      @(negedge clk);
+      if (!tx_map[0][lane] && left == 0) left = cycle;
+    end
+    if (withdraw) begin
+      if (left == 0) $fatal(1, "FAIL: a lane that never locked stayed mapped");
+      if (left < joined + 4 * longint'(join_guard))
+        $fatal(
+            1, "FAIL: lane withdrawn %0d cycles after its join, inside the guard", left - joined
+        );
+      $display("  lane %0d withdrawn %0d cycles after its join, guard %0d rows, map %b", lane,
+               left - joined, join_guard, tx_map[0]);
+    end else begin
+      if (left != 0) $fatal(1, "FAIL: lane with a slow health report withdrawn");
+      $display("  lane %0d kept with its health report %0d cycles late", lane, health_delay);
+    end
+  endtask
+
+  logic            [2:0] policy_steps  [    4] = '{3'd1, 3'd3, 3'd4, 3'd2};
+  real                   policy_loads  [    4] = '{0.1, 0.6, 0.95, 0.3};
+
+  int unsigned           seed;
+  int unsigned           took;
+  int unsigned           losses_before [SIDES]                             [NUM_LANES];
+  int unsigned           target;
+  longint unsigned       errors_before;
+  real                   rate_ab;
+  real                   rate_ba;
+  real                   rates         [    5];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     strict         = 1'b0;
+    window         = 16'd4096;
+    dwell          = 16'd16384;
+    wake_lead      = 8'd13;
+    join_guard     = 8'd128;
+    health_delay   = 0;
+    max_wake       = 100;
     retries_pulled = 0;
+    slips_on       = 1'b0;
+    skip_gap_exact = 1'b0;
+    skip_rows      = 0;
+    skip_gap_min   = '1;
+    skip_gap_max   = 0;
+    skips_dropped  = 0;
+    skips_repeated = 0;
+    skips_damaged  = 0;
+    policy_check   = 1'b0;
+    policy_checks  = 0;
+    policy_changes = 0;
     align_deferred = 0;
     lane_enable    = '1;
     lane_active    = '0;
@@ -438,7 +862,10 @@ module tb_ml;
     for (int side = 0; side < SIDES; side++) begin
       stop[side]        = '0;
       flag[side]        = '0;
+      damage_skip[side] = '0;
       lane_count[side]  = 3'd4;
+      count_fixed[side] = 1'b1;
+      offered[side]     = 1.0;
       checked[side]     = 0;
       errors_seen[side] = 0;
       resyncs[side]     = 0;
@@ -553,6 +980,206 @@ module tb_ml;
     repeat (2000) @(negedge clk);
     strict = 1'b0;
 
+    // Lane-count policy up and down with the default window and dwell, then fixed mode, data
+    // checked throughout
+    random_skews();
+    window         = 16'd4096;
+    dwell          = 16'd16384;
+    policy_check   = 1'b1;
+    count_fixed[0] = 1'b0;
+    offered[0]     = 0.1;
+    start_case("lane-count policy", 3'd4);
+    activate_random(5'b11111);
+    foreach (policy_steps[i]) begin
+      offered[0] = policy_loads[i];
+      wait_count(policy_steps[i], took);
+      wait_settled(5'b11111, took);
+      if (i == 0) go_strict();
+      $display("  offered %0.2f words per cycle, count %0d, map %b, sleeping %b", offered[0],
+               count_now[0], tx_map[0], tx_sleep[0]);
+    end
+    count_fixed[0] = 1'b1;
+    lane_count[0]  = 3'd3;
+    offered[0]     = 0.05;
+    wait_settled(5'b11111, took);
+    repeat (2 * 16384) @(negedge clk);
+    if (count_now[0] != 3'd3) $fatal(1, "FAIL: fixed count moved to %0d", count_now[0]);
+    $display("  %0d windows checked against the model, %0d changes, fixed count held",
+             policy_checks, policy_changes);
+    if (policy_changes < 6) $fatal(1, "FAIL: only %0d policy changes", policy_changes);
+    strict       = 1'b0;
+    policy_check = 1'b0;
+    window       = 16'd4096;
+    dwell        = 16'd16384;
+    offered[0]   = 1.0;
+
+    // Wake intent carried on a lane 32 cycles behind the waking lane
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
+    end
+    start_case("wake intent on the late lane", 3'd1);
+    print_skews();
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    for (int i = 0; i < 6; i++) begin
+      int unsigned part;
+      int unsigned lane;
+      lane_count[0] = 3'd2;
+      measure_wake(lane, part);
+      wait_settled(5'b11111, took);
+      $display(
+          "  wake %0d: lane %0d, map %b, PHY wake %0d cycles, ack to first data word %0d cycles",
+          i, lane, tx_map[0], wake_draw[0][lane], part);
+      if (part > WAKE_PART_LIMIT) $fatal(1, "FAIL: wake took %0d cycles past the PHY", part);
+      lane_count[0] = 3'd1;
+      wait_settled(5'b11111, took);
+    end
+
+    // A wake given up before its join, on a lane that never locked, leaves that lane first in
+    // line for the next wake
+    target          = lowest_lane(tx_sleep[0]);
+    stop[0][target] = 1'b1;
+    lane_count[0]   = 3'd2;
+    took            = 0;
+    while (tx_sleep[0][target]) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d did not start to wake", target);
+    end
+    lane_count[0] = 3'd1;
+    took          = 0;
+    while (!tx_sleep[0][target]) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d did not go back to sleep", target);
+    end
+    stop[0][target] = 1'b0;
+    repeat (4 * 16) @(negedge clk);
+    begin
+      int unsigned part;
+      int unsigned lane;
+      lane_count[0] = 3'd2;
+      measure_wake(lane, part);
+      if (lane != target) $fatal(1, "FAIL: lane %0d woke, not lane %0d", lane, target);
+      wait_settled(5'b11111, took);
+      $display("  wake given up before the join, lane %0d woke again first", target);
+    end
+    strict = 1'b0;
+
+    // Join guard, a lane that never locks is withdrawn after the guard and another lane wakes
+    random_skews();
+    start_case("join guard, lane never locks", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    target = lowest_lane(tx_sleep[0]);
+    stop[0][target] = 1'b1;
+    lane_count[0] = 3'd2;
+    guard_case(target, 1'b1);
+    stop[0][target] = 1'b0;
+    wait_settled(5'b11111, took);
+    if (tx_map[0][target]) $fatal(1, "FAIL: map %b after the withdrawal", tx_map[0]);
+    go_strict();
+    repeat (2000) @(negedge clk);
+    strict = 1'b0;
+
+    // Join guard, a health report that is slow but inside the guard keeps the lane
+    health_delay = 300;
+    start_case("join guard, slow health report", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    target        = lowest_lane(tx_sleep[0]);
+    lane_count[0] = 3'd2;
+    guard_case(target, 1'b0);
+    wait_settled(5'b11111, took);
+    strict       = 1'b0;
+    health_delay = 0;
+
+    // No lane left, in each direction. The receiver wakes every sleeping receiver and the
+    // transmitter every sleeping transmitter, then the map moves to the lowest healthy lane.
+    random_skews();
+    start_case("no lane left", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    for (int side = 0; side < SIDES; side++) begin
+      target = lowest_lane(tx_map[side]);
+      stop[side][target] = 1'b1;
+      took = 0;
+      while (!($countones(
+          tx_map[side]
+      ) == 1 && !tx_map[side][target] && rx_map[1-side] == tx_map[side] &&
+          (lane_locked[1-side] & tx_map[side]) == tx_map[side] &&
+          tx_sleep[side] == ~tx_map[side])) begin
+        @(negedge clk);
+        took++;
+        if (took > SETTLE_TIMEOUT)
+          $fatal(
+              1,
+              "FAIL: side %0d stranded, map %b, sleep %b, locked %b",
+              side,
+              tx_map[side],
+              tx_sleep[side],
+              lane_locked[1-side]
+          );
+      end
+      $display("  side %0d lost lane %0d, mapped %b after %0d cycles, the other lanes back asleep",
+               side, target, tx_map[side], took);
+      stop[side][target] = 1'b0;
+      repeat (DRAIN_CYCLES) @(negedge clk);
+      go_strict();
+      repeat (2000) @(negedge clk);
+      strict = 1'b0;
+    end
+    lane_count[0] = 3'd4;
+    lane_count[1] = 3'd4;
+    wait_settled(5'b11111, took);
+
+    // SKIP rows with PHY drops and repeats on every lane. The PHY skew stays within 24 cycles,
+    // so with the elastic buffers the lanes stay within 32.
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = $urandom_range(MAX_SKEW - 8);
+    end
+    start_case("SKIP rows with drops and repeats", 3'd4);
+    print_skews();
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    losses_before  = lock_losses;
+    slips_on       = 1'b1;
+    skip_gap_exact = 1'b1;
+    repeat (60000) @(negedge clk);
+    skip_gap_exact = 1'b0;
+    slips_on       = 1'b0;
+    $display("  %0d SKIP rows, %0d to %0d rows apart, %0d dropped and %0d repeated by the PHYs",
+             skip_rows, skip_gap_min, skip_gap_max, skips_dropped, skips_repeated);
+    if (skips_dropped == 0 || skips_repeated == 0) $fatal(1, "FAIL: no SKIP slips");
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lock_losses[1][lane] != losses_before[1][lane] ||
+          lock_losses[0][lane] != losses_before[0][lane])
+        $fatal(1, "FAIL: lane %0d lost its deskew lock on a slip", lane);
+    end
+
+    // A damaged SKIP gives one error word and leaves its lane locked
+    strict            = 1'b0;
+    errors_before     = errors_seen[1];
+    damage_skip[0][2] = 1'b1;
+    took              = 0;
+    while (damage_skip[0][2]) begin
+      @(negedge clk);
+      took++;
+      if (took > 4 * SKIP_GAP_STEADY * 2) $fatal(1, "FAIL: no SKIP row to damage");
+    end
+    repeat (300) @(negedge clk);
+    $display("  damaged SKIP on lane 2: %0d error words, %0d lock losses, locked %b",
+             errors_seen[1] - errors_before, lock_losses[1][2] - losses_before[1][2],
+             lane_locked[1]);
+    if (errors_seen[1] - errors_before != 1) $fatal(1, "FAIL: damaged SKIP not one error word");
+    if (lock_losses[1][2] != losses_before[1][2]) $fatal(1, "FAIL: damaged SKIP unlocked its lane");
+    go_strict();
+    repeat (2000) @(negedge clk);
+    strict = 1'b0;
+
     // Reset in the middle of traffic
     rst_n  = 1'b0;
     @(negedge clk);
@@ -568,6 +1195,7 @@ module tb_ml;
              checked[1], checked[0], max_fill);
     $display("tb_ml: %0d RETRY words sent, %0d ALIGN rows held back a row behind one",
              retries_pulled, align_deferred);
+    $display("tb_ml: %0d SKIP rows, %0d to %0d rows apart", skip_rows, skip_gap_min, skip_gap_max);
     if (align_deferred == 0) $fatal(1, "FAIL: no ALIGN row was held back behind a RETRY");
     $display("tb_ml: throughput in words per cycle, lower of the two directions");
     for (int count = 1; count <= 4; count++) $display("  %0d lanes: %0.4f", count, rates[count]);
