@@ -2,17 +2,17 @@ Retry protocol models
 =====================
 
 The retry protocol and the retry transmitter's pipeline are model-checked in
-Murphi with rumur before their RTL is written. There are two models in
-``model/``:
+Murphi with rumur. There are two models in ``model/``:
 
-* ``gsl_retry_msg.m`` models the messages between one sender and one receiver
-  over lossy channels, at the smallest size at which requests collide.
+* ``gsl_retry_msg.m`` models the messages between the two ends of a link over
+  lossy channels, with the INIT handshake of both ends and one end's sender
+  against the other end's receiver, at the smallest size at which requests
+  collide.
 * ``gsl_retry_tx_pipe.m`` models the retry transmitter cycle by cycle, with its
   grant, fill, send, ACK and NACK stages and all of its tables.
 
-Every result below comes from the runs named in `Running the models`_. Nothing
-here is a proof at the full size of the design, and the sections on what each
-model leaves out say where the small sizes stop.
+Nothing here is a proof at the full size of the design, and the sections on
+what each model leaves out say where the small sizes stop.
 
 Running the models
 ------------------
@@ -26,36 +26,113 @@ stuck --threads 2``, compiles them with ``cc -O2 -mcx16`` and runs them under a
 statement, a deadlock, an unproved liveness property, a cover statement that
 was never hit, a missing tool or a time-out. The target is not part of CI.
 
-The following results were measured with two threads.
+The message model has four run options, constants at the top of the file.
+Each option removes a group of cases. The model follows the link start-up of
+the interface specification with every option at its full value, but that run
+takes longer than five minutes, so ``make model`` runs the cut-down setting in
+the table.
+
+.. list-table:: Run options
+   :header-rows: 1
+
+   * - Option
+     - Full
+     - ``make model``
+     - Effect of the cut-down value
+   * - ``DISTURB_AFTER_INIT_DRAINED``
+     - 0
+     - 1
+     - A disturbance happens only once no INIT word is on its way
+   * - ``ONE_INIT_IN_FLIGHT``
+     - 0
+     - 1
+     - An end repeats its INIT on the interval only when none of its INIT
+       words is on its way. Words sent at once are not limited
+   * - ``START_WITH_LINK_UP``
+     - 0
+     - 1
+     - The run starts with both ends up after a start-up without losses,
+       instead of from block reset
+   * - ``RESETS``
+     - 1
+     - 0
+     - No link soft reset and no block reset, so the only disturbances are the
+       credit upset and the loss of every lane
+
+Results
+-------
+
+The results below were measured with two threads on a machine shared with
+other jobs, so the run times are only a guide. A failing run stops at the first
+error that either thread finds, so its state count varies from run to run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Model and run
      - States
-     - Rules fired
      - Run time
-     - Peak memory
-   * - ``gsl_retry_msg``
-     - 5,711,458
-     - 35,003,518
-     - 155 to 160 s
-     - 380 MB
+     - Result
+   * - ``gsl_retry_msg``, earlier handshake, every option at its full value
+     - 83,534 to 93,636
+     - 1 to 3 s
+     - Fails, see `Counterexamples`_
+   * - ``gsl_retry_msg``, earlier handshake, ``make model`` options
+     - 286,305
+     - 3 s
+     - Fails (stale NACK causes a resend)
+   * - ``gsl_retry_msg``, adopted handshake, every option at its full value
+     - 16,710,000
+     - stopped at 595 s
+     - No error found before the run was stopped
+   * - ``gsl_retry_msg``, adopted handshake, options as ``make model`` but
+       starting from block reset
+     - 21,100,000
+     - stopped at 292 s
+     - No error found before the run was stopped
+   * - ``gsl_retry_msg``, adopted handshake, ``make model`` options
+     - 29,214,440
+     - 373 s
+     - No assertion, invariant or deadlock error. Seven cover statements not
+       hit, so liveness was not checked
+   * - ``gsl_retry_msg``, adopted handshake, ``make model`` options and the
+       FCT count modulo 4
+     - 15,463,328
+     - 188 s
+     - No assertion, invariant or deadlock error. The same seven cover
+       statements not hit
    * - ``gsl_retry_tx_pipe``
      - 2,608
-     - 1,600,320
-     - 12 s
-     - 3 MB
+     - 21 to 23 s
+     - Passes
 
-The message model takes 204 s with rumur's default state packing, which is
-why the target turns packing off. The whole ``make model`` run, generation and
-compilation included, took about 3 minutes.
+The earlier handshake still fails within seconds with the ``make model``
+options, so the cut-down run keeps the fault in view. The adopted handshake
+has been checked in full only at the cut-down setting, and that run takes
+longer than the five-minute limit, so ``make model`` fails on its time limit
+until the model is cut down further. The seven covers that the cut-down run
+did not hit are "partner went up and restarted while this side waited",
+"partner's new exchange taken in INIT", "acknowledge of another exchange",
+"stale INIT ignored in INIT", "acknowledge of another exchange ignored when
+up", "restart at the receiver after start-up" and "frame ignored outside UP".
+The cut-down setting removes the resets and the start-up from block reset that
+they need. The directed unit and partner tests cover those cases.
 
 Message model
 -------------
 
 Contents
 ~~~~~~~~
+
+Each end runs the link state machine of the interface specification's Link
+start-up section: the states DOWN, INIT and UP, the fresh flag, the exchange
+toggle T, the partner's toggle PT of the last handshake that went up, the four
+handshake flags and the toggle taken in the current exchange. End A holds the
+sender and end B the receiver, so frames go one way only. B's INIT words carry
+its last good ``{Q, G}``, which A takes when it resumes. A's INIT words carry no
+such field, because A's receiver is not modelled. An end that goes up restarts
+or resumes its own half as the Restart, Resume and Credit resynchronization
+sections describe.
 
 The sender holds its polarity P, the acknowledged point, the last frame sent,
 the send pointer (the next frame to send, behind the last frame sent while a
@@ -64,16 +141,16 @@ gone, the slot table (valid bit, sequence number and payload tag per slot),
 the FCT count last received and the frames charged against it.
 
 The receiver holds its expected polarity Q, the last good sequence number,
-its state (normal, error or waiting for an INIT acknowledge), whether it has
-seen the sender's switch, a pending ACK, its receive buffer occupancy, the
-promises not yet used, and its FCT count.
+its state (normal or error), whether it has seen the sender's switch, a
+pending ACK, its receive buffer occupancy, the promises not yet used, and its
+FCT count.
 
-The forward channel carries data frames, SIF, RETRY and INIT acknowledges. It
-is first in, first out, because every forward word goes through the deskew.
-The reverse channel carries ACK, NACK, FCT and INIT requests. A NACK may
-overtake the word directly ahead of it once, which models the lane fast path
-within the lane skew. The hold-off is modelled as an ordering constraint, so a
-NACK never overtakes a NACK of the other polarity.
+The forward channel carries data frames, SIF, RETRY and A's INIT words. It is
+first in, first out, because every forward word goes through the deskew. The
+reverse channel carries ACK, NACK, FCT and B's INIT words. A NACK may overtake
+the word directly ahead of it once, which models the lane fast path within the
+lane skew. The hold-off is modelled as an ordering constraint, so a NACK never
+overtakes a NACK of the other polarity.
 
 ACK coalescing is abstracted. The receiver can send its ACK at any time while
 one is pending, and it sends one on a matching SIF. NACK repeats, FCT refresh
@@ -82,11 +159,14 @@ none is in the reverse channel.
 
 Faults are injected at the head of each channel. A data frame can lose or
 corrupt its SDF, a data word or its EDF, each of which the receiver sees as a
-frame with an error, or it can be lost whole. SIF, RETRY and INIT
-acknowledges can be lost or corrupted. Reverse words can be lost, and a
-corrupted reverse word is dropped in the same way. On top of channel faults,
-each run allows one link restart (both channels emptied and an INIT resume) or
-one upset of the sender's credit count by one.
+frame with an error, or it can be lost whole. SIF, RETRY and INIT words can be
+lost or corrupted. Reverse words can be lost, and a corrupted reverse word is
+dropped in the same way. Once both ends are up, each run has one disturbance
+on top of the channel faults: an upset of the sender's credit count by one,
+the loss of every lane (both ends go DOWN and both channels are emptied), a
+link soft reset of either end, or a block reset of either end (that end's
+half is reset, its toggle cleared and its PT unset, both ends go DOWN and both
+channels are emptied).
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -112,8 +192,8 @@ one upset of the sender's credit count by one.
    * - FCT count
      - modulo 8
      - modulo 256
-   * - Link restarts and credit upsets
-     - one per run
+   * - INIT handshakes
+     - start-up and one disturbance per run, time-outs without limit
      - any number
 
 Checks
@@ -127,16 +207,18 @@ Checks
    * - Ownership
      - Every frame between the acknowledged point and the last frame sent owns
        its slot, a new frame never takes a valid slot, a release frees only
-       owned slots, and no frame is released before the receiver has accepted
-       it
+       owned slots, and while both ends are up no frame is released before the
+       receiver has accepted it
    * - Data
      - A delivered frame carries the payload tag that its sender wrote into
-       the slot
+       the slot. A restart starts the tags again at zero on both ends, so an
+       end that restarts alone delivers a wrong tag
    * - Order
      - The receiver's payload counter advances by one on every accepted frame,
        so each frame is delivered exactly once and in order
    * - Stale NACK
-     - A ghost bit marks every NACK of an episode that the sender has already
+     - A ghost bit marks every NACK that was on its way when the receiver last
+       went up and every NACK of an episode that the sender has already
        served. Processing a marked NACK is an error
    * - Credits
      - The receive buffer never holds more than its promises. A credit
@@ -144,15 +226,15 @@ Checks
    * - Unexpected words
      - ``error`` statements for an old-polarity frame or SIF, or a frame or
        SIF behind the last good frame, in the normal state, a RETRY in the
-       normal state, an old-polarity RETRY in the error state, and an INIT that
-       reports a frame outside the sender's window
+       normal state and an old-polarity RETRY in the error state. A resume
+       whose G lies outside the sender's window fails an assertion
    * - Deadlock
      - rumur's stuck-state detection
    * - Progress
-     - Two rumur liveness properties. From every reachable state the receiver
-       can reach a last good sequence number of 0, and one of 1. The last
-       good number moves only when a frame is accepted, so more frames can
-       always be delivered
+     - Three rumur liveness properties. From every reachable state both ends
+       can be up, and the receiver can reach a last good sequence number of 0,
+       and one of 1. The last good number moves only when a frame is accepted,
+       so more frames can always be delivered
 
 Note that the progress property is "can always make progress". It does not
 catch a livelock that timing forces on every path, such as an idle frame that
@@ -165,18 +247,19 @@ What the message model leaves out
 * A window of 2 in 4 sequence numbers. The ratio of sequence space to window
   is 2, smaller than the design's 8, so stale words alias more often in the
   model than in the design.
-* Two INIT exchanges in one run. A run with both a link restart and a credit
-  upset had about 21 million states and did not finish its liveness proof in
-  ten minutes, so each run allows one of them. The first counterexample below
-  needed both and was found before the cut.
-* Timers. ACK coalescing, the NACK repeat interval, FCT refresh and the
-  48-cycle hold-off are untimed, and the hold-off only appears as the
-  ordering of NACKs in the reverse channel.
-* A fresh INIT after a reset, the reverse direction's own retry, and more than
-  one VC.
+* More than one disturbance in a run. Start-up and the disturbance give two
+  handshakes, and time-outs add exchanges to either.
+* Timers. ACK coalescing, the NACK repeat interval, FCT refresh, the INIT
+  interval and the 48-cycle hold-off are untimed. The INIT time-out keeps only
+  its lower bound (see `Decisions`_).
+* The reverse direction's data, ``link_enable``, the resync bit (which changes
+  nothing but a count) and more than one VC.
 * Frame contents. A frame is one channel word with its sequence field and a
   payload tag, so the loss of an EDF followed by a RETRY (an abort) is seen as
   a frame error.
+* In ``make model``, the cases that the cut-down options remove (link soft
+  reset, block reset, start-up from block reset, a disturbance with INIT words
+  on their way and more than one interval INIT of an end on its way).
 
 Pipeline model
 --------------
@@ -293,8 +376,6 @@ the specification must state them.
    * - RETRY in the normal state, old-polarity RETRY in the error state
      - Never expected. The models treat both as errors and show they cannot
        occur
-   * - INIT acknowledge outside an INIT exchange
-     - Ignored. It is the answer to a repeated INIT request
    * - SIF contents
      - SIF reports {P, send pointer minus one}. This is the last frame sent,
        and after a NACK it is the NACK's sequence number with the new
@@ -304,10 +385,24 @@ the specification must state them.
        RETRY. An idle frame may follow RETRY only when nothing is to be
        resent or the resend waits for credit
    * - How resume picks the resend point
-     - The sender releases every slot up to the reported sequence number,
-       takes the reported Q as P, and sets the send pointer one after the
-       reported number. No RETRY is sent, and the INIT acknowledge takes its
-       place. The receiver leaves the INIT exchange in the normal state
+     - The sender releases every slot up to the G of the receiver's INIT,
+       takes its Q as P and sets the send pointer one after G. No RETRY is
+       sent. The receiver keeps Q and G and returns to the normal state
+   * - Words outside UP
+     - A side that is not up ignores every word but INIT, sends no frame, SIF,
+       ACK, NACK or FCT, and counts no error
+   * - Credits at link-up
+     - Each side resynchronizes at its own link-up. The sender zeroes its FCT
+       count and charges every unacknowledged frame, the receiver zeroes its
+       FCT count and promises only its free space
+   * - Time-out
+     - Untimed, but it fires only before the end has seen the partner in the
+       exchange, and only once every INIT word that was on its way when its
+       timer started, and every answer to such a word, has arrived and none
+       of the end's own INIT words is on its way, because the time-out
+       exceeds a round trip plus two INIT intervals
+   * - INIT word that meets a full channel
+     - Lost, with the same effect as a loss on the link
    * - Credits after resynchronization
      - The sender's FCT count is zeroed and every unacknowledged frame is
        charged to it at once. A frame (new or resent) may go only when the
@@ -337,28 +432,101 @@ Counterexamples
 Each case below gives the stimulus and what the model saw. Each must become a
 directed test.
 
-Repeated INIT request ends a later exchange
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Acknowledge of an abandoned exchange lets one end go up alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Stimulus: after a link restart, B sends an INIT request and repeats it before
-A's acknowledge arrives. A acknowledges both. B leaves the exchange on the
-first acknowledge. A credit upset then lets A send frame 0 beyond its credit,
-while A also processes the repeated request and moves its send pointer back to
-frame 0. B sees a credit violation, flips Q and starts a resynchronization.
-The second acknowledge, meant for the first exchange, arrives and ends the new
-exchange before A has seen the new request.
+This is the trace that ``make model`` printed for the earlier handshake. Stimulus: A enters INIT long
+before B, so B's first INIT (acknowledge 0, toggle 0) reaches A just before
+A's INIT time-out, which counts from A's entry into INIT and not from the
+partner's first word. A answers at once with INIT(acknowledge 1, toggle 0),
+and then its time-out fires, so A's toggle becomes 1, PT is unset and the
+flags are cleared. B takes A's INIT words of toggle 0 and goes up with PT = 0.
+A takes B's acknowledging INIT, which is not stale because A's PT is unset,
+answers with INIT(acknowledge 1, toggle 1) and goes up. While that last word
+is still on its way, B starts a new handshake (a link soft reset in the trace,
+a credit violation works as well) and flips its own toggle.
+
+Seen: A's INIT(acknowledge 1, toggle 1) reaches B in the new exchange. Its
+toggle is not B's PT, so it is not stale, and B takes it as partner seen and
+acknowledge received and goes up at once, alone, with a restart. A is still up
+with its old sequence numbers and polarity. In the trace a NACK that B sent
+before its soft reset then makes A resend, which the stale-NACK check reports.
+
+Request of the partner's later exchange restarts one end alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This case was the first error of a run of the same model with a looser
+time-out rule, under which only the INIT words that were on their way when the
+timer started had to arrive before the time-out. Stimulus:
+at start-up, B's time-out fires after B has sent INIT(acknowledge 1, toggle 1),
+and B goes through another exchange with toggle 0. A goes up on B's toggle 1
+words. B's INIT(acknowledge 0, fresh) of its second exchange is still on its
+way, and B goes up on A's answers.
+
+Seen: the interface specification says that an INIT with acknowledge 0 is
+never stale, so A, already up, takes that word as a new handshake, takes B's
+INIT(acknowledge 1) of the same exchange (its toggle is the one taken in the
+exchange, so it is not stale) and goes up again with a restart, because B's
+word had fresh set. B stays up and ignores A's acknowledging INIT words, whose
+toggle is new to it. A now sends sequence number 0 with polarity 0 while B
+expects its old G + 1, and B's NACKs name a G outside A's window, so A ignores
+them and nothing starts a new handshake.
+
+Handshake adopted
+~~~~~~~~~~~~~~~~~
+
+Both cases come from one gap. An INIT time-out that fell after an end had sent
+an acknowledge gave that end a new toggle while its partner might already have
+gone up on the old one, and an acknowledge did not say which exchange it
+answered. The link start-up section now uses these rules, and the model follows
+them:
+
+* An acknowledge carries the sender's own toggle in bit 11 and echoes the
+  partner's toggle in bit 10, where a request carries the resync bit. An end
+  goes up only on an acknowledge that echoes its own current toggle, after it
+  has sent an acknowledge of the partner's latest toggle. The field had no
+  spare bit, and the resync bit is only informative, so it gives way in
+  acknowledges.
+* An end never times out once it has seen the partner in the exchange, which
+  removes both counterexamples. The lost last acknowledge, which the time-out
+  used to cover, is covered instead by the end that is up. It answers a stale
+  acknowledge that echoes its toggle, at most once per INIT time-out so that
+  two ends that are both up stop answering each other.
+* A time-out keeps the toggle. With the first two rules alone the model found a
+  trace in which an end timed out twice during a credit resynchronization and
+  came back to the toggle that its partner, still up, held as PT. The partner
+  took its request for a repeat, and the end resumed alone. Only the forced
+  time-out, on a fresh partner that turns up not fresh in a new exchange,
+  flips the toggle, because that partner holds the current one.
+* A request is never stale and always starts a new handshake in UP. An end
+  sends no request once it has seen the partner, so no request of a finished
+  handshake can arrive after the acknowledge that finished it.
+
+A first version that echoed the toggle in bit 11 alone, and answered requests
+in UP, failed within the first 9 million states. After a block reset the
+partner's toggle matched PT, its requests were ignored, and its later time-out
+made the acknowledge that the other end had already sent count for the new
+exchange. The echo in bit 10 and the rule that a request is never stale remove this.
+
+The directed tests of both cases are ``dv/unit/link_ctrl`` (two crossing cases
+that fail on the earlier RTL) and the partner tests
+``partner_init_timeout_ack`` and ``partner_init_timeout_restart``.
+
+Repeated INIT request ends a later exchange (earlier model)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier model had one-sided INIT requests from the receiver and INIT
+acknowledges from the sender. Stimulus: after a link restart, B sends an INIT
+request and repeats it before A's acknowledge arrives. A acknowledges both. B
+leaves the exchange on the first acknowledge. A credit upset then lets A send
+frame 0 beyond its credit, while A also processes the repeated request and
+moves its send pointer back to frame 0. B sees a credit violation, flips Q and
+starts a resynchronization. The second acknowledge, meant for the first
+exchange, arrives and ends the new exchange before A has seen the new request.
 
 Seen: B is in the normal state with the new Q while A still sends with the old
 P, and the resent frame 0 arrives as an old-polarity frame in the normal
-state.
-
-Fix adopted: an INIT request carries an exchange toggle, which the receiver
-flips at the start of each exchange, and the INIT acknowledge echoes it. The
-sender processes a request only when its toggle differs from the last one it
-processed, and otherwise only acknowledges it again. The receiver ends the
-exchange only on an acknowledge that echoes its current toggle. The INIT field
-needs one more bit for the toggle, placed after the credit resynchronization
-request (bit 11).
+state. This case led to the exchange toggle in bit 11 of the INIT field.
 
 FCT count zero treated as no credit (model fault)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,8 +544,8 @@ The RTL must send and accept an FCT count of zero after a wrap.
 Faults shown with a review fix removed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs put a fault from the design review back into a copy of the message
-model, to show that the model finds it.
+These runs put a fault from the design review back into a copy of the earlier
+message model, to show that the model finds it.
 
 Hold-off removed. Stimulus: an idle frame is corrupted, so B sends
 NACK(Q0, 3) and flips to Q1. A processes it and sends RETRY(Q1). B repeats
@@ -421,14 +589,15 @@ of them is never hit.
        EDF corrupted, whole frame lost
    * - Loss and corruption of SIF, RETRY and INIT
      - message
-     - SIF lost, SIF corrupted, RETRY lost, RETRY corrupted, INIT lost, INIT
-       corrupted, INIT request lost or corrupted
+     - SIF lost, SIF corrupted, RETRY lost, RETRY corrupted, sender's INIT
+       lost, sender's INIT corrupted, receiver's INIT lost or corrupted
    * - Loss and corruption of ACK, NACK and FCT
      - message
      - ACK lost or corrupted, NACK lost or corrupted, FCT lost or corrupted
    * - NACKs overtaking ACKs
      - message
-     - NACK overtakes ACK, ACK behind the acknowledged point ignored
+     - NACK overtakes ACK, NACK overtakes FCT, NACK overtakes INIT, ACK behind
+       the acknowledged point ignored
    * - NACKs of one polarity overtaking each other
      - message
      - NACK overtakes NACK of its polarity
@@ -440,12 +609,21 @@ of them is never hit.
      - error in the first resent frame
    * - Credit resynchronization
      - message
-     - credit violation, credit resynchronization at the sender and at the
-       receiver, idle frame while a resend waits for credit
-   * - INIT resume
+     - credit violation, frames charged at a resume, idle frame while a resend
+       waits for credit
+   * - Link start-up
      - message
-     - INIT resume at the sender, repeated INIT request acknowledged again,
-       repeated INIT acknowledge ignored
+     - INIT time-out, stale INIT ignored in INIT, partner's new exchange taken
+       in INIT, acknowledge of another exchange, partner starts a new
+       handshake, repeated acknowledge answered when up, acknowledge of
+       another exchange ignored when up, partner went up and restarted while
+       this side waited, resume at the sender with frames to resend, resume
+       at the receiver in a NACK episode, restart at the receiver after
+       start-up
+   * - Words outside UP
+     - message
+     - ACK ignored outside UP, NACK ignored outside UP, FCT ignored outside
+       UP, frame ignored outside UP
    * - Sequence wrap with the window full
      - both
      - window full across sequence wrap, grant with the window full across

@@ -4,7 +4,7 @@ RUMUR ?= rumur
 CC ?= cc
 THREADS ?= 2
 BUILD := ../build/model
-MODELS := gsl_retry_msg gsl_retry_tx_pipe
+MODELS := gsl_retry_tx_pipe gsl_retry_msg
 
 .PHONY: all clean tools run-gsl_retry_msg run-gsl_retry_tx_pipe
 .SECONDARY:

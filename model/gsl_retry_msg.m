@@ -7,6 +7,13 @@ const
   REV_DEPTH: 2;
   BUFFER_FRAMES: 2;
   CREDIT_COUNT: 8;
+  TOGGLE_UNSET: 2;
+
+  -- Run options, cut down from 0, 0, 0 and 1 to bound the run time
+  DISTURB_AFTER_INIT_DRAINED: 1;
+  ONE_INIT_IN_FLIGHT: 1;
+  START_WITH_LINK_UP: 1;
+  RESETS: 0;
 
 type
   seq_t: 0..SEQ_COUNT-1;
@@ -16,31 +23,58 @@ type
   frames_t: 0..BUFFER_FRAMES;
   fwd_count_t: 0..FWD_DEPTH;
   rev_count_t: 0..REV_DEPTH;
+  saved_toggle_t: 0..TOGGLE_UNSET;
 
-  fwd_kind_t: enum {FRAME, SIF, RETRY, INIT_ACK, BAD};
-  rev_kind_t: enum {ACK, NACK, FCT, INIT};
+  side_t: enum {SIDE_A, SIDE_B};
+  link_t: enum {LINK_DOWN, LINK_INIT, LINK_UP};
+  fwd_kind_t: enum {FRAME, SIF, RETRY, INIT, BAD};
+  rev_kind_t: enum {ACK, NACK, FCT, RINIT};
   damage_t: enum {SDF_LOST, SDF_CORRUPT, DATA_LOST, DATA_CORRUPT,
                   EDF_LOST, EDF_CORRUPT};
-  rx_state_t: enum {RX_NORMAL, RX_ERROR, RX_INIT_WAIT};
+  rx_state_t: enum {RX_NORMAL, RX_ERROR};
+  disturb_t: enum {CREDIT_UPSET, LANES_LOST, SOFT_RESET_A, SOFT_RESET_B,
+                   BLOCK_RESET_A, BLOCK_RESET_B};
 
-  -- forward word (data frames and idle frames)
+  -- link start-up state of one side
+  handshake_t: record
+    link: link_t;
+    fresh: boolean;
+    toggle: pol_t;
+    saved_toggle: saved_toggle_t;
+    up_on_toggle: boolean;
+    seen: boolean;
+    partner_fresh: boolean;
+    ack_received: boolean;
+    ack_sent: boolean;
+    taken_toggle: pol_t;
+  end;
+
+  -- INIT word fields, an acknowledge also carries the toggle of the word it answers
+  init_t: record
+    fresh: boolean;
+    ack: boolean;
+    toggle: pol_t;
+    echo: pol_t;
+    old: boolean;
+  end;
+
+  -- forward word (data frames, idle frames and A's INIT words)
   fwd_word_t: record
     kind: fwd_kind_t;
     pol: pol_t;
     seq: seq_t;
     tag: seq_t;
     first: boolean;
-    toggle: pol_t;
+    init: init_t;
   end;
 
-  -- reverse word (fast-path NACK can overtake)
+  -- reverse word (fast-path NACK can overtake), B's INIT carries {Q, G}
   rev_word_t: record
     kind: rev_kind_t;
     pol: pol_t;
     seq: seq_t;
     count: credit_t;
-    resync: boolean;
-    toggle: pol_t;
+    init: init_t;
     stale: boolean;
     passed: boolean;
   end;
@@ -51,6 +85,11 @@ var
   fwd_count: fwd_count_t;
   rev: array[0..REV_DEPTH-1] of rev_word_t;
   rev_count: rev_count_t;
+
+  -- link start-up, side A holds the sender and side B the receiver
+  hs: array[side_t] of handshake_t;
+  partner_pol: pol_t;
+  partner_seq: seq_t;
 
   -- sender
   tx_pol: pol_t;
@@ -64,7 +103,6 @@ var
   tx_source: seq_t;
   tx_fct: credit_t;
   tx_charged: credit_t;
-  tx_init_toggle: pol_t;
 
   -- receiver
   rx_state: rx_state_t;
@@ -72,16 +110,14 @@ var
   rx_last_good: seq_t;
   rx_switch_seen: boolean;
   rx_ack_pending: boolean;
-  rx_resync: boolean;
-  rx_init_toggle: pol_t;
   rx_episode_served: boolean;
   rx_used: frames_t;
   rx_promised: frames_t;
   rx_fct: credit_t;
   rx_sink: seq_t;
 
-  -- one link restart or credit upset per run
-  init_events_left: 0..1;
+  -- one disturbance per run
+  disturb_left: 0..1;
   upset_pending: boolean;
 
 -- Modular helpers
@@ -135,15 +171,58 @@ begin
   return false;
 end;
 
+function fwd_has(kind: fwd_kind_t): boolean;
+begin
+  for i: 0..FWD_DEPTH-1 do
+    if i < fwd_count then
+      if fwd[i].kind = kind then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function init_in_flight(s: side_t): boolean;
+begin
+  if s = SIDE_A then
+    return fwd_has(INIT);
+  end;
+  return rev_has(RINIT);
+end;
+
+function other(s: side_t): side_t;
+begin
+  if s = SIDE_A then
+    return SIDE_B;
+  end;
+  return SIDE_A;
+end;
+
+-- Acknowledges whose toggle is the saved one belong to a handshake that went up, unless that
+-- toggle was taken in the current exchange. A request can never be such a tail.
+function init_stale(s: side_t; w: init_t): boolean;
+begin
+  if !w.ack then
+    return false;
+  end;
+  if hs[s].link = LINK_INIT & hs[s].seen then
+    if hs[s].taken_toggle = w.toggle then
+      return false;
+    end;
+  end;
+  return hs[s].saved_toggle != TOGGLE_UNSET & hs[s].saved_toggle = w.toggle;
+end;
+
 -- Channel operations
 
 procedure fwd_push(kind: fwd_kind_t; pol: pol_t; seq: seq_t; tag: seq_t;
-                   first: boolean; toggle: pol_t);
+                   first: boolean);
 begin
   assert fwd_count < FWD_DEPTH "forward channel overflow";
   undefine fwd[fwd_count];
   fwd[fwd_count].kind := kind;
-  if kind != INIT_ACK then
+  if kind = FRAME | kind = SIF | kind = RETRY then
     fwd[fwd_count].pol := pol;
   end;
   if kind = FRAME | kind = SIF then
@@ -153,9 +232,6 @@ begin
     fwd[fwd_count].tag := tag;
   end;
   fwd[fwd_count].first := first;
-  if kind = INIT_ACK then
-    fwd[fwd_count].toggle := toggle;
-  end;
   fwd_count := fwd_count + 1;
 end;
 
@@ -168,14 +244,13 @@ begin
   fwd_count := fwd_count - 1;
 end;
 
-procedure rev_push(kind: rev_kind_t; pol: pol_t; seq: seq_t; count: credit_t;
-                   resync: boolean; toggle: pol_t);
+procedure rev_push(kind: rev_kind_t; pol: pol_t; seq: seq_t; count: credit_t);
 begin
   assert rev_count < REV_DEPTH "reverse channel overflow";
   undefine rev[rev_count];
   rev[rev_count].kind := kind;
   rev[rev_count].passed := false;
-  if kind = NACK | kind = INIT then
+  if kind = NACK | kind = RINIT then
     rev[rev_count].pol := pol;
   end;
   if kind = NACK then
@@ -186,10 +261,6 @@ begin
   end;
   if kind = FCT then
     rev[rev_count].count := count;
-  end;
-  if kind = INIT then
-    rev[rev_count].resync := resync;
-    rev[rev_count].toggle := toggle;
   end;
   rev_count := rev_count + 1;
 end;
@@ -231,12 +302,12 @@ begin
   rx_episode_served := true;
 end;
 
--- Receiver error episode
-procedure rx_start_episode();
+-- Receiver error episode, the NACK goes at once when the link is up
+procedure rx_start_episode(send: boolean);
 begin
   rx_episode_served := false;
-  if rev_count < REV_DEPTH then
-    rev_push(NACK, rx_pol, rx_last_good, 0, false, 0);
+  if send & rev_count < REV_DEPTH then
+    rev_push(NACK, rx_pol, rx_last_good, 0);
   end;
   rx_pol := 1 - rx_pol;
   rx_state := RX_ERROR;
@@ -250,17 +321,329 @@ begin
   undefine rx_switch_seen;
 end;
 
+-- Link start-up
+
+-- Send an INIT word, lost when the channel is full
+procedure send_init_word(s: side_t; ack: boolean; echo: pol_t; old: boolean);
+begin
+  if s = SIDE_A then
+    if fwd_count < FWD_DEPTH then
+      fwd_push(INIT, 0, 0, 0, false);
+      fwd[fwd_count-1].init.fresh := hs[s].fresh;
+      fwd[fwd_count-1].init.ack := ack;
+      fwd[fwd_count-1].init.toggle := hs[s].toggle;
+      fwd[fwd_count-1].init.old := old;
+      if ack then
+        fwd[fwd_count-1].init.echo := echo;
+      end;
+    end;
+  else
+    if rev_count < REV_DEPTH then
+      rev_push(RINIT, rx_pol, rx_last_good, 0);
+      rev[rev_count-1].init.fresh := hs[s].fresh;
+      rev[rev_count-1].init.ack := ack;
+      rev[rev_count-1].init.toggle := hs[s].toggle;
+      rev[rev_count-1].init.old := old;
+      if ack then
+        rev[rev_count-1].init.echo := echo;
+      end;
+    end;
+  end;
+end;
+
+-- Send a request
+procedure send_request(s: side_t);
+begin
+  send_init_word(s, false, 0, false);
+end;
+
+-- Clear the handshake flags of an exchange
+procedure clear_exchange(s: side_t);
+begin
+  hs[s].seen := false;
+  hs[s].partner_fresh := false;
+  hs[s].ack_received := false;
+  hs[s].ack_sent := false;
+  undefine hs[s].taken_toggle;
+  if s = SIDE_A then
+    undefine partner_pol;
+    undefine partner_seq;
+  end;
+end;
+
+-- Forget the flags outside INIT
+procedure leave_exchange(s: side_t);
+begin
+  undefine hs[s].seen;
+  undefine hs[s].partner_fresh;
+  undefine hs[s].ack_received;
+  undefine hs[s].ack_sent;
+  undefine hs[s].taken_toggle;
+  if s = SIDE_A then
+    undefine partner_pol;
+    undefine partner_seq;
+  end;
+end;
+
+-- Ghost: INIT words on their way when a time-out timer starts
+procedure age_init_words();
+begin
+  for i: 0..REV_DEPTH-1 do
+    if i < rev_count then
+      if rev[i].kind = RINIT then
+        rev[i].init.old := true;
+      end;
+    end;
+  end;
+  for i: 0..FWD_DEPTH-1 do
+    if i < fwd_count then
+      if fwd[i].kind = INIT then
+        fwd[i].init.old := true;
+      end;
+    end;
+  end;
+end;
+
+-- Time-outs wait for every aged INIT word, because a time-out exceeds a round trip
+function aged_init_in_flight(): boolean;
+begin
+  for i: 0..REV_DEPTH-1 do
+    if i < rev_count then
+      if rev[i].kind = RINIT then
+        if rev[i].init.old then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  for i: 0..FWD_DEPTH-1 do
+    if i < fwd_count then
+      if fwd[i].kind = INIT then
+        if fwd[i].init.old then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+procedure enter_init(s: side_t);
+begin
+  age_init_words();
+  if hs[s].up_on_toggle then
+    hs[s].toggle := 1 - hs[s].toggle;
+    hs[s].up_on_toggle := false;
+  end;
+  hs[s].link := LINK_INIT;
+  clear_exchange(s);
+  send_request(s);
+end;
+
+-- The time-out sends its new request at once, ahead of any answer. Only a forced time-out
+-- flips the toggle, because the partner has gone up on the current one.
+procedure init_timeout(s: side_t; flip: boolean);
+begin
+  age_init_words();
+  if flip then
+    hs[s].toggle := 1 - hs[s].toggle;
+    hs[s].up_on_toggle := false;
+  end;
+  hs[s].saved_toggle := TOGGLE_UNSET;
+  if hs[s].partner_fresh then
+    hs[s].fresh := true;
+  end;
+  clear_exchange(s);
+  send_request(s);
+end;
+
+procedure go_down(s: side_t);
+begin
+  if hs[s].link = LINK_INIT then
+    if hs[s].partner_fresh then
+      hs[s].fresh := true;
+    end;
+  end;
+  hs[s].link := LINK_DOWN;
+  leave_exchange(s);
+end;
+
+-- Take a partner's INIT word that is not stale, in INIT. A request, or a word of an exchange
+-- not yet answered, is answered at once.
+procedure take_init(s: side_t; w: init_t; pol: pol_t; seq: seq_t);
+var forced: boolean;
+begin
+  forced := false;
+  if hs[s].seen then
+    if !w.fresh & hs[s].partner_fresh & hs[s].taken_toggle != w.toggle then
+      cover "partner went up and restarted while this side waited" true;
+      init_timeout(s, true);
+      hs[s].fresh := true;
+      forced := true;
+    end;
+  end;
+  if hs[s].seen then
+    if hs[s].taken_toggle != w.toggle then
+      cover "partner's new exchange taken in INIT" true;
+      hs[s].ack_sent := false;
+    end;
+  end;
+  hs[s].seen := true;
+  hs[s].partner_fresh := hs[s].partner_fresh | w.fresh;
+  hs[s].taken_toggle := w.toggle;
+  if s = SIDE_A then
+    partner_pol := pol;
+    partner_seq := seq;
+  end;
+  if w.ack & !forced then
+    if w.echo = hs[s].toggle then
+      hs[s].ack_received := true;
+    else
+      cover "acknowledge of another exchange" true;
+    end;
+  end;
+  if !w.ack | !hs[s].ack_sent then
+    hs[s].ack_sent := true;
+    send_init_word(s, true, w.toggle, w.old);
+  end;
+end;
+
+-- INIT word arriving at a side
+procedure receive_init(s: side_t; w: init_t; pol: pol_t; seq: seq_t);
+begin
+  switch hs[s].link
+  case LINK_DOWN:
+  case LINK_INIT:
+    if init_stale(s, w) then
+      cover "stale INIT ignored in INIT" true;
+    else
+      take_init(s, w, pol, seq);
+    end;
+  case LINK_UP:
+    if !w.ack then
+      cover "partner starts a new handshake" true;
+      enter_init(s);
+      take_init(s, w, pol, seq);
+    elsif init_stale(s, w) & w.echo = hs[s].toggle then
+      cover "repeated acknowledge answered when up" true;
+      send_init_word(s, true, w.toggle, w.old);
+    else
+      cover "acknowledge of another exchange ignored when up" true;
+    end;
+  end;
+end;
+
+-- Sender side of link-up
+procedure sender_restart();
+begin
+  for i: slot_t do
+    tx_slot_valid[i] := false;
+  end;
+  undefine tx_slot_seq;
+  undefine tx_slot_tag;
+  tx_pol := 0;
+  tx_acked := SEQ_COUNT - 1;
+  tx_high := SEQ_COUNT - 1;
+  tx_next := 0;
+  tx_retry_first := false;
+  tx_source := 0;
+  tx_fct := 0;
+  tx_charged := 0;
+  upset_pending := false;
+end;
+
+procedure sender_resume();
+begin
+  assert dist(tx_acked, partner_seq) <= outstanding()
+    "INIT reports a frame outside the window";
+  cover "resume at the sender with frames to resend"
+    dist(partner_seq, tx_high) > 0 & partner_seq != tx_high;
+  tx_release(partner_seq);
+  tx_pol := partner_pol;
+  tx_next := seq_add(partner_seq, 1);
+  tx_retry_first := false;
+  tx_fct := 0;
+  tx_charged := outstanding();
+  cover "frames charged at a resume" tx_charged > 0;
+  upset_pending := false;
+end;
+
+-- Receiver side of link-up
+procedure receiver_restart();
+begin
+  rx_pol := 0;
+  rx_last_good := SEQ_COUNT - 1;
+  rx_recover();
+  rx_ack_pending := false;
+  rx_sink := 0;
+  rx_fct := 0;
+  rx_promised := 0;
+end;
+
+procedure receiver_resume();
+begin
+  cover "resume at the receiver in a NACK episode" rx_state = RX_ERROR;
+  rx_recover();
+  rx_fct := 0;
+  rx_promised := 0;
+end;
+
+procedure go_up(s: side_t);
+var restart: boolean;
+begin
+  restart := hs[s].fresh | hs[s].partner_fresh;
+  hs[s].saved_toggle := hs[s].taken_toggle;
+  hs[s].up_on_toggle := true;
+  hs[s].fresh := false;
+  hs[s].link := LINK_UP;
+  if s = SIDE_A then
+    if restart then
+      sender_restart();
+    else
+      sender_resume();
+    end;
+  else
+    serve_episode();
+    if restart then
+      cover "restart at the receiver after start-up" disturb_left = 0;
+      receiver_restart();
+    else
+      receiver_resume();
+    end;
+  end;
+  leave_exchange(s);
+end;
+
+-- Block reset of one side, which takes down both sides' lanes
+procedure block_reset(s: side_t);
+begin
+  undefine fwd;
+  fwd_count := 0;
+  undefine rev;
+  rev_count := 0;
+  go_down(other(s));
+  hs[s].link := LINK_DOWN;
+  leave_exchange(s);
+  hs[s].fresh := true;
+  hs[s].toggle := 0;
+  hs[s].saved_toggle := TOGGLE_UNSET;
+  hs[s].up_on_toggle := false;
+  if s = SIDE_A then
+    sender_restart();
+  else
+    receiver_restart();
+    rx_used := 0;
+  end;
+end;
+
 -- Receiver accept or credit check
 procedure rx_frame_in_sequence(tag: seq_t);
 begin
   if rx_promised = 0 then
     assert upset_pending "credit violation without a credit upset";
     cover "credit violation" true;
-    rx_start_episode();
-    rx_state := RX_INIT_WAIT;
-    undefine rx_switch_seen;
-    rx_resync := true;
-    rx_init_toggle := 1 - rx_init_toggle;
+    rx_start_episode(false);
+    enter_init(SIDE_B);
   else
     assert tag = rx_sink "delivered frame carries the wrong payload";
     rx_sink := seq_add(rx_sink, 1);
@@ -279,6 +662,23 @@ begin
   undefine rev;
   rev_count := 0;
 
+  -- Block reset of both sides, or a link that went up without losses
+  for s: side_t do
+    leave_exchange(s);
+    hs[s].toggle := 0;
+    if START_WITH_LINK_UP = 0 then
+      hs[s].link := LINK_DOWN;
+      hs[s].fresh := true;
+      hs[s].saved_toggle := TOGGLE_UNSET;
+      hs[s].up_on_toggle := false;
+    else
+      hs[s].link := LINK_UP;
+      hs[s].fresh := false;
+      hs[s].saved_toggle := 0;
+      hs[s].up_on_toggle := true;
+    end;
+  end;
+
   tx_pol := 0;
   tx_acked := SEQ_COUNT - 1;
   tx_high := SEQ_COUNT - 1;
@@ -292,28 +692,66 @@ begin
   tx_source := 0;
   tx_fct := 0;
   tx_charged := 0;
-  tx_init_toggle := 0;
 
   rx_state := RX_NORMAL;
   rx_pol := 0;
   rx_last_good := SEQ_COUNT - 1;
   undefine rx_switch_seen;
   rx_ack_pending := false;
-  undefine rx_resync;
-  rx_init_toggle := 0;
   rx_episode_served := true;
   rx_used := 0;
   rx_promised := 0;
   rx_fct := 0;
   rx_sink := 0;
 
-  init_events_left := 1;
+  disturb_left := 1;
   upset_pending := false;
+end;
+
+-- Link start-up rules
+
+ruleset s: side_t do
+  rule "lanes up"
+    hs[s].link = LINK_DOWN
+  ==>
+  begin
+    enter_init(s);
+  end;
+
+  rule "INIT interval"
+    hs[s].link = LINK_INIT & (ONE_INIT_IN_FLIGHT = 0 | !init_in_flight(s))
+  ==>
+  begin
+    if hs[s].seen then
+      hs[s].ack_sent := true;
+      send_init_word(s, true, hs[s].taken_toggle, false);
+    else
+      send_request(s);
+    end;
+  end;
+
+  -- A side that has answered a request in this exchange never times out
+  rule "INIT time-out"
+    hs[s].link = LINK_INIT & !aged_init_in_flight() & !init_in_flight(s) &
+    !hs[s].seen
+  ==>
+  begin
+    cover "INIT time-out" true;
+    init_timeout(s, false);
+  end;
+
+  rule "link up"
+    hs[s].link = LINK_INIT & hs[s].ack_received & hs[s].ack_sent
+  ==>
+  begin
+    go_up(s);
+  end;
 end;
 
 -- Sender rules
 
 rule "tx new frame"
+  hs[SIDE_A].link = LINK_UP &
   !resend_pending() & outstanding() < SLOTS & credit() >= 1 &
   fwd_count < FWD_DEPTH
 ==>
@@ -328,24 +766,26 @@ begin
   tx_high := tx_next;
   tx_next := seq_add(tx_next, 1);
   tx_charged := (tx_charged + 1) % CREDIT_COUNT;
-  fwd_push(FRAME, tx_pol, tx_high, tx_slot_tag[s], false, 0);
+  fwd_push(FRAME, tx_pol, tx_high, tx_slot_tag[s], false);
   cover "window full across sequence wrap"
     outstanding() = SLOTS & tx_high < tx_acked;
 end;
 
 rule "tx resend frame"
+  hs[SIDE_A].link = LINK_UP &
   resend_pending() & resend_credit_ok() & fwd_count < FWD_DEPTH
 ==>
 var s: slot_t;
 begin
   s := tx_next % SLOTS;
   assert tx_slot_valid[s] & tx_slot_seq[s] = tx_next "resend reads a free slot";
-  fwd_push(FRAME, tx_pol, tx_next, tx_slot_tag[s], tx_retry_first, 0);
+  fwd_push(FRAME, tx_pol, tx_next, tx_slot_tag[s], tx_retry_first);
   tx_retry_first := false;
   tx_next := seq_add(tx_next, 1);
 end;
 
 rule "tx idle frame"
+  hs[SIDE_A].link = LINK_UP &
   fwd_count < FWD_DEPTH &
   (!resend_pending() | !resend_credit_ok()) &
   !(tx_retry_first & resend_credit_ok())
@@ -354,7 +794,7 @@ begin
   cover "idle frame right after RETRY"
     fwd_count > 0 & fwd[fwd_count-1].kind = RETRY;
   cover "idle frame while a resend waits for credit" resend_pending();
-  fwd_push(SIF, tx_pol, seq_add(tx_next, SEQ_COUNT - 1), 0, false, 0);
+  fwd_push(SIF, tx_pol, seq_add(tx_next, SEQ_COUNT - 1), 0, false);
 end;
 
 rule "tx ack"
@@ -364,7 +804,9 @@ var a: seq_t;
 begin
   a := rev[0].seq;
   rev_pop();
-  if dist(tx_acked, a) <= outstanding() & a != tx_acked then
+  if hs[SIDE_A].link != LINK_UP then
+    cover "ACK ignored outside UP" true;
+  elsif dist(tx_acked, a) <= outstanding() & a != tx_acked then
     if dist(tx_acked, tx_next) <= dist(tx_acked, a) then
       tx_next := seq_add(a, 1);
     end;
@@ -381,7 +823,9 @@ var n: rev_word_t;
 begin
   n := rev[0];
   rev_pop();
-  if n.pol = tx_pol & dist(tx_acked, n.seq) <= outstanding() then
+  if hs[SIDE_A].link != LINK_UP then
+    cover "NACK ignored outside UP" true;
+  elsif n.pol = tx_pol & dist(tx_acked, n.seq) <= outstanding() then
     assert !n.stale "stale NACK causes a resend";
     cover "NACK at the acknowledged point" n.seq = tx_acked;
     cover "NACK for the last frame sent" n.seq = tx_high;
@@ -390,7 +834,7 @@ begin
     tx_pol := 1 - tx_pol;
     tx_next := seq_add(n.seq, 1);
     tx_retry_first := resend_pending();
-    fwd_push(RETRY, tx_pol, 0, 0, false, 0);
+    fwd_push(RETRY, tx_pol, 0, 0, false);
   else
     cover "NACK ignored" true;
   end;
@@ -400,38 +844,22 @@ rule "tx fct"
   rev_count > 0 & rev[0].kind = FCT
 ==>
 begin
-  tx_fct := rev[0].count;
+  if hs[SIDE_A].link = LINK_UP then
+    tx_fct := rev[0].count;
+  else
+    cover "FCT ignored outside UP" true;
+  end;
   rev_pop();
 end;
 
 rule "tx init"
-  rev_count > 0 & rev[0].kind = INIT & fwd_count < FWD_DEPTH
+  rev_count > 0 & rev[0].kind = RINIT
 ==>
 var n: rev_word_t;
 begin
   n := rev[0];
   rev_pop();
-  if n.toggle = tx_init_toggle then
-    cover "repeated INIT request acknowledged again" true;
-    fwd_push(INIT_ACK, 0, 0, 0, false, n.toggle);
-    return;
-  end;
-  tx_init_toggle := n.toggle;
-  assert dist(tx_acked, n.seq) <= outstanding() "INIT reports a frame outside the window";
-  tx_release(n.seq);
-  tx_pol := n.pol;
-  tx_next := seq_add(n.seq, 1);
-  tx_retry_first := false;
-  serve_episode();
-  if n.resync then
-    cover "credit resynchronization at the sender" outstanding() > 0;
-    tx_fct := 0;
-    tx_charged := outstanding();
-    upset_pending := false;
-  else
-    cover "INIT resume at the sender" outstanding() > 0;
-  end;
-  fwd_push(INIT_ACK, 0, 0, 0, false, n.toggle);
+  receive_init(SIDE_A, n.init, n.pol, n.seq);
 end;
 
 -- Receiver rules
@@ -443,111 +871,97 @@ var w: fwd_word_t;
 begin
   w := fwd[0];
   fwd_pop();
-  switch rx_state
-  case RX_NORMAL:
-    switch w.kind
-    case FRAME:
-      if w.pol != rx_pol then
-        error "old-polarity frame in normal state";
-      elsif w.seq = seq_add(rx_last_good, 1) then
-        rx_frame_in_sequence(w.tag);
-      elsif dist(rx_last_good, w.seq) <= SLOTS then
-        rx_start_episode();
-      else
-        error "frame behind the last good frame in normal state";
-      end;
-    case SIF:
-      if w.pol != rx_pol then
-        error "old-polarity SIF in normal state";
-      elsif w.seq = rx_last_good then
-        if rx_ack_pending & rev_count < REV_DEPTH then
-          rev_push(ACK, 0, rx_last_good, 0, false, 0);
-          rx_ack_pending := false;
-        end;
-      elsif dist(rx_last_good, w.seq) <= SLOTS then
-        rx_start_episode();
-      else
-        error "SIF behind the last good frame in normal state";
-      end;
-    case RETRY:
-      error "RETRY in normal state";
-    case INIT_ACK:
-      cover "repeated INIT acknowledge ignored" true;
-    case BAD:
-      rx_start_episode();
-    end;
-
-  case RX_ERROR:
-    switch w.kind
-    case FRAME:
-      if w.pol = rx_pol then
-        rx_switch_seen := true;
-        if w.seq = seq_add(rx_last_good, 1) then
+  if w.kind = INIT then
+    receive_init(SIDE_B, w.init, 0, 0);
+  elsif hs[SIDE_B].link != LINK_UP then
+    cover "frame ignored outside UP" w.kind = FRAME;
+  else
+    switch rx_state
+    case RX_NORMAL:
+      switch w.kind
+      case FRAME:
+        if w.pol != rx_pol then
+          error "old-polarity frame in normal state";
+        elsif w.seq = seq_add(rx_last_good, 1) then
           rx_frame_in_sequence(w.tag);
+        elsif dist(rx_last_good, w.seq) <= SLOTS then
+          rx_start_episode(true);
         else
-          rx_start_episode();
+          error "frame behind the last good frame in normal state";
         end;
-      end;
-    case SIF:
-      if w.pol = rx_pol then
-        rx_switch_seen := true;
-        if w.seq = rx_last_good then
-          cover "recovery on SIF" true;
-          rx_recover();
+      case SIF:
+        if w.pol != rx_pol then
+          error "old-polarity SIF in normal state";
+        elsif w.seq = rx_last_good then
+          if rx_ack_pending & rev_count < REV_DEPTH then
+            rev_push(ACK, 0, rx_last_good, 0);
+            rx_ack_pending := false;
+          end;
+        elsif dist(rx_last_good, w.seq) <= SLOTS then
+          rx_start_episode(true);
         else
-          rx_start_episode();
+          error "SIF behind the last good frame in normal state";
         end;
+      case RETRY:
+        error "RETRY in normal state";
+      case BAD:
+        rx_start_episode(true);
       end;
-    case RETRY:
-      if w.pol != rx_pol then
-        error "old-polarity RETRY";
-      end;
-      rx_switch_seen := true;
-    case INIT_ACK:
-    case BAD:
-      if rx_switch_seen then
-        cover "error in the first resent frame" w.first;
-        rx_start_episode();
-      end;
-    end;
 
-  case RX_INIT_WAIT:
-    if w.kind = INIT_ACK & w.toggle = rx_init_toggle then
-      if rx_resync then
-        cover "credit resynchronization at the receiver" true;
-        rx_fct := 0;
-        rx_promised := 0;
+    case RX_ERROR:
+      switch w.kind
+      case FRAME:
+        if w.pol = rx_pol then
+          rx_switch_seen := true;
+          if w.seq = seq_add(rx_last_good, 1) then
+            rx_frame_in_sequence(w.tag);
+          else
+            rx_start_episode(true);
+          end;
+        end;
+      case SIF:
+        if w.pol = rx_pol then
+          rx_switch_seen := true;
+          if w.seq = rx_last_good then
+            cover "recovery on SIF" true;
+            rx_recover();
+          else
+            rx_start_episode(true);
+          end;
+        end;
+      case RETRY:
+        if w.pol != rx_pol then
+          error "old-polarity RETRY";
+        end;
+        rx_switch_seen := true;
+      case BAD:
+        if rx_switch_seen then
+          cover "error in the first resent frame" w.first;
+          rx_start_episode(true);
+        end;
       end;
-      undefine rx_resync;
-      rx_recover();
     end;
   end;
 end;
 
 rule "rx ack"
-  rx_ack_pending & rx_state != RX_INIT_WAIT & rev_count < REV_DEPTH
+  hs[SIDE_B].link = LINK_UP & rx_ack_pending & rev_count < REV_DEPTH
 ==>
 begin
-  rev_push(ACK, 0, rx_last_good, 0, false, 0);
+  rev_push(ACK, 0, rx_last_good, 0);
   rx_ack_pending := false;
 end;
 
 rule "rx nack repeat"
+  hs[SIDE_B].link = LINK_UP &
   rx_state = RX_ERROR & !rx_switch_seen & rev_count < REV_DEPTH
 ==>
 begin
-  rev_push(NACK, 1 - rx_pol, rx_last_good, 0, false, 0);
-end;
-
-rule "rx init"
-  rx_state = RX_INIT_WAIT & rev_count < REV_DEPTH & !rev_has(INIT)
-==>
-begin
-  rev_push(INIT, rx_pol, rx_last_good, 0, rx_resync, rx_init_toggle);
+  rev_push(NACK, 1 - rx_pol, rx_last_good, 0);
 end;
 
 rule "rx promise"
-  rx_state != RX_INIT_WAIT & rx_used + rx_promised < BUFFER_FRAMES
+  hs[SIDE_B].link = LINK_UP & rx_used + rx_promised < BUFFER_FRAMES
 ==>
 begin
   rx_promised := rx_promised + 1;
@@ -555,10 +969,10 @@ begin
 end;
 
 rule "rx fct"
-  rx_state != RX_INIT_WAIT & rev_count < REV_DEPTH & !rev_has(FCT)
+  hs[SIDE_B].link = LINK_UP & rev_count < REV_DEPTH & !rev_has(FCT)
 ==>
 begin
-  rev_push(FCT, 0, 0, rx_fct, false, 0);
+  rev_push(FCT, 0, 0, rx_fct);
 end;
 
 rule "rx sink"
@@ -594,11 +1008,12 @@ rule "fwd corrupt word"
 begin
   cover "SIF corrupted" fwd[0].kind = SIF;
   cover "RETRY corrupted" fwd[0].kind = RETRY;
-  cover "INIT corrupted" fwd[0].kind = INIT_ACK;
+  cover "sender's INIT corrupted" fwd[0].kind = INIT;
   fwd[0].kind := BAD;
   undefine fwd[0].pol;
   undefine fwd[0].seq;
   undefine fwd[0].tag;
+  undefine fwd[0].init;
 end;
 
 rule "fwd lose word"
@@ -608,7 +1023,7 @@ begin
   cover "whole frame lost" fwd[0].kind = FRAME;
   cover "SIF lost" fwd[0].kind = SIF;
   cover "RETRY lost" fwd[0].kind = RETRY;
-  cover "INIT lost" fwd[0].kind = INIT_ACK;
+  cover "sender's INIT lost" fwd[0].kind = INIT;
   fwd_pop();
 end;
 
@@ -621,7 +1036,7 @@ begin
   cover "ACK lost or corrupted" rev[0].kind = ACK;
   cover "NACK lost or corrupted" rev[0].kind = NACK;
   cover "FCT lost or corrupted" rev[0].kind = FCT;
-  cover "INIT request lost or corrupted" rev[0].kind = INIT;
+  cover "receiver's INIT lost or corrupted" rev[0].kind = RINIT;
   rev_pop();
 end;
 
@@ -636,7 +1051,7 @@ ruleset i: 1..REV_DEPTH-1 do
     cover "NACK overtakes ACK" rev[i-1].kind = ACK;
     cover "NACK overtakes NACK of its polarity" rev[i-1].kind = NACK;
     cover "NACK overtakes FCT" rev[i-1].kind = FCT;
-    cover "NACK overtakes INIT" rev[i-1].kind = INIT;
+    cover "NACK overtakes INIT" rev[i-1].kind = RINIT;
     w := rev[i];
     w.passed := true;
     rev[i] := rev[i-1];
@@ -644,30 +1059,39 @@ ruleset i: 1..REV_DEPTH-1 do
   end;
 end;
 
--- Link restart and credit upset
+-- Disturbances, one per run after the first link-up
 
-rule "link restart"
-  init_events_left > 0
-==>
-begin
-  init_events_left := init_events_left - 1;
-  undefine fwd;
-  fwd_count := 0;
-  undefine rev;
-  rev_count := 0;
-  rx_state := RX_INIT_WAIT;
-  undefine rx_switch_seen;
-  rx_resync := false;
-  rx_init_toggle := 1 - rx_init_toggle;
-end;
-
-rule "credit upset"
-  init_events_left > 0
-==>
-begin
-  init_events_left := init_events_left - 1;
-  upset_pending := true;
-  tx_fct := (tx_fct + 1) % CREDIT_COUNT;
+ruleset d: disturb_t do
+  rule "disturb"
+    disturb_left > 0 & hs[SIDE_A].link = LINK_UP & hs[SIDE_B].link = LINK_UP &
+    (RESETS = 1 | d = CREDIT_UPSET | d = LANES_LOST) &
+    (DISTURB_AFTER_INIT_DRAINED = 0 | (!rev_has(RINIT) & !fwd_has(INIT)))
+  ==>
+  begin
+    disturb_left := 0;
+    switch d
+    case CREDIT_UPSET:
+      upset_pending := true;
+      tx_fct := (tx_fct + 1) % CREDIT_COUNT;
+    case LANES_LOST:
+      undefine fwd;
+      fwd_count := 0;
+      undefine rev;
+      rev_count := 0;
+      go_down(SIDE_A);
+      go_down(SIDE_B);
+    case SOFT_RESET_A:
+      hs[SIDE_A].fresh := true;
+      enter_init(SIDE_A);
+    case SOFT_RESET_B:
+      hs[SIDE_B].fresh := true;
+      enter_init(SIDE_B);
+    case BLOCK_RESET_A:
+      block_reset(SIDE_A);
+    case BLOCK_RESET_B:
+      block_reset(SIDE_B);
+    end;
+  end;
 end;
 
 -- Ownership and order
@@ -683,11 +1107,13 @@ invariant "at most SLOTS frames outstanding"
   outstanding() <= SLOTS;
 
 invariant "no frame released before delivery"
-  dist(tx_acked, rx_last_good) <= outstanding();
+  (hs[SIDE_A].link = LINK_UP & hs[SIDE_B].link = LINK_UP) ->
+    dist(tx_acked, rx_last_good) <= outstanding();
 
 invariant "receive buffer within its promises"
   rx_used + rx_promised <= BUFFER_FRAMES;
 
--- Progress: the last good sequence keeps moving
+-- Progress: the link comes up and the last good sequence keeps moving
+liveness "both sides up" hs[SIDE_A].link = LINK_UP & hs[SIDE_B].link = LINK_UP;
 liveness "delivery reaches sequence 0" rx_last_good = 0;
 liveness "delivery reaches sequence 1" rx_last_good = 1;

@@ -17,7 +17,7 @@ if [ "$status" -eq 124 ]; then
   exit 1
 fi
 if [ "$status" -ne 0 ] || ! grep -q "No error found" "$log"; then
-  sed -n '/error trace for/,/^$/p;/not hit/p;/violated/p' "$log" | head -n 20
+  sed -n '/error trace for/,+2p;/not hit/p;/violated/p' "$log" | head -n 20
   echo "FAIL: $name (see $log)"
   exit 1
 fi

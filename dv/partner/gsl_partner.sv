@@ -23,13 +23,14 @@ package gsl_partner_pkg;
 
   // One frame held for resend
   class pt_frame;
-    int       sequence_number;
-    int       vc;
-    pt_word_t data[$];
-    pt_packet packets[$];
-    int       packet_words[$];
-    int       charge;
-    bit       sent_before;
+    int          sequence_number;
+    int          vc;
+    pt_word_t    data[$];
+    pt_packet    packets[$];
+    int          packet_words[$];
+    int          charge;
+    bit          sent_before;
+    pt_broadcast bcast;
   endclass
 
   // One lane: alignment, lane state machine, standby handshake and deskew queue
@@ -51,6 +52,11 @@ package gsl_partner_pkg;
     bit             tx_word_valid;
     int             tx_parked;
 
+    // Wake and join of the transmitter
+    bit             waking;
+    int             wake_rows;
+    int             join_grace;
+
     // Receive alignment
     bit             aligned;
     bit             candidate;
@@ -62,6 +68,23 @@ package gsl_partner_pkg;
     int             align_errors;
     int             crossed;
     int             standby_words;
+    int             skip_words;
+    bit             after_skip;
+    int             words_since_skip;
+    longint         standby_cycle;
+    bit             standby_check;
+    int             standby_tag;
+    bit             intent_seen;
+
+    // Set once a lane error word has shifted the lane's rows
+    bit             slipped;
+    bit             last_error;
+    int             late_aligns;
+
+    // Leaky bucket of lane errors
+    int             bucket;
+    int             leak_words;
+    int             drops;
 
     // Deskew queue, tagged with the row index once locked
     bit             locked;
@@ -82,6 +105,12 @@ package gsl_partner_pkg;
       rx_ack = 1;
       tx_word_valid = 0;
       tx_parked = 0;
+      waking = 0;
+      wake_rows = 0;
+      join_grace = 0;
+      standby_cycle = -1;
+      standby_check = 0;
+      intent_seen = 0;
       lose_alignment();
     endfunction
 
@@ -90,11 +119,16 @@ package gsl_partner_pkg;
       candidate = 0;
       since_comma = 0;
       position = 0;
+      bucket = 0;
+      leak_words = 0;
+      after_skip = 0;
+      words_since_skip = 0;
       unlock();
     endfunction
 
     function void unlock();
       locked = 0;
+      slipped = 0;
       queue_word.delete();
       queue_error.delete();
       queue_tag.delete();
@@ -165,12 +199,22 @@ package gsl_partner_pkg;
 
     // Queue a word for deskew
     function void push(pt_word_t value, bit error, bit is_align);
+      // An ALIGN word one row late behind an error word stands for the row just read
+      if (is_align && locked && last_error && int'(value.d[12:8]) == (next_tag + 31) % 32) begin
+        last_error = 0;
+        late_aligns++;
+        return;
+      end
       if (is_align) begin
-        if (locked && int'(value.d[12:8]) != next_tag) unlock();
+        if (locked && int'(value.d[12:8]) != next_tag) begin
+          unlock();
+          slipped = 1;
+        end
         locked = 1;
         next_tag = int'(value.d[12:8]);
       end
       if (!locked) return;
+      last_error = error;
       queue_word.push_back(value);
       queue_error.push_back(error);
       queue_tag.push_back(next_tag);
@@ -204,6 +248,14 @@ package gsl_partner_pkg;
     bit             link_enable;
     int             sink_ready_percent;
     bit             credit_check;
+    bit             auto_map;
+    int             lane_target;
+    int             wake_lead;
+    int             join_guard;
+    bit             send_skip;
+    bit             skip_check;
+    logic [4:0]     health_masked;
+    logic [4:0]     lanes_barred;
 
     // Lanes
     pt_lane         lanes[PT_LANES];
@@ -215,10 +267,28 @@ package gsl_partner_pkg;
     bit             align_wanted;
     logic [4:0]     health_sent;
     logic [4:0]     map_announced;
+    int             rows_since_skip;
+    logic [4:0]     wake_intent;
+    int             wakes_started;
+    int             joins;
+    int             skip_rows_sent;
+    int             tx_map_changes;
+    bit             joined_last_row;
 
     // Multi-lane receive
+    bit             health_known;
+    logic [4:0]     block_map_seen[$];
+    longint         block_map_cycle[$];
+    logic [4:0]     block_intent;
+    int             rx_recoveries;
+    logic [4:0]     block_unhealthy_seen;
+    logic [4:0]     rx_added;
+    int             joins_checked;
+    int             joins_lost;
+
     logic [4:0]     rx_map;
     bit             merge_started;
+    bit             merge_synced;
     int             merge_row;
     logic [4:0]     partner_health;
 
@@ -239,6 +309,11 @@ package gsl_partner_pkg;
     bit             partner_toggle;
     bit             partner_toggle_set;
     bit             exchange_toggle;
+    localparam int  PT_INIT_ECHO = PT_INIT_RESYNC;
+    bit             request_now;
+    bit             answer_pending;
+    longint         answer_cycle;
+    int             init_answers;
     int             init_timeouts;
     int             stale_inits;
     bit             block_down;
@@ -303,6 +378,14 @@ package gsl_partner_pkg;
     byte unsigned   sink_bytes[PT_VCS][$];
     bit             sink_stall[PT_VCS];
 
+    // Broadcasts
+    pt_broadcast    bcast_queue[$];
+    pt_broadcast    bcast_received[$];
+    logic [11:0]    rx_bcast_field;
+    int             bcasts_sent;
+    int             bcasts_accepted;
+    int             reject_broadcasts;
+
     // Misbehaviour
     pt_damage_e     damage_mode;
     pt_kind_e       damage_kind;
@@ -319,6 +402,7 @@ package gsl_partner_pkg;
     int             retry_idle_left;
     int             overrun_vc;
     int             drop_ack_inits;
+    int             drop_request_inits;
 
     // Counts
     int             frames_sent;
@@ -366,6 +450,14 @@ package gsl_partner_pkg;
       link_enable = 1;
       sink_ready_percent = 100;
       credit_check = 1;
+      auto_map = 0;
+      lane_target = 4;
+      wake_lead = 13;
+      join_guard = 128;
+      send_skip = 0;
+      skip_check = 1;
+      health_masked = '0;
+      lanes_barred = '0;
       foreach (lanes[l]) lanes[l] = new(l);
       next_packet_id = 1;
       reset();
@@ -381,14 +473,29 @@ package gsl_partner_pkg;
       align_wanted = 0;
       health_sent = '0;
       map_announced = '0;
+      rows_since_skip = 0;
+      joined_last_row = 0;
+      wake_intent = '0;
       rx_map = '0;
       merge_started = 0;
       partner_health = '0;
+      health_known = 0;
+      block_map_seen.delete();
+      block_map_cycle.delete();
+      block_intent = '0;
+      block_unhealthy_seen = '0;
+      rx_added = '0;
+      bcast_queue.delete();
+      bcast_received.delete();
+      reject_broadcasts = 0;
       link_state = LINK_DOWN;
       fresh = 1;
       restart_known = 0;
       resync = 0;
       init_pending = 0;
+      request_now = 0;
+      answer_pending = 0;
+      answer_cycle = 0;
       toggle = 0;
       toggle_went_up = 0;
       partner_toggle = 0;
@@ -419,6 +526,7 @@ package gsl_partner_pkg;
       retry_idle_left = 0;
       overrun_vc = -1;
       drop_ack_inits = 0;
+      drop_request_inits = 0;
     endfunction
 
     function void clear_handshake();
@@ -426,6 +534,7 @@ package gsl_partner_pkg;
       partner_fresh = 0;
       ack_received = 0;
       ack_sent = 0;
+      answer_pending = 0;
     endfunction
 
     function void sender_restart();
@@ -493,6 +602,14 @@ package gsl_partner_pkg;
         stream_packet[vc].push_back(packet);
       end
       return packet;
+    endfunction
+
+    // Queue a broadcast of the partner's own
+    function pt_broadcast send_broadcast(int id, logic [7:0] channel, bit late, logic [2:0] kind);
+      pt_broadcast bcast;
+      bcast = new(id, PT_PORT_LINK, channel, late, kind);
+      bcast_queue.push_back(bcast);
+      return bcast;
     endfunction
 
     function int stream_words();
@@ -578,6 +695,7 @@ package gsl_partner_pkg;
       end
       clear_handshake();
       init_pending = 1;
+      request_now = 1;
       init_timeout_cycle = cycle;
       current = null;
       retry_pending = 0;
@@ -601,6 +719,7 @@ package gsl_partner_pkg;
       restart_notices++;
       foreach (sent_frames[i]) begin
         foreach (sent_frames[i].packets[p]) mark_cut(sent_frames[i].packets[p]);
+        if (sent_frames[i].bcast != null) sent_frames[i].bcast.at_risk = 1;
       end
       for (int vc = 0; vc < PT_VCS; vc++) begin
         if (taken_packet[vc] != null) mark_cut(taken_packet[vc]);
@@ -618,50 +737,66 @@ package gsl_partner_pkg;
       return 1;
     endfunction
 
-    // New exchange after a time-out or a partner that went up without us
-    function void init_timeout(string reason);
+    // New exchange after a time-out or a partner that went up without us. Only the second
+    // flips the toggle, because that partner holds the current one as its PT.
+    function void init_timeout(string reason, bit flip);
       init_timeouts++;
       if (trace) $display("[%0d] %s: INIT time-out (%s)", cycle, name, reason);
-      toggle = !toggle;
-      toggle_went_up = 0;
+      if (flip) begin
+        toggle = !toggle;
+        toggle_went_up = 0;
+      end
       partner_toggle_set = 0;
       if (partner_fresh) begin
         fresh = 1;
         restart_coming();
       end
       clear_handshake();
+      init_pending = 1;
+      request_now = 1;
       init_timeout_cycle = cycle;
     endfunction
 
     function void init_received(logic [11:0] field);
       inits_received++;
-      if (field[PT_INIT_RESYNC]) resync_inits_received++;
+      if (field[PT_INIT_RESYNC] && !field[PT_INIT_ACK]) resync_inits_received++;
       if (trace) $display("[%0d] %s: INIT received %03h in %s", cycle, name, field,
                           link_state.name());
+      // In UP answer a repeated acknowledge once per time-out, so the partner that lost the
+      // last answer can go up, and ignore the tail of the handshake
       if (init_stale(field)) begin
         stale_inits++;
+        if (link_state == LINK_UP && field[PT_INIT_ECHO] == toggle &&
+            cycle - answer_cycle >= PT_INIT_TIMEOUT * init_interval) begin
+          answer_pending = 1;
+          answer_cycle = cycle;
+        end
         return;
       end
 
-      // In UP only an acknowledge of 0 starts a new handshake
+      // In UP only a request starts a new handshake
       if (link_state == LINK_UP) begin
         if (field[PT_INIT_ACK]) return;
         enter_init();
       end
       if (link_state != LINK_INIT) return;
 
-      // A fresh partner that turns up not fresh has already restarted
-      if (partner_seen && partner_fresh && !field[PT_INIT_FRESH]) begin
-        init_timeout("the fresh partner sent INIT with fresh 0");
-        return;
+      // A fresh partner that turns up not fresh in a new exchange has already restarted
+      if (partner_seen && partner_fresh && !field[PT_INIT_FRESH] &&
+          field[PT_INIT_TOGGLE] != exchange_toggle) begin
+        init_timeout("the fresh partner sent INIT with fresh 0", 1);
+      end else if (partner_seen && field[PT_INIT_TOGGLE] != exchange_toggle) begin
+        ack_sent = 0;
       end
-      if (!partner_seen) init_pending = 1;
       partner_seen = 1;
-      partner_fresh = field[PT_INIT_FRESH];
+      partner_fresh = partner_fresh || field[PT_INIT_FRESH];
       if (partner_fresh) restart_coming();
       partner_last_good = field[7:0];
       exchange_toggle = field[PT_INIT_TOGGLE];
-      if (field[PT_INIT_ACK]) ack_received = 1;
+
+      // An acknowledge counts only when it echoes this side's own toggle
+      if (field[PT_INIT_ACK] && field[PT_INIT_ECHO] == toggle) ack_received = 1;
+      if (!field[PT_INIT_ACK] || !ack_sent) init_pending = 1;
     endfunction
 
     // Lanes lost: keep fresh, and set it if the exchange given up saw a fresh partner
@@ -683,8 +818,8 @@ package gsl_partner_pkg;
             link_down();
           end else begin
             if (cycle - init_last_cycle >= init_interval) init_pending = 1;
-            if (cycle - init_timeout_cycle >= PT_INIT_TIMEOUT * init_interval) begin
-              init_timeout("16 INIT intervals");
+            if (!partner_seen && cycle - init_timeout_cycle >= PT_INIT_TIMEOUT * init_interval) begin
+              init_timeout("16 INIT intervals", 0);
             end
             if (ack_received && ack_sent) link_up();
           end
@@ -702,6 +837,7 @@ package gsl_partner_pkg;
       partner_toggle = exchange_toggle;
       partner_toggle_set = 1;
       toggle_went_up = 1;
+      answer_cycle = cycle - PT_INIT_TIMEOUT * init_interval;
       fresh = 0;
       resync = 0;
       in_idle_frame = 0;
@@ -742,9 +878,10 @@ package gsl_partner_pkg;
     function void do_restart();
       restarts++;
 
-      // Packets in dropped frames and packets cut at the source are at risk
+      // Packets and broadcasts in dropped frames and packets cut at the source are at risk
       foreach (sent_frames[i]) begin
         foreach (sent_frames[i].packets[p]) mark_cut(sent_frames[i].packets[p]);
+        if (sent_frames[i].bcast != null) sent_frames[i].bcast.at_risk = 1;
       end
       for (int vc = 0; vc < PT_VCS; vc++) begin
         if (taken_packet[vc] != null) begin
@@ -805,6 +942,7 @@ package gsl_partner_pkg;
              sent_frames[0].sequence_number != pt_next(sequence_number)) begin
         frame = sent_frames.pop_front();
         foreach (frame.packets[p]) frame.packets[p].words_acked += frame.packet_words[p];
+        if (frame.bcast != null) frame.bcast.acked = 1;
       end
       acked = sequence_number;
     endfunction
@@ -873,6 +1011,17 @@ package gsl_partner_pkg;
       int      vc;
       int      length;
       if (pt_distance(acked, highest) >= PT_WINDOW) return null;
+
+      // Broadcasts go ahead of every VC and take no credit
+      if (bcast_queue.size() > 0) begin
+        frame = new();
+        frame.vc = -1;
+        frame.bcast = bcast_queue.pop_front();
+        frame.sequence_number = pt_next(highest);
+        frame.data.push_back({4'h0, frame.bcast.data[31:0]});
+        frame.data.push_back({4'h0, frame.bcast.data[63:32]});
+        return frame;
+      end
       for (int i = 0; i < PT_VCS; i++) begin
         vc = (next_vc + i) % PT_VCS;
         if (stream[vc].size() == 0) continue;
@@ -922,7 +1071,8 @@ package gsl_partner_pkg;
       end
       count = current.data.size();
       if (current_index == 0) begin
-        word = pt_control(PT_TYPE_SDF, 12'(current.vc));
+        if (current.bcast != null) word = pt_control(PT_TYPE_SBF, current.bcast.field());
+        else word = pt_control(PT_TYPE_SDF, 12'(current.vc));
         current_crc = pt_crc16(16'hFFFF, word);
         reported = current.sequence_number;
         if (current.sent_before) begin
@@ -930,6 +1080,7 @@ package gsl_partner_pkg;
         end else begin
           highest = current.sequence_number;
           frames_sent++;
+          if (current.bcast != null) bcasts_sent++;
           current.sent_before = 1;
           sent_frames.push_back(current);
         end
@@ -942,6 +1093,7 @@ package gsl_partner_pkg;
         current_crc = pt_crc16(current_crc, word);
         word = pt_end({polarity, 7'(current.sequence_number)}, current_crc);
         ended = current.sequence_number;
+        if (current.bcast != null) current.bcast.end_cycle = cycle;
         if (resending && resend_queue.size() == 0) resending = 0;
         current = null;
         return 1;
@@ -964,11 +1116,22 @@ package gsl_partner_pkg;
       return pt_control(PT_TYPE_IDLE, 12'h000);
     endfunction
 
+    // Send a request until the partner is seen, then acknowledges that echo its toggle
     function pt_word_t init_word();
-      init_pending = 0;
+      bit ack;
+      ack = partner_seen && !request_now;
+      init_pending = request_now && partner_seen;
+      request_now = 0;
       init_last_cycle = cycle;
-      if (partner_seen) ack_sent = 1;
-      return pt_control(PT_TYPE_INIT, {toggle, resync, partner_seen, fresh, expected_polarity,
+      if (ack) ack_sent = 1;
+      return pt_control(PT_TYPE_INIT, {toggle, ack ? exchange_toggle : resync, ack, fresh,
+                                       expected_polarity, 7'(last_good)});
+    endfunction
+
+    function pt_word_t answer_word();
+      answer_pending = 0;
+      init_answers++;
+      return pt_control(PT_TYPE_INIT, {toggle, partner_toggle, 1'b1, fresh, expected_polarity,
                                        7'(last_good)});
     endfunction
 
@@ -1041,6 +1204,11 @@ package gsl_partner_pkg;
 
         // Lose an acknowledging INIT when a test asks for it
         field = pt_field(word);
+        if (drop_request_inits > 0 && !field[PT_INIT_ACK]) begin
+          drop_request_inits--;
+          $display("[%0d] %s: dropped INIT request %09h", cycle, name, word);
+          return pt_control(PT_TYPE_IDLE, 12'h000);
+        end
         if (drop_ack_inits > 0 && field[PT_INIT_ACK]) begin
           drop_ack_inits--;
           $display("[%0d] %s: dropped acknowledging INIT %09h", cycle, name, word);
@@ -1048,6 +1216,7 @@ package gsl_partner_pkg;
         end
         return word;
       end
+      if (answer_pending && link_state == LINK_UP) return answer_word();
       if (link_state == LINK_UP && frame_word(word)) return word;
       return idle_word();
     endfunction
@@ -1110,8 +1279,22 @@ package gsl_partner_pkg;
     endfunction
 
     function void accept(int sequence_number);
+      pt_broadcast bcast;
       frames_accepted++;
       last_good = sequence_number;
+
+      // Broadcast payload, first data word in the low half
+      if (rx_vc < 0) begin
+        bcast = new(-1, PT_PORT_LOCAL, rx_bcast_field[7:0], rx_bcast_field[8],
+                    rx_bcast_field[11:9]);
+        bcast.data = {rx_words[1].d, rx_words[0].d};
+        bcast.filter_cycle = cycle;
+        if (rx_words[0].k != 4'h0 || rx_words[1].k != 4'h0) begin
+          fault($sformatf("broadcast frame %0d carries K flags in its data words", sequence_number));
+        end
+        bcast_received.push_back(bcast);
+        bcasts_accepted++;
+      end
       if (rx_vc >= 0) begin
         foreach (rx_words[i]) begin
           rx_buffer[rx_vc].push_back(rx_words[i]);
@@ -1172,6 +1355,14 @@ package gsl_partner_pkg;
       end
 
       // Rejection a test asks for
+      if (rx_vc < 0 && reject_broadcasts > 0) begin
+        reject_broadcasts--;
+        frames_rejected++;
+        $display("[%0d] %s: rejecting good broadcast frame %0d as if damaged", cycle, name,
+                 sequence_number);
+        receive_error("broadcast rejected on purpose");
+        return;
+      end
       if (reject_frames > 0) begin
         reject_frames--;
         frames_rejected++;
@@ -1294,6 +1485,7 @@ package gsl_partner_pkg;
           if (rx_in_frame) receive_error("start word inside a frame");
           rx_in_frame = 1;
           rx_vc = (kind == PT_SDF) ? int'(field[2:0]) : -1;
+          rx_bcast_field = field;
           rx_words.delete();
           rx_crc = pt_crc16(16'hFFFF, word);
         end
@@ -1335,7 +1527,7 @@ package gsl_partner_pkg;
     // Lanes and multi-lane
     // ------------------------------------------------------------------
 
-    function logic [4:0] health();
+    function logic [4:0] lane_health();
       logic [4:0] bits = '0;
       foreach (lanes[l]) begin
         bits[l] = lanes[l].state == PT_LANE_ACTIVE && lanes[l].rx_awake() && lanes[l].aligned &&
@@ -1344,10 +1536,55 @@ package gsl_partner_pkg;
       return bits;
     endfunction
 
+    // Health as reported, less the lanes a test hides from the block
+    function logic [4:0] health();
+      return lane_health() & ~health_masked;
+    endfunction
+
     function logic [4:0] active_lanes();
       logic [4:0] bits = '0;
       foreach (lanes[l]) bits[l] = lanes[l].state == PT_LANE_ACTIVE && lanes[l].tx_awake();
       return bits;
+    endfunction
+
+    // The block's latest report, or its active lanes until the first ALIGN word
+    function bit block_healthy(int l);
+      if (!health_known) return lanes[l].state == PT_LANE_ACTIVE;
+      return partner_health[l];
+    endfunction
+
+    function logic [4:0] usable_lanes();
+      logic [4:0] bits = '0;
+      foreach (lanes[l]) begin
+        bits[l] = lanes[l].enabled && lanes[l].state == PT_LANE_ACTIVE && lanes[l].tx_awake() &&
+                  !lanes[l].waking && !lanes_barred[l] &&
+                  (block_healthy(l) || lanes[l].join_grace > 0);
+      end
+      return bits;
+    endfunction
+
+    function int count_lanes(logic [4:0] bits);
+      int count = 0;
+      foreach (bits[l]) if (bits[l]) count++;
+      return count;
+    endfunction
+
+    // The spare is the lowest awake lane left out of a four-lane map
+    function int spare_lane();
+      if (lane_target < 4) return -1;
+      foreach (lanes[l]) begin
+        if (!tx_map[l] && lanes[l].state == PT_LANE_ACTIVE && !lanes[l].tx_sleep &&
+            !lanes_barred[l]) begin
+          return l;
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit may_sleep(int l);
+      if (!sleep_unmapped || map_announced != tx_map || tx_map[l] || lanes[l].waking) return 0;
+      if (!auto_map) return 1;
+      return health_known && count_lanes(map_announced) >= lane_target && l != spare_lane();
     endfunction
 
     // Lane words that the lane consumes, and the rest to deskew
@@ -1356,7 +1593,27 @@ package gsl_partner_pkg;
       pt_kind_e    kind;
       logic [11:0] field;
       lane = lanes[l];
+
+      // Remove a whole SKIP in any lane state
+      if (!error && word == PT_SKIP_WORD) begin
+        lane.skip_words++;
+        lane.after_skip = lane.state == PT_LANE_ACTIVE;
+        lane.words_since_skip = 0;
+        return;
+      end
       kind = error ? PT_BAD_CODE : pt_classify(word);
+
+      // The block's SKIP row comes right in front of an ALIGN row, at least every 1,400 rows
+      if (lane.after_skip && !error && kind != PT_ALIGN && lane.state == PT_LANE_ACTIVE) begin
+        fault($sformatf("SKIP on lane %0d not followed by an ALIGN word but %09h", l, word));
+      end
+      lane.after_skip = 0;
+      if (skip_check && lane.state == PT_LANE_ACTIVE) begin
+        lane.words_since_skip++;
+        if (lane.words_since_skip == 1400) begin
+          fault($sformatf("no SKIP on lane %0d for 1,400 rows", l));
+        end
+      end
       field = pt_field(word);
       if (trace) begin
         $display("[%0d] %s: lane %0d %s received %09h %s", cycle, name, l, lane.state.name(), word,
@@ -1393,48 +1650,123 @@ package gsl_partner_pkg;
         PT_STANDBY: begin
           lane.standby_words++;
           if (lane.state == PT_LANE_ACTIVE) begin
+            if (lane.locked) begin
+              lane.standby_check = 1;
+              lane.standby_tag = lane.next_tag;
+            end
+            lane.standby_cycle = cycle;
             lane.rx_sleep = 1;
+            lane.intent_seen = 0;
             lane.unlock();
           end
           return;
         end
         PT_ALIGN: begin
           partner_health = word.d[22:18];
-          foreach (lanes[w]) if (word.d[23+w]) lanes[w].rx_sleep = 0;
-          if (rx_map == '0) rx_map = word.d[17:13];
+          health_known = 1;
+          block_unhealthy_seen |= ~word.d[22:18];
+          block_intent = word.d[27:23];
+          foreach (lanes[w]) begin
+            if (word.d[23+w]) begin
+              lanes[w].rx_sleep = 0;
+              lanes[w].intent_seen = 1;
+            end
+          end
+
+          // Follow the map from any lane while no mapped lane is merged
+          if (!merge_started && word.d[17:13] != '0 && word.d[17:13] != rx_map) begin
+            $display("[%0d] %s: block's map %05b taken from lane %0d while not merging", cycle, name,
+                     word.d[17:13], l);
+            rx_map = word.d[17:13];
+          end
           if (lane.state == PT_LANE_STARTED) lane.state = PT_LANE_ACTIVE;
         end
         default: ;
       endcase
-      if (lane.state == PT_LANE_ACTIVE) lane.push(word, error, kind == PT_ALIGN);
+      if (lane.state == PT_LANE_ACTIVE) begin
+        lane.push(word, error || kind inside {PT_BAD_CODE, PT_BAD_CRC, PT_BAD_TYPE}, kind == PT_ALIGN);
+      end
+    endfunction
+
+    // Count a lane error, and give up the lane at the threshold
+    function bit count_error(int l, bit error);
+      pt_lane lane;
+      lane = lanes[l];
+      lane.leak_words++;
+      if (lane.leak_words >= 64) begin
+        lane.leak_words = 0;
+        if (lane.bucket > 0) lane.bucket--;
+      end
+      if (!error) return 0;
+      lane.bucket++;
+      if (lane.bucket < 16) return 0;
+      lane.drops++;
+      $display("[%0d] %s: lane %0d reached the error threshold", cycle, name, l);
+      lane.lose_alignment();
+      if (lane.state == PT_LANE_ACTIVE) begin
+        lane.state = PT_LANE_ALIGNING;
+        lane.tx_parked = 0;
+      end
+      return 1;
+    endfunction
+
+    // Position of a mapped lane's word in a row
+    function int lane_position(int l);
+      int position = 0;
+      for (int k = 0; k < l; k++) if (rx_map[k]) position++;
+      return position;
     endfunction
 
     function int tag_offset(int tag);
       return ((tag - merge_row + 48) % 32) - 16;
     endfunction
 
+    // Checks on an ALIGN row of the block that changes its map
+    function void map_change(logic [4:0] next_map, logic [4:0] intent);
+      logic [4:0] added;
+      added = next_map & ~rx_map;
+      $display("[%0d] %s: block's map changes from %05b to %05b", cycle, name, rx_map, next_map);
+      block_map_seen.push_back(next_map);
+      block_map_cycle.push_back(cycle);
+      foreach (lanes[w]) begin
+        if (!added[w]) continue;
+        if (intent[w] && link_state == LINK_UP) begin
+          fault($sformatf("lane %0d joined the map with its wake intent still set", w));
+        end else if (intent[w]) begin
+          $display("[%0d] %s: lane %0d joined the map before link-up with its wake intent set", cycle,
+                   name, w);
+        end
+        if (lanes[w].rx_request && !lanes[w].intent_seen) begin
+          fault($sformatf("lane %0d joined the map with no wake intent while its receiver slept",
+                          w));
+        end
+        lanes[w].intent_seen = 0;
+      end
+      rx_added = added;
+    endfunction
+
     // Merge rows of the block's mapped lanes back into one word stream
     function void merge();
-      int          offset;
       bit          wait_row;
+      bit          any_locked;
       bit          align_row;
-      logic [4:0]  next_map;
+      int          framer_words;
+      logic [19:0] align_field;
+      pt_kind_e    kind;
       pt_word_t    word;
       bit          error;
       pt_word_t    row_words[$];
       bit          row_errors[$];
       forever begin
         if (rx_map == '0) return;
-        foreach (lanes[l]) begin
-          if (rx_map[l] && (!lanes[l].locked || lanes[l].queue_word.size() == 0)) begin
-            if (!lanes[l].locked) merge_started = 0;
-            return;
-          end
-        end
 
-        // Start at the latest head among the mapped lanes
+        // Start at the latest head once every mapped lane is locked
         if (!merge_started) begin
+          foreach (lanes[l]) begin
+            if (rx_map[l] && (!lanes[l].locked || lanes[l].queue_word.size() == 0)) return;
+          end
           merge_started = 1;
+          merge_synced = 0;
           merge_row = -1;
           foreach (lanes[l]) begin
             if (!rx_map[l]) continue;
@@ -1446,7 +1778,16 @@ package gsl_partner_pkg;
                    merge_row);
         end
 
-        // Drop words of rows already passed
+        // Stop once no mapped lane is locked
+        any_locked = 0;
+        foreach (lanes[l]) if (rx_map[l] && lanes[l].locked) any_locked = 1;
+        if (!any_locked) begin
+          $display("[%0d] %s: no lane of the block's map %05b is locked", cycle, name, rx_map);
+          merge_started = 0;
+          return;
+        end
+
+        // Drop words of rows already passed and wait for every locked mapped lane
         wait_row = 0;
         foreach (lanes[l]) begin
           while (lanes[l].queue_word.size() > 0 && tag_offset(lanes[l].queue_tag[0]) < 0) begin
@@ -1454,44 +1795,171 @@ package gsl_partner_pkg;
             void'(lanes[l].queue_error.pop_front());
             void'(lanes[l].queue_tag.pop_front());
           end
-          if (!rx_map[l]) continue;
-          if (lanes[l].queue_word.size() == 0) wait_row = 1;
-          else if (tag_offset(lanes[l].queue_tag[0]) > 0) begin
-            fault($sformatf("lane %0d lost row %0d", l, merge_row));
-            merge_started = 0;
-            return;
-          end
+          if (rx_map[l] && lanes[l].locked && lanes[l].queue_word.size() == 0) wait_row = 1;
         end
         if (wait_row) return;
 
-        // Take the row
+        // Take the row, with a lost word from a lane that lacks it
         row_words.delete();
         row_errors.delete();
         align_row = 0;
-        next_map = rx_map;
+        framer_words = 0;
+        align_field = '0;
         foreach (lanes[l]) begin
           if (!rx_map[l]) continue;
-          word = lanes[l].queue_word.pop_front();
-          error = lanes[l].queue_error.pop_front();
-          void'(lanes[l].queue_tag.pop_front());
-          if (!error && pt_classify(word) == PT_ALIGN) begin
-            if (!align_row) next_map = word.d[17:13];
+          if (lanes[l].locked && tag_offset(lanes[l].queue_tag[0]) == 0) begin
+            word = lanes[l].queue_word.pop_front();
+            error = lanes[l].queue_error.pop_front();
+            void'(lanes[l].queue_tag.pop_front());
+          end else begin
+            if (lanes[l].locked && !lanes[l].slipped) begin
+              fault($sformatf("lane %0d lost row %0d", l, merge_row));
+            end
+            word = pt_control(PT_TYPE_IDLE, 12'h000);
+            error = 1;
+          end
+          kind = error ? PT_BAD_CODE : pt_classify(word);
+          if (kind == PT_ALIGN) begin
+            if (align_row && word.d[27:8] != align_field) begin
+              fault($sformatf("ALIGN words of row %0d differ, lane %0d has %09h", merge_row, l,
+                              word));
+            end
             align_row = 1;
+            align_field = word.d[27:8];
+          end else if (!error) begin
+            framer_words++;
           end
           row_words.push_back(word);
           row_errors.push_back(error);
         end
+        if (align_row && framer_words > 0 && merge_synced) begin
+          fault($sformatf("row %0d of map %05b mixes ALIGN and framer words", merge_row, rx_map));
+        end
+
+        // Rows before the first ALIGN row of a merge may belong to another map
+        if (!merge_synced && !(align_row && framer_words == 0)) begin
+          merge_row = (merge_row + 1) % 32;
+          continue;
+        end
+        merge_synced = 1;
+
+        // The first row after a join carries framer words on the new lanes
+        if (!align_row && rx_added != '0) begin
+          foreach (lanes[l]) begin
+            if (!rx_added[l]) continue;
+            if (!row_errors[lane_position(l)]) begin
+              joins_checked++;
+            end else begin
+              joins_lost++;
+            end
+          end
+          rx_added = '0;
+        end
+
+        // A STANDBY may follow only the row that unmaps its lane
+        foreach (lanes[l]) begin
+          if (!lanes[l].standby_check) continue;
+          if (tag_offset(lanes[l].standby_tag) == 0 && rx_map[l]) begin
+            fault($sformatf("STANDBY on lane %0d, which the block's map %05b still holds", l,
+                            rx_map));
+          end
+          if (tag_offset(lanes[l].standby_tag) <= 0) lanes[l].standby_check = 0;
+        end
         merge_row = (merge_row + 1) % 32;
         if (align_row) begin
-          if (next_map != rx_map) begin
-            $display("[%0d] %s: block's map changes from %05b to %05b", cycle, name, rx_map,
-                     next_map);
+          if (align_field[9:5] == '0) begin
+            $display("[%0d] %s: block's map is empty from row %0d", cycle, name, merge_row);
+            rx_map = '0;
+            merge_started = 0;
+            return;
           end
-          if (next_map != '0) rx_map = next_map;
+          if (align_field[9:5] != rx_map) begin
+            map_change(align_field[9:5], align_field[19:15]);
+            rx_map = align_field[9:5];
+          end
           continue;
         end
         foreach (row_words[i]) deframe(row_words[i], row_errors[i]);
       end
+    endfunction
+
+    // A wake starts at the next row when lanes are short and one sleeps
+    function bit wake_due();
+      if (!auto_map || count_lanes(usable_lanes()) >= lane_target) return 0;
+      foreach (lanes[l]) begin
+        if (lanes[l].enabled && lanes[l].state == PT_LANE_ACTIVE && lanes[l].tx_sleep) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Joins, wakes and the map wanted, once per row
+    function void plan_lanes();
+      logic [4:0] usable;
+      logic [4:0] wanted;
+      int         count;
+
+      // Join a waking lane after the wake lead
+      foreach (lanes[l]) begin
+        if (lanes[l].join_grace > 0) lanes[l].join_grace--;
+        if (!lanes[l].waking) continue;
+        if (lanes[l].state != PT_LANE_ACTIVE) begin
+          lanes[l].waking = 0;
+          wake_intent[l] = 0;
+          align_wanted = 1;
+        end else if (lanes[l].tx_awake()) begin
+          lanes[l].wake_rows++;
+          if (lanes[l].wake_rows > wake_lead) begin
+            lanes[l].waking = 0;
+            lanes[l].join_grace = join_guard;
+            wake_intent[l] = 0;
+            align_wanted = 1;
+            joins++;
+            joined_last_row = 1;
+            $display("[%0d] %s: lane %0d joins", cycle, name, l);
+          end
+        end
+      end
+
+      // Wake the lowest sleeping lane when short, or every one when none is usable
+      usable = usable_lanes();
+      if (count_lanes(usable) < lane_target && wake_intent == '0) begin
+        foreach (lanes[l]) begin
+          if (!lanes[l].enabled || lanes[l].state != PT_LANE_ACTIVE || !lanes[l].tx_sleep) continue;
+          lanes[l].tx_sleep = 0;
+          lanes[l].tx_parked = 0;
+          wakes_started++;
+          if (usable == '0) begin
+            $display("[%0d] %s: no usable lane, waking lane %0d without an intent", cycle, name, l);
+            continue;
+          end
+          lanes[l].waking = 1;
+          lanes[l].wake_rows = 0;
+          wake_intent[l] = 1;
+          align_wanted = 1;
+          $display("[%0d] %s: waking lane %0d", cycle, name, l);
+          break;
+        end
+      end
+
+      // Map the lowest usable lanes up to the lane count
+      usable = usable_lanes();
+      wanted = '0;
+      count = 0;
+      foreach (lanes[l]) begin
+        if (usable[l] && count < lane_target) begin
+          wanted[l] = 1;
+          count++;
+        end
+      end
+      if (wanted != tx_map) begin
+        $display("[%0d] %s: transmit map %05b to %05b", cycle, name, tx_map, wanted);
+        tx_map = wanted;
+        align_wanted = 1;
+      end
+      if (ml_running != (wanted != '0)) begin
+        $display("[%0d] %s: transmit lanes %s", cycle, name, wanted != '0 ? "running" : "lost");
+      end
+      ml_running = wanted != '0;
     endfunction
 
     // Compose the words of one row on every lane
@@ -1500,11 +1968,32 @@ package gsl_partner_pkg;
       logic [4:0] rx_health;
       bit         align_row;
       pt_word_t   align;
-      active = active_lanes();
-      row_count++;
+      pt_word_t   align_other;
 
-      // Start striping once every mapped lane is active
-      if (!ml_running && tx_map != '0 && (tx_map & ~active) == '0) begin
+      // Send a SKIP row in front of a due ALIGN row once 511 rows have gone, never during a wake
+      if (send_skip && rows_since_skip >= PT_SKIP_PERIOD - 1 && !after_retry &&
+          (align_wanted || rows_since_align >= PT_ALIGN_PERIOD - 1) && wake_intent == '0 &&
+          !joined_last_row && !wake_due()) begin
+        rows_since_skip = 0;
+        skip_rows_sent++;
+        align_wanted = 1;
+        foreach (lanes[l]) begin
+          lanes[l].tx_word_valid = lanes[l].tx_awake() &&
+                                   lanes[l].state inside {PT_LANE_ALIGNING, PT_LANE_STARTED,
+                                                          PT_LANE_ACTIVE};
+          lanes[l].tx_word = PT_SKIP_WORD;
+        end
+        return;
+      end
+      row_count++;
+      rows_since_skip++;
+
+      // Plan the map, or start striping once every fixed mapped lane is active
+      active = active_lanes();
+      joined_last_row = 0;
+      if (auto_map) begin
+        plan_lanes();
+      end else if (!ml_running && tx_map != '0 && (tx_map & ~active) == '0) begin
         ml_running = 1;
         align_wanted = 1;
         $display("[%0d] %s: transmit lanes %05b running", cycle, name, tx_map);
@@ -1514,8 +2003,10 @@ package gsl_partner_pkg;
       end
       rx_health = health();
       if (rx_health != health_sent) align_wanted = 1;
-      align_row = (align_wanted || rows_since_align >= PT_ALIGN_PERIOD - 1) && !after_retry;
-      align = pt_align(5'(row_count), tx_map, rx_health, 5'h00);
+      align_row = !ml_running ||
+                  ((align_wanted || rows_since_align >= PT_ALIGN_PERIOD - 1) && !after_retry);
+      align = pt_align(5'(row_count), tx_map, rx_health, wake_intent);
+      align_other = pt_align(5'(row_count), map_announced, health_sent, wake_intent);
 
       foreach (lanes[l]) begin
         lanes[l].tx_word_valid = lanes[l].tx_awake();
@@ -1529,27 +2020,28 @@ package gsl_partner_pkg;
                                                                1'b0, 3'(l)});
           end
           PT_LANE_ACTIVE: begin
-            if (!ml_running || align_row) begin
+            if (align_row) begin
               lanes[l].tx_word = align;
-            end else if (tx_map[l]) begin
+            end else if (map_announced[l]) begin
               lanes[l].tx_word = next_word();
             end else if (lanes[l].tx_parked > standby_hold_rows) begin
               lanes[l].tx_sleep = 1;
               lanes[l].tx_word_valid = 0;
             end else if (lanes[l].tx_parked > 0) begin
-              lanes[l].tx_word = align;
+              lanes[l].tx_word = align_other;
               lanes[l].tx_parked++;
-            end else if (sleep_unmapped && map_announced == tx_map) begin
+            end else if (may_sleep(l)) begin
               lanes[l].tx_word = pt_control(PT_TYPE_STANDBY, 12'h000);
               lanes[l].tx_parked = 1;
             end else begin
-              lanes[l].tx_word = align;
+              lanes[l].tx_word = align_other;
             end
           end
           default: lanes[l].tx_word_valid = 0;
         endcase
       end
       if (align_row) begin
+        if (map_announced != tx_map) tx_map_changes++;
         align_wanted = 0;
         rows_since_align = 0;
         health_sent = rx_health;
@@ -1624,10 +2116,23 @@ package gsl_partner_pkg;
         if (!rx_valid[l]) continue;
         if (lanes[l].state inside {PT_LANE_DISABLED, PT_LANE_WAKING}) continue;
         if (lanes[l].receive(rx_k[l], rx_symbol[l], rx_code_error[l], word, error)) begin
+          if (count_error(l, error)) continue;
           lane_word(l, word, error);
         end
       end
       merge();
+
+      // Wake every sleeping receiver when no lane of the block's map is healthy
+      if (auto_map && health_known && (lane_health() & rx_map) == '0) begin
+        foreach (lanes[l]) begin
+          if (lanes[l].enabled && lanes[l].state == PT_LANE_ACTIVE && lanes[l].rx_sleep) begin
+            $display("[%0d] %s: no healthy lane in the block's map %05b, waking receiver %0d",
+                     cycle, name, rx_map, l);
+            lanes[l].rx_sleep = 0;
+            rx_recoveries++;
+          end
+        end
+      end
 
       // Link layer timers, sinks and credits
       link_step();

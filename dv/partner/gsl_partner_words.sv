@@ -15,6 +15,8 @@ package gsl_partner_words_pkg;
   localparam int PT_FCT_STAGGER = 128;
   localparam int PT_INIT_TIMEOUT = 16;
   localparam int PT_ALIGN_PERIOD = 256;
+  localparam int PT_SKIP_PERIOD = 512;
+  localparam int PT_BC_UNIT = 256;
 
   // Byte codes
   localparam logic [7:0] PT_COMMA_CTRL = 8'hBC;
@@ -36,6 +38,10 @@ package gsl_partner_words_pkg;
   localparam int PT_TYPE_INIT = 8;
   localparam int PT_TYPE_LANE_STATE = 9;
   localparam int PT_TYPE_STANDBY = 10;
+  localparam int PT_TYPE_SKIP = 11;
+
+  // SKIP is fixed, so a PHY can match it symbol by symbol
+  localparam logic [35:0] PT_SKIP_WORD = 36'h1_7200B0BC;
 
   // INIT field bits
   localparam int PT_INIT_FRESH = 8;
@@ -66,6 +72,7 @@ package gsl_partner_words_pkg;
     PT_INIT,
     PT_LANE_STATE,
     PT_STANDBY,
+    PT_SKIP,
     PT_END,
     PT_ALIGN,
     PT_BAD_CODE,
@@ -200,6 +207,7 @@ package gsl_partner_words_pkg;
       PT_TYPE_INIT:       return PT_INIT;
       PT_TYPE_LANE_STATE: return PT_LANE_STATE;
       PT_TYPE_STANDBY:    return PT_STANDBY;
+      PT_TYPE_SKIP:       return PT_SKIP;
       default:            return PT_BAD_TYPE;
     endcase
   endfunction
@@ -239,6 +247,8 @@ package gsl_partner_words_pkg;
     given.push_back(36'h1_A07DE03C);
     built.push_back(pt_align(5'd5, 5'h0F, 5'h1F, 5'h10));
     given.push_back(36'h1_087DE53C);
+    built.push_back(pt_control(PT_TYPE_SKIP, 12'h000));
+    given.push_back(PT_SKIP_WORD);
 
     // Frames with their CRC-16
     crc = pt_crc16(16'hFFFF, pt_control(PT_TYPE_SDF, 12'h000));
@@ -262,6 +272,52 @@ package gsl_partner_words_pkg;
     end
     return errors;
   endfunction
+
+  // Ports of arrival at the block's broadcast filter
+  localparam int PT_PORT_LOCAL = 0;
+  localparam int PT_PORT_LINK = 1;
+
+  // One broadcast, from the block's local port or from the link
+  class pt_broadcast;
+    int          id;
+    int          port;
+    logic [7:0]  channel;
+    bit          late;
+    logic [2:0]  kind;
+    logic [63:0] data;
+    longint      filter_cycle;
+    longint      end_cycle;
+    bit          acked;
+    bit          at_risk;
+    int          outcome;
+    int          arrivals;
+    longint      arrival_cycle;
+
+    function new(int id, int port, logic [7:0] channel, bit late, logic [2:0] kind);
+      this.id = id;
+      this.port = port;
+      this.channel = channel;
+      this.late = late;
+      this.kind = kind;
+      data = {32'($urandom), 16'($urandom), 16'(id)};
+      filter_cycle = 0;
+      end_cycle = 0;
+      acked = 0;
+      at_risk = 0;
+      outcome = 0;
+      arrivals = 0;
+      arrival_cycle = 0;
+    endfunction
+
+    function logic [11:0] field();
+      return {kind, late, channel};
+    endfunction
+
+    function string describe();
+      return $sformatf("broadcast %0d (%s, channel %0d, LATE %0d, type %0d)", id,
+                       port == PT_PORT_LOCAL ? "local" : "link", channel, late, kind);
+    endfunction
+  endclass
 
   // One packet of one VC in one direction
   class pt_packet;
@@ -334,6 +390,7 @@ package gsl_partner_words_pkg;
     pt_packet expected[2][PT_VCS][$];
     int       errors;
     int       delivered[2];
+    longint   bytes[2];
     int       cut[2];
     int       lost[2];
     longint   cycle;
@@ -363,6 +420,7 @@ package gsl_partner_words_pkg;
         if (same(head, data, 0) && error_end == head.error_end) begin
           void'(expected[direction][vc].pop_front());
           delivered[direction]++;
+          bytes[direction] += data.size();
           return;
         end
         if (head.at_risk && error_end && same(head, data, 1)) begin

@@ -9,9 +9,19 @@ module tb_partner;
 
   // Registers
   localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_LANE_ENABLE = 12'h00C;
   localparam logic [11:0] REG_LANE_COUNT = 12'h010;
+  localparam logic [11:0] REG_LANE_POLICY = 12'h014;
+  localparam logic [11:0] REG_LANE_TIMING = 12'h018;
+  localparam logic [11:0] REG_WAKE = 12'h020;
   localparam logic [11:0] REG_NACK_REPEAT = 12'h030;
+  localparam logic [11:0] REG_SCHEDULE_SLOTS = 12'h038;
+  localparam logic [11:0] REG_BCAST_ACCEPT = 12'h03C;
+  localparam logic [11:0] REG_BCAST_RATE = 12'h040;
   localparam logic [11:0] REG_STATUS = 12'h080;
+  localparam logic [11:0] REG_LANE_STATUS = 12'h084;
+  localparam logic [11:0] REG_LANE_PARTNER = 12'h088;
+  localparam logic [11:0] REG_LANE_STATE = 12'h08C;
   localparam logic [11:0] REG_FRAME_CRC_ERRORS = 12'h280;
   localparam logic [11:0] REG_STRUCTURE_ERRORS = 12'h284;
   localparam logic [11:0] REG_CTRL_CRC_ERRORS = 12'h288;
@@ -22,7 +32,13 @@ module tb_partner;
   localparam logic [11:0] REG_FRAMES_RESENT = 12'h29C;
   localparam logic [11:0] REG_RESTARTS = 12'h2A0;
   localparam logic [11:0] REG_RESYNCS = 12'h2A4;
+  localparam logic [11:0] REG_BCAST_LOCAL_REJECTED = 12'h2B0;
+  localparam logic [11:0] REG_BCAST_DROPPED = 12'h2B4;
+  localparam logic [11:0] REG_BCAST_LINK_REJECTED = 12'h2B8;
+  localparam logic [11:0] REG_BCAST_LOCAL_ACCEPTED = 12'h2BC;
+  localparam logic [11:0] REG_BCAST_LINK_ACCEPTED = 12'h2C0;
   localparam logic [11:0] REG_VC_CREDIT_VIOLATIONS = 12'h310;
+  localparam logic [11:0] REG_SCHEDULE = 12'h400;
 
   // Clock, reset and cycle count
   logic   clk;
@@ -64,8 +80,12 @@ module tb_partner;
   logic [7:0]       vc_rx_tlast;
   logic [7:0]       vc_rx_tuser;
 
+  logic             bc_tx_tvalid;
   logic             bc_tx_tready;
+  logic [63:0]      bc_tx_tdata;
+  logic [11:0]      bc_tx_tuser;
   logic             bc_rx_tvalid;
+  logic             bc_rx_tready;
   logic [63:0]      bc_rx_tdata;
   logic [11:0]      bc_rx_tuser;
   logic             tick;
@@ -106,12 +126,12 @@ module tb_partner;
     .o_vc_rx_tkeep        (vc_rx_tkeep),
     .o_vc_rx_tlast        (vc_rx_tlast),
     .o_vc_rx_tuser        (vc_rx_tuser),
-    .i_bc_tx_tvalid       (1'b0),
+    .i_bc_tx_tvalid       (bc_tx_tvalid),
     .o_bc_tx_tready       (bc_tx_tready),
-    .i_bc_tx_tdata        (64'h0),
-    .i_bc_tx_tuser        (12'h000),
+    .i_bc_tx_tdata        (bc_tx_tdata),
+    .i_bc_tx_tuser        (bc_tx_tuser),
     .o_bc_rx_tvalid       (bc_rx_tvalid),
-    .i_bc_rx_tready       (1'b1),
+    .i_bc_rx_tready       (bc_rx_tready),
     .o_bc_rx_tdata        (bc_rx_tdata),
     .o_bc_rx_tuser        (bc_rx_tuser),
     .i_tick               (tick),
@@ -135,6 +155,25 @@ module tb_partner;
   gsl_tb_phy_dir    phy_in;
   pt_axis_source    source[PT_VCS];
   pt_axis_sink      sink[PT_VCS];
+  pt_bcast_check    bcast_check;
+  pt_tx_tap         tap[PT_LANES];
+
+  // Local broadcast source and broadcast sink
+  bit               bc_offer;
+  pt_broadcast      bc_head;
+  int               bc_babble_channel;
+  bit               bc_babble_late;
+  int               bc_ready_percent;
+  bit               bc_ready;
+  longint           bc_taken_cycle;
+  int               bc_taken;
+  int               bc_first_after_reset;
+  longint           reset_end_cycle;
+
+  // SKIP words to damage on the way to either side, one lane each
+  int               skip_damage_out;
+  int               skip_damage_in;
+  longint           skip_damage_cycle;
 
   // Partner side of the PHYs
   logic [4:0][7:0]  partner_tx_symbol;
@@ -167,6 +206,8 @@ module tb_partner;
 
   initial begin
     scoreboard = new();
+    bcast_check = new();
+    foreach (tap[l]) tap[l] = new(l);
     partner = new("partner", scoreboard);
     phy_out = new("phy block->partner");
     phy_in = new("phy partner->block");
@@ -185,6 +226,17 @@ module tb_partner;
     partner_notices_seen = 0;
     tick_period = 1000;
     tick_count = 0;
+    bc_offer = 0;
+    bc_head = null;
+    bc_babble_channel = -1;
+    bc_babble_late = 0;
+    bc_ready_percent = 100;
+    bc_ready = 0;
+    bc_taken = 0;
+    bc_first_after_reset = 0;
+    reset_end_cycle = -1;
+    skip_damage_out = -1;
+    skip_damage_in = -1;
   end
 
   // Mark the block's packets that a partner restart may have cut
@@ -226,6 +278,14 @@ module tb_partner;
                   rx_value, rx_k, rx_error, rx_valid, tx_ack, rx_ack, detect);
     phy_tx_standby_ack <= tx_ack;
     partner_rx_ack = rx_ack;
+    if (skip_damage_out >= 0 && phy_out.lanes[skip_damage_out].entered &&
+        36'(phy_out.lanes[skip_damage_out].entered_word) == PT_SKIP_WORD) begin
+      $display("[%0d] SKIP damaged on lane %0d toward the partner", cycle, skip_damage_out);
+      phy_out.lanes[skip_damage_out].damage(($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE :
+                                                             gsl_tb_phy_pkg::DAMAGE_FLIP);
+      skip_damage_out = -1;
+      skip_damage_cycle = cycle;
+    end
     if (partner_running) begin
       partner.clock(rx_value, rx_k, rx_error, rx_valid, partner_tx_ack, partner_rx_ack, detect,
                     partner_tx_symbol, partner_tx_k, partner_tx_request, partner_rx_request);
@@ -241,6 +301,20 @@ module tb_partner;
     phy_rx_standby_ack <= rx_ack;
     phy_signal_detect <= detect;
     partner_tx_ack = tx_ack;
+    if (skip_damage_in >= 0 && phy_in.lanes[skip_damage_in].entered &&
+        36'(phy_in.lanes[skip_damage_in].entered_word) == PT_SKIP_WORD) begin
+      $display("[%0d] SKIP damaged on lane %0d toward the block", cycle, skip_damage_in);
+      phy_in.lanes[skip_damage_in].damage(($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE :
+                                                           gsl_tb_phy_pkg::DAMAGE_FLIP);
+      skip_damage_in = -1;
+      skip_damage_cycle = cycle;
+    end
+
+    // Wake timing and standby cycles at the block's PHY ports
+    foreach (tap[l]) begin
+      tap[l].clock(cycle, phy_tx_symbol[l], phy_tx_k[l], phy_tx_standby_req[l],
+                   phy_tx_standby_ack[l], phy_rx_standby_ack[l], !rst_n);
+    end
 
     // Standby handshakes of both ends
     if (port_trace && (phy_tx_standby_req != last_block_tx_req || phy_rx_standby_req != last_block_rx_req ||
@@ -259,7 +333,40 @@ module tb_partner;
     if (partner.restart_notices != partner_notices_seen) begin
       partner_notices_seen = partner.restart_notices;
       restart_seen();
+      bcast_check.at_risk_all();
     end
+
+    // Local broadcasts into the block
+    bcast_check.cycle = cycle;
+    if (bc_offer && bc_tx_tready && rst_n) begin
+      bc_head.filter_cycle = cycle;
+      bcast_check.track(bc_head);
+      bc_taken++;
+      bc_taken_cycle = cycle;
+      if (cycle == reset_end_cycle + 1) bc_first_after_reset++;
+      bc_offer = 0;
+    end
+    if (!bc_offer && bcast_check.local_queue.size() == 0 && bc_babble_channel >= 0) begin
+      void'(bcast_check.offer_local(8'(bc_babble_channel), bc_babble_late, 3'($urandom)));
+    end
+    if (!bc_offer && bcast_check.local_queue.size() > 0) begin
+      bc_head = bcast_check.local_queue.pop_front();
+      bc_offer = 1;
+    end
+    bc_tx_tvalid <= bc_offer;
+    bc_tx_tdata <= bc_offer ? bc_head.data : 64'($urandom);
+    bc_tx_tuser <= bc_offer ? bc_head.field() : 12'($urandom);
+
+    // Broadcasts out of the block and into the partner
+    if (bc_rx_tvalid && bc_ready && rst_n) bcast_check.arrive(PT_PORT_LINK, bc_rx_tdata, bc_rx_tuser);
+    bc_ready = int'($urandom % 100) < bc_ready_percent;
+    bc_rx_tready <= bc_ready;
+    while (partner.bcast_received.size() > 0) begin
+      pt_broadcast got;
+      got = partner.bcast_received.pop_front();
+      bcast_check.arrive(PT_PORT_LOCAL, got.data, got.field());
+    end
+    bcast_check.step(cycle);
 
     // Block streams
     for (int vc = 0; vc < PT_VCS; vc++) begin
@@ -319,6 +426,17 @@ module tb_partner;
     assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |-> vc_rx_tvalid == '0)
     else $error("VC TVALID high while the block is in reset");
 
+  a_bc_closed_in_reset :
+    assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |->
+                     !bc_tx_tready && !bc_rx_tvalid)
+    else $error("broadcast TREADY or TVALID high while the block is in reset");
+
+  a_bc_rx_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bc_rx_tvalid && !bc_rx_tready |=>
+                     bc_rx_tvalid && $stable(bc_rx_tdata) && $stable(bc_rx_tuser))
+    else $error("broadcast receive beat changed before it was taken");
+
   for (genvar vc = 0; vc < PT_VCS; vc++) begin : g_hold
     a_rx_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -370,6 +488,10 @@ module tb_partner;
     apb_paddr = '0;
     apb_pwdata = '0;
     tick = 1'b0;
+    bc_tx_tvalid = 1'b0;
+    bc_tx_tdata = '0;
+    bc_tx_tuser = '0;
+    bc_rx_tready = 1'b0;
     partner_faults = 0;
     scoreboard_errors = 0;
     if (pt_example_errors() != 0) $fatal(1, "FAIL: partner word builders disagree with the examples");

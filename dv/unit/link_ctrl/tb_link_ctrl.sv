@@ -8,6 +8,7 @@ module tb_link_ctrl;
   localparam int unsigned LONG_INTERVAL = 64;
   localparam int unsigned INIT_TIMEOUT = 16;
   localparam int unsigned QUIET_CYCLES = 1500;
+  localparam int unsigned ECHO_BIT = INIT_RESYNC_BIT;
 
   typedef struct {
     int unsigned             due;
@@ -119,6 +120,8 @@ module tb_link_ctrl;
   logic [CTRL_FIELD_W-1:0] last_sent_field [2];
   logic [CTRL_FIELD_W-1:0] last_ack_field [2];
   int          up_cycle [2];
+  bit          timeout_seen [2];
+  int          drop_next [2][2];
   bit          restart_prev [2];
   bit          resume_prev [2];
   bit          resync_prev [2];
@@ -160,13 +163,23 @@ module tb_link_ctrl;
         if (!side_reset(side) && lanes_up) begin
           init_valid[side] = 1'b1;
           init_field_in[side] = msg.field;
-          if (msg.field[INIT_RESYNC_BIT]) resync_bit_seen[side]++;
+          if (msg.field[INIT_RESYNC_BIT] && !msg.field[INIT_ACK_BIT]) resync_bit_seen[side]++;
         end
       end
     end
   end
 
-  // Two INIT words may go at once (entering INIT and first seeing the partner), then the interval
+  logic [CTRL_FIELD_W-1:0] sent_log [2][$];
+
+  // Word sent right after the count given
+  function automatic logic [CTRL_FIELD_W-1:0] first_new_word(input int side, input int count);
+    int back;
+    back = sent_count[side] - count;
+    if (back < 1 || back > sent_log[side].size()) return 'x;
+    return sent_log[side][sent_log[side].size() - back];
+  endfunction
+
+  // Two requests may go close together (entering INIT and a time-out), then the interval
   int unsigned send_time [2][3];
   int          episode_sends [2];
 
@@ -179,6 +192,8 @@ module tb_link_ctrl;
     end
     last_sent_cycle[side] = cycle;
     last_sent_field[side] = field;
+    sent_log[side].push_back(field);
+    if (sent_log[side].size() > 64) void'(sent_log[side].pop_front());
     if (field[INIT_ACK_BIT]) last_ack_field[side] = field;
     if (sent_count[side] == 1) begin
       first_field[side] = field;
@@ -187,12 +202,20 @@ module tb_link_ctrl;
       second_field[side] = field;
       second_cycle[side] = cycle;
     end
-    send_time[side][0] = send_time[side][1];
-    send_time[side][1] = send_time[side][2];
-    send_time[side][2] = cycle;
-    episode_sends[side]++;
-    if (episode_sends[side] > 2 && send_time[side][2] - send_time[side][0] < interval) begin
-      fail($sformatf("side %0d sent three INIT words within %0d cycles", side, interval));
+    if (!field[INIT_ACK_BIT]) begin
+      send_time[side][0] = send_time[side][1];
+      send_time[side][1] = send_time[side][2];
+      send_time[side][2] = cycle;
+      episode_sends[side]++;
+      if (episode_sends[side] > 2 && send_time[side][2] - send_time[side][0] < interval) begin
+        fail($sformatf("side %0d sent three requests within %0d cycles", side, interval));
+      end
+    end
+    if (drop_next[side][field[INIT_ACK_BIT]] > 0) begin
+      drop_next[side][field[INIT_ACK_BIT]]--;
+      lost_count++;
+      if (trace) $display("[%0d] %s INIT %03h dropped", cycle, side ? "B" : "A", field);
+      return;
     end
     if (block[side] || (block_ack[side] && field[INIT_ACK_BIT]) ||
         $urandom_range(99, 0) < loss_percent) begin
@@ -241,7 +264,10 @@ module tb_link_ctrl;
         if ((restart[side] || resume[side]) && link_up[side]) begin
           fail($sformatf("side %0d restart or resume while up", side));
         end
-        if ((side == 0) ? u_side_a.timeout_hit : u_side_b.timeout_hit) timeouts++;
+        if ((side == 0) ? u_side_a.timeout_hit : u_side_b.timeout_hit) begin
+          timeouts++;
+          timeout_seen[side] = 1'b1;
+        end
         // An INIT time-out after a lost word can make a side fresh on its own
         if ((loss_percent != 0 || fresh_may_rise) && fresh[side]) tb_fresh[side] = 1'b1;
         if (fresh[side] !== tb_fresh[side]) begin
@@ -287,8 +313,8 @@ module tb_link_ctrl;
       @(negedge clk);
     end
 
-    // Stay up with no INIT traffic once the tail has passed
-    wait_cycles(2 * latency + 4 * interval);
+    // Stay up with no INIT traffic once the tail and its answers have passed
+    wait_cycles(4 * latency + 4 * interval);
     sent_before = sent_count;
     restarts_before = restarts;
     resumes_before = resumes;
@@ -301,7 +327,7 @@ module tb_link_ctrl;
           if (cycle > limit + QUIET_CYCLES * 4) fail("link did not come back up");
           @(negedge clk);
         end
-        wait_cycles(2 * latency + 4 * interval);
+        wait_cycles(4 * latency + 4 * interval);
         sent_before = sent_count;
         restarts_before = restarts;
         resumes_before = resumes;
@@ -377,6 +403,58 @@ module tb_link_ctrl;
     lanes_up = 1'b1;
   endtask
 
+  // Time-out that falls between an answer and the partner's answer, then a soft reset of the
+  // side that went up first (protocol model counterexamples). Side "late" starts its exchange
+  // late enough that its first request reaches side "early" just before the time-out of early.
+  task automatic crossing_case(input string name, input int early, input int late,
+                               input int lag, input bit reset_late, input int early_acks_lost);
+    int restarts_before [2];
+    int resumes_before [2];
+    int limit;
+    phase = name;
+    max_send_delay = 0;
+    fresh_may_rise = 1'b1;
+    latency = lag;
+    wait_cycles(50);
+    enable[late] = 1'b0;
+    wait_cycles(2 * latency + 10);
+    restarts_before = restarts;
+    resumes_before = resumes;
+    timeout_seen = '{1'b0, 1'b0};
+    pulse_soft_reset(early);
+
+    // Start the late side so that its request lands a few cycles before the time-out
+    while (((early == 0) ? u_side_a.timeout_r : u_side_b.timeout_r) > latency + 6) begin
+      @(negedge clk);
+    end
+    enable[late] = 1'b1;
+    drop_next[early][1] = early_acks_lost;
+
+    // Soft reset the late side right after it goes up and lose its first request
+    if (reset_late) begin
+      limit = cycle + 8 * (INIT_TIMEOUT + 4) * interval;
+      while (!link_up[late]) begin
+        if (cycle > limit) fail("late side did not go up");
+        @(negedge clk);
+      end
+      drop_next[late][0] = 1;
+      pulse_soft_reset(late);
+    end
+
+    expect_up(name, 1);
+    if (restarts[0] - restarts_before[0] != restarts[1] - restarts_before[1] ||
+        resumes[0] != resumes_before[0] || resumes[1] != resumes_before[1]) begin
+      fail($sformatf("restarts A %0d B %0d, resumes A %0d B %0d: a side went up alone",
+                     restarts[0] - restarts_before[0], restarts[1] - restarts_before[1],
+                     resumes[0] - resumes_before[0], resumes[1] - resumes_before[1]));
+    end
+    $display("[%0d] %s: restarts A %0d B %0d, time-outs A %0b B %0b", cycle, name,
+             restarts[0] - restarts_before[0], restarts[1] - restarts_before[1],
+             timeout_seen[0], timeout_seen[1]);
+    fresh_may_rise = 1'b0;
+    max_send_delay = 4;
+  endtask
+
   initial begin
     cycle = 0;
     phase = "reset";
@@ -410,6 +488,7 @@ module tb_link_ctrl;
       resync_bit_seen[side] = 0;
       block[side] = 1'b0;
       block_ack[side] = 1'b0;
+      drop_next[side] = '{0, 0};
       tb_fresh[side] = 1'b1;
     end
     new_good_values();
@@ -431,12 +510,25 @@ module tb_link_ctrl;
       end
       if (first_cycle[side] > lanes_up_cycle + 8) fail("first INIT not sent at once on entry");
       if (!second_field[side][INIT_ACK_BIT] ||
+          second_field[side][ECHO_BIT] !== first_field[1-side][INIT_TOGGLE_BIT] ||
           second_cycle[side] > first_cycle[1-side] + latency + 8) begin
         fail($sformatf("side %0d second INIT %h at %0d, partner first at %0d", side,
                        second_field[side], second_cycle[side], first_cycle[1-side]));
       end
     end
     if (resyncs[0] != 1 || resyncs[1] != 1) fail("no resync at the first link-up");
+
+    // Protocol model counterexamples
+    if (!$test$plusargs("counterexample_b")) begin
+      crossing_case("answer before a time-out, then soft reset", 0, 1, 10, 1'b1, 0);
+    end
+    if (!$test$plusargs("counterexample_a")) begin
+      crossing_case("answer before a time-out, later request in flight", 1, 0, 2 * INTERVAL, 1'b0, 1);
+    end
+    if ($test$plusargs("counterexample_a") || $test$plusargs("counterexample_b")) begin
+      $display("PASS: tb_link_ctrl");
+      $finish;
+    end
 
     // Resume after losing every lane, at several channel latencies
     for (int n = 0; n < 6; n++) begin
@@ -510,39 +602,60 @@ module tb_link_ctrl;
     soft_reset[1] = 1'b0;
     expect_up("soft reset both", 1);
 
-    // Stale INIT in UP is ignored, a live one starts a new handshake
+    // A repeated acknowledge in UP is answered, other acknowledges are ignored, and a request
+    // starts a new handshake
     begin
       int sent_b;
+      logic toggle_a;
       logic toggle_b;
-      logic [CTRL_FIELD_W-1:0] old_ack;
+      logic [CTRL_FIELD_W-1:0] word;
       latency = 20;
       wait_cycles(50);
-      phase = "stale INIT in UP";
-      old_ack = last_ack_field[0];
+      toggle_a = last_sent_field[0][INIT_TOGGLE_BIT];
+      toggle_b = last_sent_field[1][INIT_TOGGLE_BIT];
+      phase = "repeated acknowledge in UP";
+      word = last_ack_field[0];
       sent_b = sent_count[1];
-      inject(1, old_ack);
+      inject(1, word);
+      wait_cycles(12);
+      if (!link_up[1] || sent_count[1] != sent_b + 1) fail("repeated acknowledge not answered once");
+      if (!last_sent_field[1][INIT_ACK_BIT] || last_sent_field[1][ECHO_BIT] != toggle_a ||
+          last_sent_field[1][INIT_TOGGLE_BIT] != toggle_b) begin
+        fail($sformatf("answer %03h does not echo toggle %0b", last_sent_field[1], toggle_a));
+      end
       wait_cycles(4 * interval);
-      if (!link_up[1] || sent_count[1] != sent_b) fail("stale INIT left the UP state");
+      if (!link_up[0] || !link_up[1]) fail("answer in UP took a side down");
+
       phase = "acknowledge with a new toggle in UP";
-      old_ack[INIT_TOGGLE_BIT] = !old_ack[INIT_TOGGLE_BIT];
-      inject(1, old_ack);
+      sent_b = sent_count[1];
+      word[INIT_TOGGLE_BIT] = !word[INIT_TOGGLE_BIT];
+      inject(1, word);
       wait_cycles(4 * interval);
-      if (!link_up[1] || sent_count[1] != sent_b) fail("acknowledge left the UP state");
-      old_ack = last_ack_field[0];
-      phase = "live INIT in UP";
-      old_ack[INIT_TOGGLE_BIT] = !old_ack[INIT_TOGGLE_BIT];
-      old_ack[INIT_ACK_BIT] = 1'b0;
-      old_ack[INIT_FRESH_BIT] = 1'b0;
-      toggle_b = last_ack_field[1][INIT_TOGGLE_BIT];
-      inject(1, old_ack);
-      wait_cycles(6);
-      if (link_up[1]) fail("live INIT did not end the UP state");
-      if (sent_count[1] != sent_b + 1) fail("no INIT sent at once on a live INIT in UP");
-      if (!last_sent_field[1][INIT_ACK_BIT]) fail("INIT sent on a live INIT in UP has acknowledge 0");
-      if (last_sent_field[1][INIT_TOGGLE_BIT] == toggle_b) begin
+      if (!link_up[1] || sent_count[1] != sent_b) fail("acknowledge with a new toggle answered");
+      phase = "acknowledge of another exchange in UP";
+      word = last_ack_field[0];
+      word[ECHO_BIT] = !word[ECHO_BIT];
+      inject(1, word);
+      wait_cycles(4 * interval);
+      if (!link_up[1] || sent_count[1] != sent_b) fail("acknowledge of another exchange answered");
+
+      phase = "new request in UP";
+      sent_b = sent_count[1];
+      word[INIT_ACK_BIT] = 1'b0;
+      word[INIT_TOGGLE_BIT] = !toggle_a;
+      word[INIT_FRESH_BIT] = 1'b0;
+      inject(1, word);
+      wait_cycles(12);
+      if (link_up[1]) fail("new request did not end the UP state");
+      if (sent_count[1] != sent_b + 2) fail("request and answer not sent at once on a new request");
+      if (first_new_word(1, sent_b)[INIT_ACK_BIT]) fail("first word after a new request is not a request");
+      if (first_new_word(1, sent_b)[INIT_TOGGLE_BIT] == toggle_b) begin
         fail("toggle not flipped on entry after a handshake went up");
       end
-      expect_up("live INIT in UP", 2);
+      if (!last_sent_field[1][INIT_ACK_BIT] || last_sent_field[1][ECHO_BIT] == toggle_a) begin
+        fail("second word after a new request does not answer it");
+      end
+      expect_up("new request in UP", 2);
     end
 
     // Repeated INIT request ends a later exchange (protocol model counterexample)
@@ -573,10 +686,11 @@ module tb_link_ctrl;
       if (resumes[0] == resumes_before[0]) fail("side A did not join the new exchange");
     end
 
-    // INIT time-out of 16 intervals flips the toggle
+    // INIT time-out of 16 intervals sends a request at once and keeps the toggle
     begin
       int unsigned entry;
-      int unsigned flip_cycle;
+      int unsigned hit_cycle;
+      int          sent_before;
       logic        toggle;
       latency = 15;
       wait_cycles(50);
@@ -584,36 +698,40 @@ module tb_link_ctrl;
       words_blocked = 1'b1;
       block[0] = 1'b1;
       entry = cycle;
+      timeout_seen = '{1'b0, 1'b0};
       pulse_violation(1);
       wait_cycles(8);
       toggle = last_sent_field[1][INIT_TOGGLE_BIT];
       if (!last_sent_field[1][INIT_RESYNC_BIT]) fail("INIT after a credit violation has resync 0");
-      flip_cycle = 0;
-      while (flip_cycle == 0) begin
+      while (!timeout_seen[1]) begin
         if (cycle > entry + (INIT_TIMEOUT + 2) * interval) fail("no time-out within 18 intervals");
-        if (last_sent_field[1][INIT_TOGGLE_BIT] != toggle) flip_cycle = last_sent_cycle[1];
         @(negedge clk);
       end
-      if (flip_cycle < entry + INIT_TIMEOUT * interval) begin
-        fail($sformatf("toggle flipped %0d cycles after entry, before 16 intervals",
-                       flip_cycle - entry));
+      hit_cycle = cycle;
+      sent_before = sent_count[1];
+      if (hit_cycle < entry + INIT_TIMEOUT * interval) begin
+        fail($sformatf("time-out %0d cycles after entry, before 16 intervals", hit_cycle - entry));
       end
-      if (last_sent_field[1][INIT_ACK_BIT]) fail("first INIT after a time-out has acknowledge 1");
-      $display("[%0d] INIT time-out: toggle flipped %0d cycles after entering INIT", cycle,
-               flip_cycle - entry);
+      wait_cycles(8);
+      if (sent_count[1] != sent_before + 1 || last_sent_field[1][INIT_ACK_BIT] ||
+          last_sent_field[1][INIT_TOGGLE_BIT] != toggle) begin
+        fail($sformatf("word after a time-out %03h, expected one request with toggle %0b",
+                       last_sent_field[1], toggle));
+      end
+      $display("[%0d] INIT time-out: %0d cycles after entering INIT", cycle, hit_cycle - entry);
       block[0] = 1'b0;
       expect_up("INIT time-out", 2);
       words_blocked = 1'b0;
     end
 
-    // Time-out of a side that saw a fresh partner whose last acknowledge was lost
+    // Lost last acknowledge of a fresh side, recovered by its answers in UP
     begin
       int restarts_before [2];
       latency = 25;
       wait_cycles(50);
-      phase = "time-out after a fresh partner";
-      fresh_may_rise = 1'b1;
+      phase = "lost last acknowledge";
       restarts_before = restarts;
+      timeout_seen = '{1'b0, 1'b0};
       words_blocked = 1'b1;
       block_ack[0] = 1'b1;
       case_start = cycle;
@@ -624,14 +742,14 @@ module tb_link_ctrl;
       end
       if (restarts[0] != restarts_before[0] + 1) fail("fresh side did not restart");
       if (link_up[1]) fail("side B went up without an acknowledge");
-      wait_cycles((INIT_TIMEOUT + 2) * interval);
-      if (!fresh[1]) fail("side that saw a fresh partner is not fresh after its time-out");
+      wait_cycles((INIT_TIMEOUT + 4) * interval);
+      if (timeout_seen[1]) fail("side B timed out after answering a request");
+      if (link_up[1] || fresh[1]) fail("side B left its exchange while the acknowledges were lost");
       block_ack[0] = 1'b0;
-      expect_up("time-out after a fresh partner", 1);
-      if (restarts[1] != restarts_before[1] + 1 || restarts[0] != restarts_before[0] + 2) begin
-        fail("both sides did not restart together again");
+      expect_up("lost last acknowledge", 1);
+      if (restarts[1] != restarts_before[1] + 1 || restarts[0] != restarts_before[0] + 1) begin
+        fail("sides did not restart once each");
       end
-      fresh_may_rise = 1'b0;
       words_blocked = 1'b0;
     end
 
@@ -707,6 +825,27 @@ module tb_link_ctrl;
         lanes_bounce();
       end
       expect_up($sformatf("lossy %0d", n + 12), expected_decision());
+    end
+
+    // Random loss with one side silent for longer than the time-out
+    begin
+      int timeouts_before;
+      timeouts_before = timeouts;
+      loss_percent = 30;
+      words_blocked = 1'b1;
+      for (int n = 0; n < 8; n++) begin
+        int side;
+        side = $urandom_range(1, 0);
+        latency = $urandom_range(100, 1);
+        block[side] = 1'b1;
+        if (n % 2 == 0) lanes_bounce();
+        else pulse_violation(1 - side);
+        wait_cycles($urandom_range(INIT_TIMEOUT + 8, INIT_TIMEOUT + 1) * interval);
+        block[side] = 1'b0;
+        expect_up($sformatf("silent side %0d", n), expected_decision());
+      end
+      words_blocked = 1'b0;
+      if (timeouts == timeouts_before) fail("no INIT time-out with a silent side");
     end
     loss_percent = 0;
 
