@@ -47,6 +47,7 @@ test-units: $(UNITS:%=$(BUILD)/%/pass)
 $(BUILD)/%/pass: FORCE
 	@mkdir -p $(BUILD)/$*
 	@echo "unit $*: building"
+	@rm -f $(BUILD)/$*/Vtb_$*.mk $(BUILD)/$*/Vtb_$*
 	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv \
 	  --top-module tb_$* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$* -f Vtb_$*.mk >> $(BUILD)/$*/build.log 2>&1 \
@@ -62,18 +63,25 @@ test-top: $(TOP_TESTS:%=$(BUILD)/top/%.pass)
 test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
 
 # Build one top-level suite. Every C++ build is retried once, because GCC 12
-# has crashed here with an internal compiler error under load.
+# has crashed here with an internal compiler error under load. The old makefile
+# and binary are removed first, so a Verilator error can never rerun a stale build.
 define build_suite
 	@mkdir -p $(BUILD)/$(1)
 	@echo "$(1): building"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/$(1)/files.f \
+	@rm -f $(BUILD)/$(1)/V$(2).mk $(BUILD)/$(1)/V$(2)
+	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/$(1)/files.f \
 	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
 endef
 
+# The back-to-back suite shortens the broadcast time unit and stamp, so a stamp wraps in
+# 65,536 cycles and the saturation test stays short. A 12-bit stamp is the narrowest that
+# still takes the reset value of bc_timeout. The partner suite keeps the defaults.
+TOP_PARAMS  := -GBC_TIME_UNIT=16 -GBC_STAMP_W=12
+
 $(BUILD)/top/Vtb_b2b: FORCE
-	$(call build_suite,top,tb_b2b)
+	$(call build_suite,top,tb_b2b,$(TOP_PARAMS))
 
 $(BUILD)/partner/Vtb_partner: FORCE
 	$(call build_suite,partner,tb_partner)

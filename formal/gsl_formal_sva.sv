@@ -120,10 +120,15 @@ module gsl_mac_sva
   input logic [SLOT_W:0]                    i_release_count,
   input logic [NUM_VC-1:0][SLOT_W:0]        i_vc_outstanding,
   input logic                               i_grant_open,
+  input logic                               i_tick,
+  input logic                               i_cancel_valid,
+  input logic [VC_W-1:0]                    i_cancel_vc,
   input logic                               o_grant_valid,
+  input logic                               o_grant_bcast,
   input logic [VC_W-1:0]                    o_grant_vc,
   input logic [NUM_VC-1:0][FCT_COUNT_W-1:0] o_tx_credit,
   input logic [SLOT_W:0]                    free_r,
+  input logic                               grant_valid_r,
   input logic                               decide,
   input logic [NUM_VC-1:0]                  winner
 );
@@ -143,7 +148,7 @@ module gsl_mac_sva
     if (!i_rst_n || i_restart) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + OUT_W'(o_grant_valid) -
+      outstanding_r <= outstanding_r + OUT_W'(o_grant_valid) - OUT_W'(i_cancel_valid) -
                        (i_release_valid ? i_release_count : '0);
     end
   end
@@ -151,7 +156,7 @@ module gsl_mac_sva
   // Model each VC's credit from the FCTs and the grants seen at the port
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      grant_here[vc]   = o_grant_valid && (o_grant_vc == VC_W'(vc));
+      grant_here[vc]   = o_grant_valid && !o_grant_bcast && (o_grant_vc == VC_W'(vc));
       credit_model[vc] = fct_r[vc] - charged_r[vc] - FCT_COUNT_W'(grant_here[vc]);
       credit_ok[vc]    = i_vc_enable[vc] && i_link_up && (credit_model[vc] != '0) &&
                          !credit_model[vc][FCT_COUNT_W-1];
@@ -168,7 +173,8 @@ module gsl_mac_sva
         charged_r[vc] <= FCT_COUNT_W'(i_vc_outstanding[vc]) + FCT_COUNT_W'(grant_here[vc]);
       end else begin
         if (i_fct_valid && (i_fct_vc == VC_W'(vc))) fct_r[vc] <= i_fct_count;
-        charged_r[vc] <= charged_r[vc] + FCT_COUNT_W'(grant_here[vc]);
+        charged_r[vc] <= charged_r[vc] + FCT_COUNT_W'(grant_here[vc]) -
+                         FCT_COUNT_W'(i_cancel_valid && (i_cancel_vc == VC_W'(vc)));
       end
     end
   end
@@ -186,7 +192,10 @@ module gsl_mac_sva
     32'(free_r) <= RETRY_SLOTS);
 
   a_free_balance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(free_r) + 32'(outstanding_r) + 32'(o_grant_valid) == RETRY_SLOTS);
+    32'(free_r) + 32'(outstanding_r) + 32'(grant_valid_r) == RETRY_SLOTS);
+
+  a_no_grant_on_tick : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tick |-> !o_grant_valid && !decide);
 
   a_no_grant_at_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide |-> free_r != '0);
@@ -198,7 +207,7 @@ module gsl_mac_sva
     o_tx_credit == credit_model);
 
   a_grant_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |=> o_grant_valid && credit_ok_r[o_grant_vc]);
+    o_grant_valid && !o_grant_bcast |-> credit_ok_r[o_grant_vc]);
 
   a_grant_paced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide |-> i_grant_open && i_link_up);
@@ -309,10 +318,11 @@ module gsl_retry_tx_sva
   input logic                                  o_polarity,
   input logic [SLOT_W:0]                       o_outstanding,
   input logic [RETRY_SLOTS-1:0]                slot_valid_r,
-  // Only the slot bits of the next sequence number are checked
-  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                                  cancel,
+  input logic                                  ram_we,
+  input logic [SEQ_W-1:0]                      fill_seq_r,
+  input logic [SEQ_W-1:0]                      newest_seq,
   input logic [SEQ_W-1:0]                      next_seq_r
-  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic matching_nack;
@@ -362,6 +372,30 @@ module gsl_retry_tx_sva
 
   a_retry_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retry_req |-> retry_owed_r || flip_by_nack);
+
+  // A cancel gives back the newest sequence number and its slot, and no fill word of the
+  // cancelled frame is written from the cancel until that number is granted again
+  a_cancel_returns_seq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel && !i_restart |=> (next_seq_r == $past(newest_seq)) &&
+                             !slot_valid_r[$past(newest_seq[SLOT_W-1:0])]);
+
+  logic             cancelled_r;
+  logic [SEQ_W-1:0] cancelled_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      cancelled_r <= 1'b0;
+    end else if (cancel) begin
+      cancelled_r     <= 1'b1;
+      cancelled_seq_r <= newest_seq;
+    end else if (i_grant_valid) begin
+      cancelled_r <= 1'b0;
+    end
+  end
+
+  a_cancel_no_fill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cancel || cancelled_r) |->
+      !(ram_we && (fill_seq_r == (cancel ? newest_seq : cancelled_seq_r))));
 
 endmodule
 

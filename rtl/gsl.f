@@ -1,5 +1,8 @@
 rtl/gsl_pkg.sv
 rtl/gsl_regs_pkg.sv
+rtl/gsl_bc.sv
+rtl/gsl_bc_filter.sv
+rtl/gsl_bc_queue.sv
 rtl/gsl_crc16.sv
 rtl/gsl_crc8.sv
 rtl/gsl_deframer.sv
@@ -10,7 +13,11 @@ rtl/gsl_lane_tx.sv
 rtl/gsl_link_ctrl.sv
 rtl/gsl_mac.sv
 rtl/gsl_mac_arb.sv
+rtl/gsl_mac_bandwidth.sv
+rtl/gsl_mac_sched.sv
 rtl/gsl_ml_deskew.sv
+rtl/gsl_ml_policy.sv
+rtl/gsl_ml_wake.sv
 rtl/gsl_ml_rx.sv
 rtl/gsl_ml_tx.sv
 rtl/gsl_ram_1r1w.sv

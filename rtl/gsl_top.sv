@@ -2,7 +2,10 @@
 
 module gsl_top
   import gsl_pkg::*;
-(
+#(
+  parameter int unsigned BC_TIME_UNIT = BC_TIME_UNIT_DEFAULT,
+  parameter int unsigned BC_STAMP_W   = 18
+) (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
 
@@ -70,10 +73,18 @@ module gsl_top
 
   // Lanes and multi-lane
   logic                                 row_strobe;
+  logic                                 skip_row;
   gsl_word_t [NUM_LANES-1:0]            lane_tx_word;
   logic [NUM_LANES-1:0]                 lane_tx_word_valid;
   logic [NUM_LANES-1:0]                 lane_tx_sleep;
-  logic [NUM_LANES-1:0]                 lane_rx_sleep;
+  logic [NUM_LANES-1:0]                 lane_rx_wake;
+  logic [NUM_LANES-1:0]                 lane_tx_awake;
+  logic [NUM_LANES-1:0]                 lane_partner_active;
+  logic                                 partner_known;
+  logic [NUM_LANES-1:0]                 lane_tx_asleep;
+  logic [NUM_LANES-1:0]                 lane_rx_asleep;
+  logic [NUM_LANES-1:0]                 lane_unhealthy;
+  logic [2:0]                           lane_count_now;
   gsl_word_t [NUM_LANES-1:0]            lane_rx_word;
   logic [NUM_LANES-1:0]                 lane_rx_valid;
   logic [NUM_LANES-1:0]                 lane_rx_error;
@@ -89,13 +100,13 @@ module gsl_top
   logic [NUM_LANES-1:0]                 tx_map;
   logic [NUM_LANES-1:0]                 rx_map;
   logic [NUM_LANES-1:0]                 partner_health;
-  logic [NUM_LANES-1:0]                 partner_intent;
   logic [NUM_LANES-1:0]                 rx_lane_locked;
   logic                                 tx_up;
   logic                                 rx_up;
 
   // Framer and deframer streams
   logic                                 framer_pull;
+  logic                                 framer_busy;
   gsl_word_t                            framer_word;
   gsl_word_t                            deskew_word;
   logic                                 deskew_valid;
@@ -110,6 +121,7 @@ module gsl_top
   logic                                 retry_req;
   logic                                 retry_pol;
   logic                                 retry_sent;
+  logic                                 nack_taken;
   logic [SEQ_FIELD_W-1:0]               last_sent;
 
   // Control word requests
@@ -138,6 +150,8 @@ module gsl_top
   logic [SEQ_FIELD_W-1:0]               rx_frame_seq;
   logic [VC_W-1:0]                      rx_frame_vc;
   logic                                 rx_frame_bcast;
+  logic [BC_DATA_W-1:0]                 rx_bc_data;
+  logic [BC_USER_W-1:0]                 rx_bc_field;
   logic                                 rx_error;
   logic                                 rx_sif_valid;
   logic [SEQ_FIELD_W-1:0]               rx_sif_seq;
@@ -191,7 +205,13 @@ module gsl_top
   logic                                 tx_polarity;
   logic [SLOT_W:0]                      outstanding;
   logic                                 nack_received;
-  logic                                 nack_ignored;
+  logic [2:0]                           nack_ignored;
+  logic [BC_USER_W-1:0]                 bc_field;
+  logic [NUM_VC-1:0]                    next_slot_mask;
+  logic                                 cancel_valid;
+  logic [VC_W-1:0]                      cancel_vc;
+  logic                                 bw_word_valid;
+  logic [VC_W-1:0]                      bw_word_vc;
   logic                                 frame_resent;
   logic                                 retry_ecc_single;
   logic                                 retry_ecc_double;
@@ -199,6 +219,12 @@ module gsl_top
   // VC buffers
   logic [NUM_VC-1:0][VC_COUNT_W-1:0]    vc_words;
   logic [NUM_VC-1:0]                    vc_has_end;
+  logic [NUM_VC-1:0][TIMER_W-1:0]       vc_age;
+  logic [NUM_VC-1:0]                    vc_babbling;
+  logic [SCHED_SLOT_W-1:0]              sched_slot;
+  logic                                 bc_pending;
+  logic [BC_DATA_W-1:0]                 bc_fill_data;
+  logic                                 bc_fill_taken;
   logic                                 fill_valid;
   gsl_word_t                            fill_word;
   logic                                 fill_last;
@@ -210,6 +236,14 @@ module gsl_top
   logic [NUM_VC-1:0]                    vc_rx_ecc_single;
   logic [NUM_VC-1:0]                    vc_rx_ecc_double;
   logic [NUM_VC-1:0]                    vc_credit_violation;
+
+  // Broadcast unit
+  logic                                 rx_bc_valid;
+  logic                                 bc_local_accepted;
+  logic                                 bc_link_accepted;
+  logic                                 bc_local_rejected;
+  logic                                 bc_link_rejected;
+  logic                                 bc_dropped;
 
   // Register block
   gsl_regs u_regs (
@@ -253,8 +287,11 @@ module gsl_top
       .i_phy_rx_standby_ack (i_phy_rx_standby_ack[lane]),
       .i_phy_signal_detect  (i_phy_signal_detect[lane]),
       .i_tx_sleep           (lane_tx_sleep[lane]),
-      .i_rx_sleep           (lane_rx_sleep[lane]),
+      .i_rx_wake            (lane_rx_wake[lane]),
+      .i_rx_mapped          (rx_map[lane]),
+      .i_rx_health          (rx_lane_locked[lane]),
       .i_row_strobe         (row_strobe),
+      .i_skip_row           (skip_row),
       .i_tx_word            (lane_tx_word[lane]),
       .i_tx_word_valid      (lane_tx_word_valid[lane]),
       .o_rx_word            (lane_rx_word[lane]),
@@ -264,11 +301,16 @@ module gsl_top
       .o_active             (lane_active[lane]),
       .o_rx_healthy         (lane_rx_healthy[lane]),
       .o_state              (lane_state[lane]),
+      .o_tx_awake           (lane_tx_awake[lane]),
+      .o_partner_active     (lane_partner_active[lane]),
+      .o_tx_asleep          (lane_tx_asleep[lane]),
+      .o_rx_asleep          (lane_rx_asleep[lane]),
       .o_nack_valid         (fast_nack_valid[lane]),
       .o_nack_field         (fast_nack_field[lane]),
       .o_code_error         (lane_code_error[lane]),
       .o_align_error        (lane_align_error[lane]),
-      .o_word_crc_error     (lane_word_crc_error[lane])
+      .o_word_crc_error     (lane_word_crc_error[lane]),
+      .o_unhealthy          (lane_unhealthy[lane])
     );
   end
 
@@ -276,18 +318,31 @@ module gsl_top
   gsl_ml_tx u_ml_tx (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_lane_count     (cfg.lane_count),
+    .i_lane_count      (cfg.lane_count),
+    .i_lane_count_fixed(cfg.lane_count_fixed),
+    .i_up_threshold    (cfg.lane_up_threshold),
+    .i_down_threshold  (cfg.lane_down_threshold),
+    .i_lane_window     (cfg.lane_window),
+    .i_lane_dwell      (cfg.lane_dwell),
+    .i_wake_lead       (cfg.wake_lead),
+    .i_join_guard      (cfg.join_guard),
     .i_lane_enable    (cfg.lane_enable),
     .i_lane_active    (lane_active),
+    .i_lane_tx_awake  (lane_tx_awake),
+    .i_lane_partner_active(lane_partner_active),
+    .i_partner_known  (partner_known),
     .i_partner_health (partner_health),
     .i_rx_health      (rx_lane_locked),
     .o_row_strobe     (row_strobe),
     .o_lane_word      (lane_tx_word),
     .o_lane_word_valid(lane_tx_word_valid),
     .o_lane_tx_sleep  (lane_tx_sleep),
+    .o_skip_row       (skip_row),
     .o_pull           (framer_pull),
     .i_word           (framer_word),
+    .i_busy           (framer_busy),
     .o_tx_map         (tx_map),
+    .o_lane_count_now (lane_count_now),
     .o_tx_up          (tx_up)
   );
 
@@ -306,9 +361,9 @@ module gsl_top
     .o_error          (deskew_error),
     .o_rx_map         (rx_map),
     .o_partner_health (partner_health),
-    .o_partner_intent (partner_intent),
     .o_lane_locked    (rx_lane_locked),
-    .o_lane_rx_sleep  (lane_rx_sleep),
+    .o_lane_rx_wake   (lane_rx_wake),
+    .o_partner_known  (partner_known),
     .o_rx_up          (rx_up)
   );
 
@@ -319,11 +374,13 @@ module gsl_top
     .i_link_up      (link_up),
     .i_pull         (framer_pull),
     .o_word         (framer_word),
+    .o_busy         (framer_busy),
     .i_frame_valid  (frame_valid),
     .i_frame_kind   (frame_kind),
     .i_frame_word   (frame_word),
     .i_frame_seq    (frame_seq),
     .o_frame_ready  (frame_ready),
+    .i_nack_taken   (nack_taken),
     .i_retry_req    (retry_req),
     .i_retry_pol    (retry_pol),
     .o_retry_sent   (retry_sent),
@@ -361,6 +418,8 @@ module gsl_top
     .o_frame_seq             (rx_frame_seq),
     .o_frame_vc              (rx_frame_vc),
     .o_frame_bcast           (rx_frame_bcast),
+    .o_bc_data               (rx_bc_data),
+    .o_bc_field              (rx_bc_field),
     .o_rx_error              (rx_error),
     .o_sif_valid             (rx_sif_valid),
     .o_sif_seq               (rx_sif_seq),
@@ -447,9 +506,17 @@ module gsl_top
     .i_vc_priority    (cfg.vc_priority),
     .i_vc_max_frame   (cfg.vc_max_frame),
     .i_wait_timeout   (cfg.wait_timeout),
+    .i_vc_bandwidth   (cfg.vc_bandwidth),
+    .i_sched_slots    (cfg.sched_slots),
+    .i_sched_table    (cfg.sched_table),
+    .i_bc_tx_interval (cfg.bc_tx_interval),
     .i_tick           (i_tick),
+    .o_next_slot_mask (next_slot_mask),
+    .o_sched_slot     (sched_slot),
     .i_vc_words       (vc_words),
     .i_vc_has_end     (vc_has_end),
+    .i_vc_age         (vc_age),
+    .i_bc_pending     (bc_pending),
     .i_fct_valid      (rx_fct_valid),
     .i_fct_vc         (rx_fct_vc),
     .i_fct_count      (rx_fct_count),
@@ -462,12 +529,18 @@ module gsl_top
     .i_sdf_bcast      (sdf_bcast),
     .i_sdf_vc         (sdf_vc),
     .i_sdf_len        (sdf_len),
+    .i_nack_taken     (nack_taken),
+    .i_cancel_valid   (cancel_valid),
+    .i_cancel_vc      (cancel_vc),
+    .i_bw_word_valid  (bw_word_valid),
+    .i_bw_word_vc     (bw_word_vc),
     .o_grant_valid    (grant_valid),
     .o_grant_bcast    (grant_bcast),
     .o_grant_vc       (grant_vc),
     .o_grant_len      (grant_len),
     .o_vc_credit_ok   (vc_credit_ok),
-    .o_tx_credit      (tx_credit)
+    .o_tx_credit      (tx_credit),
+    .o_vc_babbling    (vc_babbling)
   );
 
   // Retry transmitter
@@ -484,6 +557,7 @@ module gsl_top
     .i_grant_bcast     (grant_bcast),
     .i_grant_vc        (grant_vc),
     .i_grant_len       (grant_len),
+    .i_grant_bc_field  (bc_field),
     .i_fill_valid      (fill_valid),
     .i_fill_word       (fill_word),
     .i_fill_last       (fill_last),
@@ -493,6 +567,8 @@ module gsl_top
     .i_nack_field      (rx_nack_field),
     .i_fast_nack_valid (fast_nack_valid),
     .i_fast_nack_field (fast_nack_field),
+    .i_tick            (i_tick),
+    .i_next_slot_mask  (next_slot_mask),
     .o_frame_valid     (frame_valid),
     .o_frame_kind      (frame_kind),
     .o_frame_word      (frame_word),
@@ -502,6 +578,7 @@ module gsl_top
     .o_retry_pol       (retry_pol),
     .i_retry_sent      (retry_sent),
     .o_last_sent       (last_sent),
+    .o_nack_taken      (nack_taken),
     .o_grant_open      (grant_open),
     .o_release_valid   (release_valid),
     .o_release_count   (release_count),
@@ -511,6 +588,10 @@ module gsl_top
     .o_sdf_bcast       (sdf_bcast),
     .o_sdf_vc          (sdf_vc),
     .o_sdf_len         (sdf_len),
+    .o_cancel_valid    (cancel_valid),
+    .o_cancel_vc       (cancel_vc),
+    .o_bw_word_valid   (bw_word_valid),
+    .o_bw_word_vc      (bw_word_vc),
     .o_polarity        (tx_polarity),
     .o_outstanding     (outstanding),
     .o_nack_received   (nack_received),
@@ -537,6 +618,11 @@ module gsl_top
     .i_grant_bcast  (grant_bcast),
     .i_grant_vc     (grant_vc),
     .i_grant_len    (grant_len),
+    .o_vc_age       (vc_age),
+    .i_cancel_valid (cancel_valid),
+    .i_cancel_vc    (cancel_vc),
+    .i_bc_fill_data (bc_fill_data),
+    .o_bc_fill_taken(bc_fill_taken),
     .o_fill_valid   (fill_valid),
     .o_fill_word    (fill_word),
     .o_fill_last    (fill_last),
@@ -583,11 +669,40 @@ module gsl_top
     .o_ecc_double       (vc_rx_ecc_double)
   );
 
-  // Broadcast ports idle until the broadcast unit is built
-  assign o_bc_tx_tready = 1'b0;
-  assign o_bc_rx_tvalid = 1'b0;
-  assign o_bc_rx_tdata  = '0;
-  assign o_bc_rx_tuser  = '0;
+  // Broadcast unit
+  assign rx_bc_valid = rx_frame_end && rx_frame_bcast && rx_frame_accept;
+
+  gsl_bc #(
+    .TIME_UNIT (BC_TIME_UNIT),
+    .STAMP_W   (BC_STAMP_W)
+  ) u_bc (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_restart         (link_restart),
+    .i_bc_min_interval (cfg.bc_min_interval),
+    .i_bc_timeout      (cfg.bc_timeout),
+    .i_bc_tx_tvalid    (i_bc_tx_tvalid),
+    .o_bc_tx_tready    (o_bc_tx_tready),
+    .i_bc_tx_tdata     (i_bc_tx_tdata),
+    .i_bc_tx_tuser     (i_bc_tx_tuser),
+    .o_bc_rx_tvalid    (o_bc_rx_tvalid),
+    .i_bc_rx_tready    (i_bc_rx_tready),
+    .o_bc_rx_tdata     (o_bc_rx_tdata),
+    .o_bc_rx_tuser     (o_bc_rx_tuser),
+    .o_tx_pending      (bc_pending),
+    .o_tx_field        (bc_field),
+    .i_grant           (grant_valid && grant_bcast),
+    .o_fill_data       (bc_fill_data),
+    .i_fill_taken      (bc_fill_taken),
+    .i_rx_valid        (rx_bc_valid),
+    .i_rx_data         (rx_bc_data),
+    .i_rx_field        (rx_bc_field),
+    .o_local_accepted  (bc_local_accepted),
+    .o_link_accepted   (bc_link_accepted),
+    .o_local_rejected  (bc_local_rejected),
+    .o_link_rejected   (bc_link_rejected),
+    .o_dropped         (bc_dropped)
+  );
 
   // Status
   always_comb begin
@@ -600,11 +715,16 @@ module gsl_top
     status.rx_map          = rx_map;
     status.partner_health  = partner_health;
     status.lane_state      = lane_state;
+    status.lane_tx_asleep  = lane_tx_asleep;
+    status.lane_rx_asleep  = lane_rx_asleep;
+    status.lane_count_now  = lane_count_now;
     status.tx_polarity     = tx_polarity;
     status.rx_polarity     = rx_polarity;
     status.rx_error_state  = rx_error_state;
     status.outstanding     = outstanding;
     status.tx_credit       = tx_credit;
+    status.vc_babbling     = vc_babbling;
+    status.sched_slot      = sched_slot;
   end
 
   // Events
@@ -613,6 +733,7 @@ module gsl_top
     events.lane_code_error       = lane_code_error;
     events.lane_align_error      = lane_align_error;
     events.lane_word_crc_error   = lane_word_crc_error;
+    events.lane_unhealthy        = lane_unhealthy;
     events.vc_tx_frame           = (sdf_sent && sdf_first && !sdf_bcast) ?
                                    NUM_VC'(1) << sdf_vc : '0;
     events.vc_rx_frame           = vc_rx_frame;
@@ -630,11 +751,18 @@ module gsl_top
     events.ctrl_crc_error        = ctrl_crc_error;
     events.nack_sent             = nack_event;
     events.nack_received         = nack_received;
-    events.nack_ignored          = 3'(nack_ignored);
+    events.nack_ignored          = nack_ignored;
     events.retry_sent            = retry_sent;
     events.frame_resent          = frame_resent;
     events.link_restart          = link_restart;
     events.credit_resync         = credit_resync;
+    events.bc_local_accepted     = bc_local_accepted;
+    events.bc_link_accepted      = bc_link_accepted;
+    events.bc_local_rejected     = bc_local_rejected;
+    events.bc_link_rejected      = bc_link_rejected;
+    events.bc_dropped            = bc_dropped;
+    events.bc_tx_frame           = sdf_sent && sdf_first && sdf_bcast;
+    events.bc_rx_frame           = rx_bc_valid;
   end
 
 endmodule

@@ -10,6 +10,7 @@ module gsl_vc_fifo #(
   input  logic               i_rst_n,
   input  logic               i_flush,
   input  logic               i_push,
+  input  logic               i_unpush,
   input  logic [WIDTH-1:0]   i_data,
   input  logic               i_pop,
   output logic               o_valid,
@@ -21,6 +22,10 @@ module gsl_vc_fifo #(
   logic [PTR_W-1:0]   wr_ptr_r;
   logic [PTR_W-1:0]   rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
+  logic [PTR_W-1:0]   last_ptr;
+
+  // Entry pushed last, which an unpush takes back
+  assign last_ptr = (wr_ptr_r == '0) ? PTR_W'(DEPTH - 1) : wr_ptr_r - 1'b1;
 
   // Pointers and count
   always_ff @(posedge i_clk) begin
@@ -30,8 +35,9 @@ module gsl_vc_fifo #(
       count_r  <= '0;
     end else begin
       if (i_push) wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
+      if (i_unpush) wr_ptr_r <= last_ptr;
       if (i_pop) rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
-      count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
+      count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop) - COUNT_W'(i_unpush);
     end
   end
 
@@ -51,6 +57,11 @@ module gsl_vc_fifo #(
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_pop && !o_valid));
+
+  // An unpush takes back an entry still queued, never one popped in the same cycle
+  a_unpush_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_unpush |-> !i_push && (32'(count_r) >= 1 + 32'(i_pop)));
 `endif
 
 endmodule

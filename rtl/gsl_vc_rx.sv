@@ -239,6 +239,7 @@ module gsl_vc_rx
     .i_rst_n (i_rst_n),
     .i_flush (1'b0),
     .i_push  (dec_valid),
+    .i_unpush (1'b0),
     .i_data  ({dec_double, dec_word}),
     .i_pop   (fifo_pop),
     .o_valid (fifo_valid),

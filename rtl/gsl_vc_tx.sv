@@ -20,7 +20,12 @@ module gsl_vc_tx
   output logic                      o_has_end,
   input  logic                      i_grant,
   input  logic [FRAME_LEN_W-1:0]    i_grant_len,
+  input  logic                      i_cancel,
   input  logic                      i_release,
+
+  // Arrival time of the oldest word not yet granted
+  input  logic [TIMER_W-1:0]        i_time,
+  output logic [TIMER_W-1:0]        o_age,
 
   // Fill stream
   input  logic                      i_stream_read,
@@ -38,6 +43,11 @@ module gsl_vc_tx
   localparam int unsigned CAPACITY = VC_BUF_DEPTH - 1;
   localparam int unsigned ROOM_SLACK = 4;
   localparam int unsigned RELEASE_DEPTH = 4;
+
+  // Arrival stamps of the last 64 words. A VC with 64 or more words not yet granted is
+  // ready by length, so older stamps are never needed.
+  localparam int unsigned STAMP_DEPTH = MAX_FRAME_WORDS;
+  localparam int unsigned STAMP_PTR_W = $clog2(STAMP_DEPTH);
 
   typedef enum logic [1:0] {
     READ_NONE,
@@ -92,6 +102,14 @@ module gsl_vc_tx
   logic                      release_valid;
   logic [FRAME_LEN_W-1:0]    release_len;
   logic                      release_full;
+  logic [FRAME_LEN_W-1:0]    last_grant_len_r;
+
+  logic                      stamp_collide;
+  logic                      stamp_bypass_r;
+  logic [TIMER_W-1:0]        stamp_time_r;
+  logic [TIMER_W-1:0]        stamp_ram;
+  logic [TIMER_W-1:0]        stamp;
+  logic [TIMER_W-1:0]        age_r;
 
   purge_state_e              purge_state_r;
   purge_state_e              purge_state_nxt;
@@ -144,6 +162,7 @@ module gsl_vc_tx
     .i_rst_n (i_rst_n),
     .i_flush (i_restart),
     .i_push  (i_grant),
+    .i_unpush (i_cancel),
     .i_data  (i_grant_len),
     .i_pop   (i_release && release_valid),
     .o_valid (release_valid),
@@ -211,6 +230,14 @@ module gsl_vc_tx
     if (i_release) release_ptr_nxt = release_ptr_r + VC_COUNT_W'(release_len);
     if (scan_drop) release_ptr_nxt = release_ptr_r + 1'b1;
     if (i_restart) release_ptr_nxt = release_ptr_r;
+
+    // Rewind a cancelled frame, which is always this VC's newest grant
+    if (i_cancel) begin
+      grant_ptr_nxt = grant_ptr_r - VC_COUNT_W'(last_grant_len_r);
+      if ((stream_ptr_nxt - free_ptr_r) > (grant_ptr_nxt - free_ptr_r)) begin
+        stream_ptr_nxt = grant_ptr_nxt;
+      end
+    end
     if (i_restart || purging) begin
       grant_ptr_nxt  = release_ptr_nxt;
       stream_ptr_nxt = release_ptr_nxt;
@@ -243,6 +270,9 @@ module gsl_vc_tx
       end_pending_nxt = 1'b0;
     end
     if (i_restart) end_pending_nxt = end_live_r;
+    if (i_cancel) begin
+      end_pending_nxt = end_live_r && ((last_end_r - grant_ptr_nxt) < (wr_ptr_r - grant_ptr_nxt));
+    end
     if (wr_valid && wr_end) begin
       last_end_nxt    = wr_ptr_r;
       end_pending_nxt = 1'b1;
@@ -261,6 +291,7 @@ module gsl_vc_tx
       end_pending_r    <= 1'b0;
       end_live_r       <= 1'b0;
       boundary_known_r <= 1'b1;
+      last_grant_len_r <= '0;
       purge_state_r    <= PURGE_IDLE;
       tag_ram_r        <= READ_NONE;
       tag_dec_r        <= READ_NONE;
@@ -274,6 +305,7 @@ module gsl_vc_tx
       end_pending_r <= end_pending_nxt;
       end_live_r    <= end_live_nxt;
       purge_state_r <= purge_state_nxt;
+      if (i_grant) last_grant_len_r <= i_grant_len;
       if (i_release) boundary_known_r <= 1'b0;
       if (purge_done) boundary_known_r <= 1'b1;
       tag_ram_r <= i_restart ? READ_NONE : read_tag;
@@ -309,7 +341,41 @@ module gsl_vc_tx
     .o_double   (dec_double)
   );
 
+  // Stamp each word on arrival and read the stamp of the next oldest word. A read of the
+  // slot being written takes the new stamp from a bypass, because the RAM does not define it.
+  // The age is zero while no word waits, so the first word's age is right from the cycle
+  // it shows in the word count.
+  assign stamp_collide = wr_valid && (wr_ptr_r[STAMP_PTR_W-1:0] == grant_ptr_nxt[STAMP_PTR_W-1:0]);
+
+  gsl_ram_1r1w #(
+    .DEPTH (STAMP_DEPTH),
+    .WIDTH (TIMER_W)
+  ) u_stamps (
+    .i_clk     (i_clk),
+    .i_wr_en   (wr_valid),
+    .i_wr_addr (wr_ptr_r[STAMP_PTR_W-1:0]),
+    .i_wr_data (i_time),
+    .i_rd_en   (!stamp_collide),
+    .i_rd_addr (grant_ptr_nxt[STAMP_PTR_W-1:0]),
+    .o_rd_data (stamp_ram)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_bypass_r <= 1'b0;
+      stamp_time_r   <= '0;
+      age_r          <= '0;
+    end else begin
+      stamp_bypass_r <= stamp_collide;
+      stamp_time_r   <= i_time;
+      age_r          <= (wr_ptr_r == grant_ptr_r) ? '0 : i_time - stamp;
+    end
+  end
+
+  assign stamp = stamp_bypass_r ? stamp_time_r : stamp_ram;
+
   // Outputs
+  assign o_age   = age_r;
   assign o_words         = purging ? '0 : (wr_ptr_r - grant_ptr_r);
   assign o_has_end       = end_pending_r && !purging;
   assign o_stream_valid  = dec_valid && (tag_dec_r == READ_STREAM);
@@ -327,6 +393,11 @@ module gsl_vc_tx
     ((grant_ptr_r - release_ptr_r) <= (wr_ptr_r - release_ptr_r)) &&
     ((release_ptr_r - free_ptr_r) <= (grant_ptr_r - free_ptr_r)) &&
     ((stream_ptr_r - free_ptr_r) <= (grant_ptr_r - free_ptr_r)));
+
+  a_cancel_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+    i_cancel |-> !i_grant && !purging && release_valid &&
+                 (VC_COUNT_W'(last_grant_len_r) <= (grant_ptr_r - release_ptr_r)));
 
   a_grant_within_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,15 @@ module gsl_vc_tx_bank
   input  logic                                 i_grant_bcast,
   input  logic [VC_W-1:0]                      i_grant_vc,
   input  logic [FRAME_LEN_W-1:0]               i_grant_len,
+  output logic [NUM_VC-1:0][TIMER_W-1:0]       o_vc_age,
+
+  // Tick cancel of the newest grant
+  input  logic                                 i_cancel_valid,
+  input  logic [VC_W-1:0]                      i_cancel_vc,
+
+  // Payload of the oldest granted broadcast
+  input  logic [BC_DATA_W-1:0]                 i_bc_fill_data,
+  output logic                                 o_bc_fill_taken,
 
   // Fill port
   output logic                                 o_fill_valid,
@@ -41,7 +50,25 @@ module gsl_vc_tx_bank
 );
 
   localparam int unsigned GRANT_DEPTH = 4;
-  localparam int unsigned GRANT_ENTRY_W = VC_W + FRAME_LEN_W;
+  localparam int unsigned SERIAL_W = 3;
+
+  // Grant queue entry
+  typedef struct packed {
+    logic                   bcast;
+    logic [SERIAL_W-1:0]    serial;
+    logic [VC_W-1:0]        vc;
+    logic [FRAME_LEN_W-1:0] len;
+  } grant_entry_t;
+
+  // One fill word in flight
+  typedef struct packed {
+    logic                   valid;
+    logic                   bcast;
+    logic                   first;
+    logic                   last;
+    logic [SERIAL_W-1:0]    serial;
+    logic [VC_W-1:0]        vc;
+  } stage_t;
 
   function automatic logic word_has_end(input gsl_word_t word);
     logic found;
@@ -53,50 +80,77 @@ module gsl_vc_tx_bank
   endfunction
 
   logic                         grant;
+  logic                         vc_grant_any;
   logic                         release_frame;
+  logic                         cancel;
   logic [NUM_VC-1:0]            vc_grant;
+  logic [NUM_VC-1:0]            vc_cancel;
   logic [NUM_VC-1:0]            vc_release;
   logic [NUM_VC-1:0]            vc_stream_read;
   logic [NUM_VC-1:0]            vc_stream_valid;
   gsl_word_t [NUM_VC-1:0]       vc_stream_word;
   logic [NUM_VC-1:0]            vc_stream_double;
+  logic [TIMER_W-1:0]           time_r;
 
+  logic [SERIAL_W-1:0]          serial_r;
+  logic [SERIAL_W-1:0]          newest;
+  grant_entry_t                 grant_entry;
   logic                         queue_valid;
-  logic [GRANT_ENTRY_W-1:0]     queue_head;
+  grant_entry_t                 queue_head;
   logic                         queue_pop;
+  logic                         queue_push;
+  logic                         queue_bypass;
+  logic                         queue_unpush;
   logic                         queue_full;
 
   logic                         stream_active_r;
+  logic                         stream_bcast_r;
+  logic                         stream_first_r;
+  logic [SERIAL_W-1:0]          stream_serial_r;
   logic [VC_W-1:0]              stream_vc_r;
   logic [FRAME_LEN_W-1:0]       stream_left_r;
   logic                         stream_last;
+  logic                         stream_stop;
+  stage_t                       stream_stage;
 
-  logic                         ram_valid_r;
-  logic [VC_W-1:0]              ram_vc_r;
-  logic                         ram_last_r;
-  logic                         dec_valid_r;
-  logic [VC_W-1:0]              dec_vc_r;
-  logic                         dec_last_r;
+  stage_t                       ram_r;
+  stage_t                       dec_r;
+  logic                         ram_kill;
+  logic                         dec_kill;
 
   gsl_word_t                    dec_word;
   logic                         dec_double;
   logic                         dec_end;
   logic [NUM_VC-1:0]            drop_r;
-  gsl_word_t                    fill_word_nxt;
+  logic [NUM_VC-1:0]            drop_start_r;
+  logic [SERIAL_W-1:0]          drop_serial_r;
+  logic                         drop_serial_valid_r;
+  gsl_word_t                    fill_word;
   logic                         drop_nxt;
+  logic                         fill_valid;
 
-  logic                         fill_valid_r;
-  gsl_word_t                    fill_word_r;
-  logic                         fill_last_r;
 
-  assign grant         = i_grant_valid && !i_grant_bcast && !i_restart;
+  assign grant         = i_grant_valid && !i_restart;
+  assign vc_grant_any  = grant && !i_grant_bcast;
+  assign cancel        = i_cancel_valid && !i_restart;
   assign release_frame = i_sdf_sent && i_sdf_first && !i_sdf_bcast && !i_restart;
+
+  // Time base for the arrival stamps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r <= '0;
+    end else begin
+      time_r <= time_r + 1'b1;
+    end
+  end
 
   // Per-VC buffers
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
-    assign vc_grant[vc]       = grant && (i_grant_vc == VC_W'(vc));
+    assign vc_grant[vc]       = vc_grant_any && (i_grant_vc == VC_W'(vc));
+    assign vc_cancel[vc]      = cancel && (i_cancel_vc == VC_W'(vc));
     assign vc_release[vc]     = release_frame && (i_sdf_vc == VC_W'(vc));
-    assign vc_stream_read[vc] = stream_active_r && (stream_vc_r == VC_W'(vc));
+    assign vc_stream_read[vc] = stream_active_r && !stream_bcast_r && !stream_stop &&
+                                (stream_vc_r == VC_W'(vc));
 
     gsl_vc_tx u_vc (
       .i_clk           (i_clk),
@@ -112,7 +166,10 @@ module gsl_vc_tx_bank
       .o_has_end       (o_vc_has_end[vc]),
       .i_grant         (vc_grant[vc]),
       .i_grant_len     (i_grant_len),
+      .i_cancel        (vc_cancel[vc]),
       .i_release       (vc_release[vc]),
+      .i_time          (time_r),
+      .o_age           (o_vc_age[vc]),
       .i_stream_read   (vc_stream_read[vc]),
       .o_stream_valid  (vc_stream_valid[vc]),
       .o_stream_word   (vc_stream_word[vc]),
@@ -123,111 +180,178 @@ module gsl_vc_tx_bank
     );
   end
 
-  // Grants waiting for the fill port
+  // Number each grant, so a cancel can find the newest one in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      serial_r <= '0;
+    end else if (grant) begin
+      serial_r <= serial_r + 1'b1;
+    end
+  end
+
+  assign newest = serial_r - 1'b1;
+
+  // Grants waiting for the fill port, broadcasts included
+  assign grant_entry.bcast  = i_grant_bcast;
+  assign grant_entry.serial = serial_r;
+  assign grant_entry.vc     = i_grant_vc;
+  assign grant_entry.len    = i_grant_len;
+
+  // The newest grant is the queue's tail while the queue holds any grant
+  assign queue_unpush = cancel && queue_valid;
+
   gsl_vc_fifo #(
     .DEPTH (GRANT_DEPTH),
-    .WIDTH (GRANT_ENTRY_W)
+    .WIDTH ($bits(grant_entry_t))
   ) u_grant_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_flush (i_restart),
-    .i_push  (grant),
-    .i_data  ({i_grant_vc, i_grant_len}),
-    .i_pop   (queue_pop),
-    .o_valid (queue_valid),
-    .o_data  (queue_head),
-    .o_full  (queue_full)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_flush  (i_restart),
+    .i_push   (queue_push),
+    .i_unpush (queue_unpush),
+    .i_data   (grant_entry),
+    .i_pop    (queue_pop),
+    .o_valid  (queue_valid),
+    .o_data   (queue_head),
+    .o_full   (queue_full)
   );
 
   // Stream one grant after another, one word per cycle
+  assign stream_stop = cancel && !queue_valid && stream_active_r && (stream_serial_r == newest);
   assign stream_last = stream_active_r && (stream_left_r == FRAME_LEN_W'(1));
-  assign queue_pop   = queue_valid && (!stream_active_r || stream_last);
+  assign queue_pop   = queue_valid && !queue_unpush && (!stream_active_r || stream_last);
+
+  // A grant that finds the queue empty and the stream ending starts streaming at once
+  assign queue_bypass = grant && !queue_valid && (!stream_active_r || stream_last);
+  assign queue_push   = grant && !queue_bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       stream_active_r <= 1'b0;
+      stream_bcast_r  <= 1'b0;
+      stream_first_r  <= 1'b0;
+      stream_serial_r <= '0;
       stream_vc_r     <= '0;
       stream_left_r   <= '0;
     end else if (queue_pop) begin
       stream_active_r <= 1'b1;
-      {stream_vc_r, stream_left_r} <= queue_head;
-    end else if (stream_last) begin
+      stream_bcast_r  <= queue_head.bcast;
+      stream_first_r  <= 1'b1;
+      stream_serial_r <= queue_head.serial;
+      stream_vc_r     <= queue_head.vc;
+      stream_left_r   <= queue_head.len;
+    end else if (queue_bypass) begin
+      stream_active_r <= 1'b1;
+      stream_bcast_r  <= grant_entry.bcast;
+      stream_first_r  <= 1'b1;
+      stream_serial_r <= grant_entry.serial;
+      stream_vc_r     <= grant_entry.vc;
+      stream_left_r   <= grant_entry.len;
+    end else if (stream_last || stream_stop) begin
       stream_active_r <= 1'b0;
     end else if (stream_active_r) begin
-      stream_left_r <= stream_left_r - 1'b1;
+      stream_first_r <= 1'b0;
+      stream_left_r  <= stream_left_r - 1'b1;
     end
   end
 
-  // Follow each read through the RAM and decoder stages
+  // Follow each word through the RAM and decoder stages, dropping the cancelled frame's
+  assign stream_stage.valid  = stream_active_r && !stream_stop;
+  assign stream_stage.bcast  = stream_bcast_r;
+  assign stream_stage.first  = stream_first_r;
+  assign stream_stage.last   = stream_last;
+  assign stream_stage.serial = stream_serial_r;
+  assign stream_stage.vc     = stream_vc_r;
+
+  assign ram_kill = cancel && (ram_r.serial == newest);
+  assign dec_kill = cancel && (dec_r.serial == newest);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      ram_valid_r <= 1'b0;
-      dec_valid_r <= 1'b0;
+      ram_r <= '0;
+      dec_r <= '0;
     end else begin
-      ram_valid_r <= stream_active_r;
-      dec_valid_r <= ram_valid_r;
+      ram_r       <= stream_stage;
+      dec_r       <= ram_r;
+      dec_r.valid <= ram_r.valid && !ram_kill;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    ram_vc_r   <= stream_vc_r;
-    ram_last_r <= stream_last;
-    dec_vc_r   <= ram_vc_r;
-    dec_last_r <= ram_last_r;
-  end
-
-  assign dec_word   = vc_stream_word[dec_vc_r];
-  assign dec_double = vc_stream_double[dec_vc_r];
+  assign dec_word   = dec_r.bcast ? '0 : vc_stream_word[dec_r.vc];
+  assign dec_double = !dec_r.bcast && vc_stream_double[dec_r.vc];
   assign dec_end    = word_has_end(dec_word);
 
   // A double error ends the packet with EEP and pads out its remainder with empty packets
   always_comb begin
-    fill_word_nxt = dec_word;
-    drop_nxt      = drop_r[dec_vc_r];
-    if (drop_r[dec_vc_r]) begin
-      fill_word_nxt.k = 4'b1111;
-      fill_word_nxt.d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
+    fill_word = dec_word;
+    drop_nxt      = drop_r[dec_r.vc];
+    if (dec_r.bcast) begin
+      fill_word.k = '0;
+      fill_word.d = dec_r.last ? i_bc_fill_data[BC_DATA_W-1:DATA_W] : i_bc_fill_data[DATA_W-1:0];
+    end else if (drop_r[dec_r.vc]) begin
+      fill_word.k = 4'b1111;
+      fill_word.d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
       if (dec_end) drop_nxt = 1'b0;
     end else if (dec_double) begin
-      fill_word_nxt.k = 4'b1000;
-      fill_word_nxt.d = {CODE_EEP, dec_word.d[23:0]};
+      fill_word.k = 4'b1000;
+      fill_word.d = {CODE_EEP, dec_word.d[23:0]};
       drop_nxt        = !dec_end;
     end
   end
 
+  // Note the drop state at each frame's first word, so a cancel can put it back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      drop_r       <= '0;
-      fill_valid_r <= 1'b0;
+      drop_r              <= '0;
+      drop_start_r        <= '0;
+      drop_serial_r       <= '0;
+      drop_serial_valid_r <= 1'b0;
     end else begin
-      fill_valid_r <= dec_valid_r;
-      if (dec_valid_r) drop_r[dec_vc_r] <= drop_nxt;
+      if (fill_valid && dec_r.first) begin
+        drop_serial_r       <= dec_r.serial;
+        drop_serial_valid_r <= 1'b1;
+      end
+      if (fill_valid && !dec_r.bcast) begin
+        drop_r[dec_r.vc] <= drop_nxt;
+        if (dec_r.first) drop_start_r[dec_r.vc] <= drop_r[dec_r.vc];
+      end
+      if (cancel && drop_serial_valid_r && (drop_serial_r == newest)) begin
+        drop_r[i_cancel_vc] <= drop_start_r[i_cancel_vc];
+        drop_serial_valid_r <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    fill_word_r <= fill_word_nxt;
-    fill_last_r <= dec_last_r;
-  end
-
-  assign o_fill_valid = fill_valid_r;
-  assign o_fill_word  = fill_word_r;
-  assign o_fill_last  = fill_valid_r && fill_last_r;
+  // Drive the fill port straight from the decoder stage to save a cycle of the credit loop
+  assign fill_valid      = dec_r.valid && !dec_kill;
+  assign o_fill_valid    = fill_valid;
+  assign o_fill_word     = fill_word;
+  assign o_fill_last     = fill_valid && dec_r.last;
+  // Tell the broadcast queue in the cycle word 1 is read, so a broadcast streamed right
+  // behind this one finds its own payload in the next cycle
+  assign o_bc_fill_taken = dec_r.valid && dec_r.bcast && dec_r.last;
 
 `ifndef SYNTHESIS
   a_grant_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> !queue_full || queue_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full || queue_pop);
 
   a_stream_data_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-    dec_valid_r |-> vc_stream_valid[dec_vc_r]);
+    dec_r.valid && !dec_r.bcast |-> vc_stream_valid[dec_r.vc]);
 
   a_one_stream_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(vc_stream_valid));
 
   a_fill_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart || cancel)
     o_fill_valid && !o_fill_last |=> o_fill_valid);
+
+  a_broadcast_two_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant && i_grant_bcast |-> i_grant_len == FRAME_LEN_W'(BC_FRAME_WORDS));
+
+  a_cancel_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) cancel |-> !grant);
 `endif
 
 endmodule

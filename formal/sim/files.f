@@ -10,5 +10,7 @@ rtl/gsl_tmr_copy.sv
 rtl/gsl_tmr_reg.sv
 rtl/gsl_retry_rx.sv
 rtl/gsl_mac_arb.sv
+rtl/gsl_mac_bandwidth.sv
+rtl/gsl_mac_sched.sv
 rtl/gsl_mac.sv
 formal/gsl_formal_sva.sv

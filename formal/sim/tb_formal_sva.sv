@@ -97,9 +97,17 @@ module tb_formal_sva;
     .i_vc_priority    ('0),
     .i_vc_max_frame   ('0),
     .i_wait_timeout   (16'd20),
+    .i_vc_bandwidth   ('0),
+    .i_sched_slots    (9'd256),
+    .i_sched_table    ('1),
+    .i_bc_tx_interval ('0),
     .i_tick           (1'b0),
+    .o_next_slot_mask (),
+    .o_sched_slot     (),
     .i_vc_words       (mac_vc_words),
     .i_vc_has_end     (mac_vc_has_end),
+    .i_vc_age         ('0),
+    .i_bc_pending     (1'b0),
     .i_fct_valid      (mac_fct_valid),
     .i_fct_vc         (mac_fct_vc),
     .i_fct_count      (mac_fct_count),
@@ -112,12 +120,18 @@ module tb_formal_sva;
     .i_sdf_bcast      (1'b0),
     .i_sdf_vc         ('0),
     .i_sdf_len        ('0),
+    .i_nack_taken     (1'b0),
+    .i_cancel_valid   (1'b0),
+    .i_cancel_vc      ('0),
+    .i_bw_word_valid  (1'b0),
+    .i_bw_word_vc     ('0),
     .o_grant_valid    (mac_grant_valid),
     .o_grant_bcast    (mac_grant_bcast),
     .o_grant_vc       (mac_grant_vc),
     .o_grant_len      (mac_grant_len),
     .o_vc_credit_ok   (mac_credit_ok),
-    .o_tx_credit      (mac_tx_credit)
+    .o_tx_credit      (mac_tx_credit),
+    .o_vc_babbling    ()
   );
 
   // VC receive buffer and a deframer model

@@ -10,6 +10,10 @@ module tb_mac;
   localparam int unsigned RECENT_GRANT_CYCLES = 6;
   localparam int unsigned GRANT_DELAY = 3;
   localparam int unsigned FILL_DELAY = 3;
+  localparam int unsigned BC_MARK = 99;
+  localparam int          COUNT_MAX = (1 << 23) - 1;
+  localparam int          COUNT_MIN = -(1 << 23);
+  localparam int unsigned ARRIVAL_RING = 1024;
 
   logic                                clk;
   logic                                rst_n;
@@ -39,6 +43,64 @@ module tb_mac;
   logic                                sdf_sent;
   logic                                sdf_first;
   logic [VC_W-1:0]                     sdf_vc;
+  logic [NUM_VC-1:0][15:0]             vc_bandwidth;
+  logic [SCHED_SLOT_W:0]               sched_slots;
+  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] sched_table;
+  logic [TIMER_W-1:0]                  bc_tx_interval;
+  logic [NUM_VC-1:0]                   next_slot_mask;
+  logic [SCHED_SLOT_W-1:0]             sched_slot;
+  logic [NUM_VC-1:0][TIMER_W-1:0]      vc_age;
+  logic                                bc_pending;
+  logic                                nack_taken;
+  logic                                cancel_valid;
+  logic [VC_W-1:0]                     cancel_vc;
+  logic                                bw_word_valid;
+  logic [VC_W-1:0]                     bw_word_vc;
+  logic [NUM_VC-1:0]                   vc_babbling;
+
+  // Arrival cycle of each word, by word number modulo the ring
+  int unsigned arrival[NUM_VC][ARRIVAL_RING];
+
+  // Schedule model, with the table and slot count of the previous cycle
+  int unsigned slot_model;
+  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] table_before;
+  int unsigned slots_before;
+  int unsigned tick_percent;
+  bit          tick_request;
+  int unsigned ticks_seen;
+
+  // Bandwidth counter model and the values the DUT shows two cycles later
+  int          bw_model[NUM_VC];
+  int          bw_seen[3][NUM_VC];
+  int unsigned bw_word_left;
+  int unsigned bw_word_owner;
+  bit          bw_request;
+  int unsigned bw_request_vc;
+  bit          bw_auto;
+  int          whole_history[HISTORY][NUM_VC];
+
+  // Tick cancel of the newest grant, applied by the retry transmitter model
+  bit          cancel_auto;
+  bit          cancel_next;
+  int unsigned cancel_next_vc;
+  int unsigned cancel_next_len;
+  int unsigned cancels_total;
+
+  // Broadcast queue model
+  int unsigned bc_waiting;
+  int unsigned bc_grants;
+  int unsigned bc_last_port;
+  bit          bc_granted_before;
+  bit          bc_spaced_history[HISTORY];
+  bit          sched_history[HISTORY][NUM_VC];
+  bit          bc_pending_history[HISTORY];
+
+  // NACK model, with the frames it releases dropped from the lists in its own cycle
+  bit          nack_request;
+  int unsigned nack_release;
+  int unsigned release_late;
+  int unsigned charged_total[NUM_VC];
+  int unsigned fresh_model[NUM_VC];
 
   // Buffer model, words written and granted per VC and packet end positions
   int unsigned written[NUM_VC];
@@ -116,9 +178,17 @@ module tb_mac;
     .i_vc_priority    (vc_priority),
     .i_vc_max_frame   (vc_max_frame),
     .i_wait_timeout   (wait_timeout),
+    .i_vc_bandwidth   (vc_bandwidth),
+    .i_sched_slots    (sched_slots),
+    .i_sched_table    (sched_table),
+    .i_bc_tx_interval (bc_tx_interval),
     .i_tick           (tick),
+    .o_next_slot_mask (next_slot_mask),
+    .o_sched_slot     (sched_slot),
     .i_vc_words       (vc_words),
     .i_vc_has_end     (vc_has_end),
+    .i_vc_age         (vc_age),
+    .i_bc_pending     (bc_pending),
     .i_fct_valid      (fct_valid),
     .i_fct_vc         (fct_vc),
     .i_fct_count      (fct_count),
@@ -131,12 +201,18 @@ module tb_mac;
     .i_sdf_bcast      (1'b0),
     .i_sdf_vc         (sdf_vc),
     .i_sdf_len        ('0),
+    .i_nack_taken     (nack_taken),
+    .i_cancel_valid   (cancel_valid),
+    .i_cancel_vc      (cancel_vc),
+    .i_bw_word_valid  (bw_word_valid),
+    .i_bw_word_vc     (bw_word_vc),
     .o_grant_valid    (grant_valid),
     .o_grant_bcast    (grant_bcast),
     .o_grant_vc       (grant_vc),
     .o_grant_len      (grant_len),
     .o_vc_credit_ok   (vc_credit_ok),
-    .o_tx_credit      (tx_credit)
+    .o_tx_credit      (tx_credit),
+    .o_vc_babbling    (vc_babbling)
   );
 
   // Clock and watchdog
@@ -191,7 +267,29 @@ module tb_mac;
   endfunction
 
   function automatic bit model_eligible(input int unsigned vc);
-    return vc_enable[vc] && link_up && credit_of(vc) > 0 && full_or_end(vc);
+    return vc_enable[vc] && link_up && credit_of(vc) > 0 && full_or_end(vc) &&
+           sched_table[slot_model][vc];
+  endfunction
+
+  // Slot a tick selects, past the last slot in use back to zero
+  function automatic int unsigned slot_after(input int unsigned slot, input int unsigned slots);
+    return (slot + 1 >= slots) ? 0 : slot + 1;
+  endfunction
+
+  // Whole-word part of a counter, the bandwidth field of the precedence key
+  function automatic int whole_part(input int count);
+    return count >>> 16;
+  endfunction
+
+  function automatic int saturate_count(input int count);
+    if (count > COUNT_MAX) return COUNT_MAX;
+    if (count < COUNT_MIN) return COUNT_MIN;
+    return count;
+  endfunction
+
+  function automatic int unsigned age_of(input int unsigned vc);
+    if (buffered(vc) == 0) return 0;
+    return (cycle - arrival[vc][taken[vc] % ARRIVAL_RING]) % 65536;
   endfunction
 
   // Drive the inputs of this cycle from the models
@@ -207,22 +305,30 @@ module tb_mac;
       default: grant_open = 1'b0;
     endcase
 
+    for (int vc = 0; vc < NUM_VC; vc++) vc_age[vc] = TIMER_W'(age_of(vc));
+    bc_pending    = bc_waiting != 0;
+    nack_taken    = nack_request;
+    cancel_valid  = cancel_next;
+    cancel_vc     = VC_W'(cancel_next_vc);
+    bw_word_valid = bw_request;
+    bw_word_vc    = VC_W'(bw_request_vc);
+
     fct_valid = fct_request;
     fct_vc    = VC_W'(fct_request_vc);
     fct_count = FCT_COUNT_W'(fct_request_count);
 
-    release_valid = release_request != 0;
-    release_count = (SLOT_W + 1)'(release_request);
+    release_valid = release_request != 0 || release_late != 0;
+    release_count = (SLOT_W + 1)'(release_request + release_late);
     resync        = resync_request;
     sdf_sent      = start_request;
     sdf_first     = start_request_first;
     sdf_vc        = VC_W'(start_request_vc);
     restart       = restart_request;
-    tick          = 1'($urandom_range(1));
+    tick          = tick_request || ($urandom_range(99) < tick_percent);
 
     vc_outstanding = '0;
-    foreach (sent_order[i]) vc_outstanding[sent_order[i]]++;
-    foreach (acked_order[i]) vc_outstanding[acked_order[i]]++;
+    foreach (sent_order[i]) if (sent_order[i] != BC_MARK) vc_outstanding[sent_order[i]]++;
+    foreach (acked_order[i]) if (acked_order[i] != BC_MARK) vc_outstanding[acked_order[i]]++;
 
     // Keep the history for the precedence check
     for (int age = HISTORY - 1; age > 0; age--) begin
@@ -231,7 +337,17 @@ module tb_mac;
       limit_history[age]    = limit_history[age-1];
       open_history[age]     = open_history[age-1];
       priority_history[age] = priority_history[age-1];
+      whole_history[age]    = whole_history[age-1];
+      bc_spaced_history[age]  = bc_spaced_history[age-1];
+      bc_pending_history[age] = bc_pending_history[age-1];
+      sched_history[age]      = sched_history[age-1];
     end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      whole_history[0][vc] = whole_part(bw_seen[1][vc]);
+      sched_history[0][vc] = sched_table[slot_model][vc];
+    end
+    bc_pending_history[0] = bc_pending;
+    bc_spaced_history[0]  = !bc_granted_before || (cycle + 1 - bc_last_port >= bc_tx_interval);
     for (int vc = 0; vc < NUM_VC; vc++) begin
       eligible_history[0][vc] = model_eligible(vc);
       words_history[0][vc]    = buffered(vc);
@@ -250,11 +366,21 @@ module tb_mac;
     vc  = grant_vc;
     len = grant_len;
 
-    if (grant_bcast) fail("broadcast grant without a broadcast");
-    if (!decision_enable[vc]) fail($sformatf("grant to disabled VC %0d", vc));
-    if (decision_credit[vc] <= 0) fail($sformatf("grant to VC %0d without credit", vc));
+    if (tick) fail("grant in a tick cycle");
     if (decision_outstanding >= RETRY_SLOTS) fail("grant with no free retry slot");
     if (!open_history[1]) fail("grant while the send side was closed");
+    if (grant_bcast) begin
+      if (bc_waiting == 0) fail("broadcast grant without a broadcast");
+      if (!bc_spaced_history[1]) fail("broadcast grant inside the broadcast grant interval");
+      if (len != BC_FRAME_WORDS) fail("broadcast grant length");
+      return;
+    end
+    if (bc_pending_history[1] && bc_spaced_history[1]) begin
+      fail($sformatf("VC %0d granted ahead of a waiting broadcast", vc));
+    end
+    if (!sched_history[GRANT_DELAY][vc]) fail($sformatf("VC %0d granted outside its slot", vc));
+    if (!decision_enable[vc]) fail($sformatf("grant to disabled VC %0d", vc));
+    if (decision_credit[vc] <= 0) fail($sformatf("grant to VC %0d without credit", vc));
     if (!decision_none_waiting) fail("grant while a granted frame waits to start");
     if (len == 0 || len > 64 || len > buffered(vc)) begin
       fail($sformatf("grant length %0d for VC %0d with %0d words", len, vc, buffered(vc)));
@@ -282,12 +408,41 @@ module tb_mac;
                        priority_history[GRANT_DELAY][vc], other,
                        priority_history[GRANT_DELAY][other]));
       end
+
+      // At equal priority the higher bandwidth counter wins
+      for (int age = 1; age <= STABLE_CYCLES; age++) begin
+        if (priority_history[age][other] != priority_history[age][vc] ||
+            whole_history[age][other] <= whole_history[age][vc]) begin
+          steady = 1'b0;
+        end
+      end
+      if (steady) begin
+        fail($sformatf("VC %0d (counter %0d words) granted ahead of VC %0d (counter %0d words)",
+                       vc, whole_history[GRANT_DELAY][vc], other,
+                       whole_history[GRANT_DELAY][other]));
+      end
     end
   endtask
 
   // Observe the outputs of this cycle and advance the models
   task automatic update();
-    if (grant_valid) begin
+    int unsigned vc_count[NUM_VC];
+
+    release_late = 0;
+
+    if (grant_valid && grant_bcast) begin
+      check_grant();
+      bc_waiting--;
+      bc_grants++;
+      bc_last_port      = cycle;
+      bc_granted_before = 1'b1;
+      outstanding++;
+      pending_len.push_back(grant_len);
+      pending_age.push_back(0);
+      sent_order.push_back(BC_MARK);
+      grants_total++;
+      grant_cycle = cycle;
+    end else if (grant_valid) begin
       check_grant();
       granted_model[grant_vc] = granted_model[grant_vc] + 1'b1;
       taken[grant_vc] += grant_len;
@@ -295,12 +450,45 @@ module tb_mac;
       pending_len.push_back(grant_len);
       pending_age.push_back(0);
       sent_order.push_back(grant_vc);
+      if (fresh_model[grant_vc] < 31) fresh_model[grant_vc]++;
       grants_total++;
       grants_per_vc[grant_vc]++;
       last_grant_cycle[grant_vc] = cycle;
       last_grant_len = grant_len;
       last_grant_vc  = grant_vc;
       grant_cycle    = cycle;
+    end
+
+    // Check the schedule slot and the mask of the slot the next tick selects
+    if (sched_slot !== SCHED_SLOT_W'(slot_model)) begin
+      fail($sformatf("schedule slot %0d, expected %0d", sched_slot, slot_model));
+    end
+    if (next_slot_mask !== table_before[slot_after(slot_model, slots_before)]) begin
+      fail($sformatf("next slot mask %h, expected %h", next_slot_mask,
+                     table_before[slot_after(slot_model, slots_before)]));
+    end
+
+    // Check the bandwidth counters against the model two cycles back
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      bw_seen[2][vc] = bw_seen[1][vc];
+      bw_seen[1][vc] = bw_seen[0][vc];
+    end
+    if (bw_word_valid) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        bw_model[vc] = saturate_count(bw_model[vc] + int'(vc_bandwidth[vc]) -
+                                      ((vc == bw_word_vc) ? 65536 : 0));
+      end
+    end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      bw_seen[0][vc] = bw_model[vc];
+      if (int'($signed(dut.u_bandwidth.count_r[vc])) != bw_seen[2][vc]) begin
+        fail($sformatf("VC %0d bandwidth counter %0d, expected %0d", vc,
+                       $signed(dut.u_bandwidth.count_r[vc]), bw_seen[2][vc]));
+      end
+      if (vc_babbling[vc] !== (bw_seen[2][vc] == COUNT_MIN)) begin
+        fail($sformatf("VC %0d babbling %b with counter %0d", vc, vc_babbling[vc],
+                       bw_seen[2][vc]));
+      end
     end
 
     // Check the credit outputs
@@ -320,6 +508,24 @@ module tb_mac;
       if (vc_credit_ok[vc] !== 1'b1 && covered_cycles[vc] > 3) begin
         fail($sformatf("VC %0d credit ok low with its next charged frame covered", vc));
       end
+    end
+
+    // Take back a cancelled grant once the MAC has seen the cancel
+    if (cancel_next) begin
+      granted_model[cancel_next_vc] = granted_model[cancel_next_vc] - 1'b1;
+      taken[cancel_next_vc] -= cancel_next_len;
+      if (fresh_model[cancel_next_vc] != 0) begin
+        fresh_model[cancel_next_vc]--;
+      end else if (charged_total[cancel_next_vc] != 0) begin
+        charged_total[cancel_next_vc]--;
+        if (charged_left[cancel_next_vc] != 0) charged_left[cancel_next_vc]--;
+        if (resend_vc.size() != 0) begin
+          void'(resend_vc.pop_back());
+          void'(resend_first.pop_back());
+        end
+      end
+      cancels_total++;
+      cancel_next = 1'b0;
     end
 
     // Keep what the DUT decides on in this cycle
@@ -364,8 +570,8 @@ module tb_mac;
         fct_model[vc]     = '0;
         granted_model[vc] = '0;
       end
-      foreach (sent_order[i]) granted_model[sent_order[i]]++;
-      foreach (acked_order[i]) granted_model[acked_order[i]]++;
+      foreach (sent_order[i]) if (sent_order[i] != BC_MARK) granted_model[sent_order[i]]++;
+      foreach (acked_order[i]) if (acked_order[i] != BC_MARK) granted_model[acked_order[i]]++;
 
       // Every unreleased frame is resent in sequence order, and one granted but not
       // started goes out as a first send
@@ -384,6 +590,8 @@ module tb_mac;
       words_left = 0;
       for (int vc = 0; vc < NUM_VC; vc++) begin
         charged_left[vc]    = granted_model[vc];
+        charged_total[vc]   = granted_model[vc];
+        fresh_model[vc]     = 0;
         charged_started[vc] = 0;
       end
 
@@ -407,10 +615,42 @@ module tb_mac;
       resend_first.delete();
       for (int vc = 0; vc < NUM_VC; vc++) begin
         charged_left[vc]    = 0;
+        charged_total[vc]   = 0;
+        fresh_model[vc]     = 0;
         charged_started[vc] = 0;
       end
     end
     restart_request = 1'b0;
+
+    // A NACK releases frames in its own cycle and restarts the resend of every frame left
+    if (nack_request) begin
+      repeat (nack_release) begin
+        void'(acked_order.pop_front());
+        void'(release_timer.pop_front());
+        outstanding--;
+      end
+      release_late = nack_release;
+      for (int vc = 0; vc < NUM_VC; vc++) vc_count[vc] = 0;
+      foreach (acked_order[i]) if (acked_order[i] != BC_MARK) vc_count[acked_order[i]]++;
+      foreach (sent_order[i]) if (sent_order[i] != BC_MARK) vc_count[sent_order[i]]++;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        charged_left[vc] = vc_count[vc] > fresh_model[vc] ? vc_count[vc] - fresh_model[vc] : 0;
+        if (charged_left[vc] > charged_total[vc]) charged_left[vc] = charged_total[vc];
+        charged_started[vc] = charged_total[vc] - charged_left[vc];
+      end
+      resend_vc.delete();
+      resend_first.delete();
+      foreach (acked_order[i]) begin
+        resend_vc.push_back(acked_order[i]);
+        resend_first.push_back(1'b0);
+      end
+      foreach (sent_order[i]) begin
+        resend_vc.push_back(sent_order[i]);
+        resend_first.push_back(1'b0);
+      end
+      resend_gap = 2;
+    end
+    nack_request = 1'b0;
 
     // Resend the charged frames in order, holding a START while its VC's credit ok is
     // low, with at least three cycles from one START to the next
@@ -436,9 +676,38 @@ module tb_mac;
 
     foreach (pending_age[i]) pending_age[i]++;
     if (words_left == 0 && pending_len.size() != 0 && pending_age[0] >= FILL_DELAY) begin
-      words_left = pending_len.pop_front() + 2;
+      int unsigned owner;
+      owner = sent_order[sent_order.size() - pending_len.size()];
+      words_left = pending_len[0] + 2;
+      if (bw_auto && owner != BC_MARK) begin
+        bw_word_left  = pending_len[0];
+        bw_word_owner = owner;
+      end
+      void'(pending_len.pop_front());
       void'(pending_age.pop_front());
     end
+
+    // Data words of first sends feed the bandwidth counters
+    if (bw_auto) begin
+      bw_request    = bw_word_left != 0;
+      bw_request_vc = bw_word_owner;
+      if (bw_word_left != 0) bw_word_left--;
+    end
+
+    // A tick cancels the newest grant when it has not started and the next slot excludes it
+    if (tick) ticks_seen++;
+    if (tick && cancel_auto && pending_len.size() != 0 &&
+        sent_order[sent_order.size() - 1] != BC_MARK &&
+        !next_slot_mask[sent_order[sent_order.size() - 1]]) begin
+      cancel_next     = 1'b1;
+      cancel_next_vc  = sent_order.pop_back();
+      cancel_next_len = pending_len.pop_back();
+      void'(pending_age.pop_back());
+      outstanding--;
+    end
+    if (tick) slot_model = slot_after(slot_model, slots_before);
+    table_before = sched_table;
+    slots_before = (sched_slots == 0) ? SCHED_ENTRIES : sched_slots;
     foreach (release_timer[i]) if (release_timer[i] != 0) release_timer[i]--;
     if (auto_release && release_timer.size() != 0 && release_timer[0] == 0 &&
         resend_vc.size() == 0) begin
@@ -448,6 +717,7 @@ module tb_mac;
     // Producers keep saturated VCs full
     for (int vc = 0; vc < NUM_VC; vc++) begin
       if (saturate[vc] && buffered(vc) < VC_BUF_DEPTH) begin
+        arrival[vc][written[vc] % ARRIVAL_RING] = cycle + 1;
         written[vc]++;
         if (packet_words[vc] != 0 && written[vc] % packet_words[vc] == 0) begin
           ends[vc].push_back(written[vc] - 1);
@@ -457,10 +727,23 @@ module tb_mac;
     end
   endtask
 
+  // Run the models from one process, so the simulator builds them once and not into
+  // every call of step
+  event step_start;
+  event step_end;
+
+  // Outputs such as the grant depend on this cycle's tick, so they settle before the check
+  always @(step_start) begin
+    drive();
+    #1;
+    update();
+    ->step_end;
+  end
+
   task automatic step(input int count = 1);
     repeat (count) begin
-      drive();
-      update();
+      ->step_start;
+      @(step_end);
       @(negedge clk);
     end
   endtask
@@ -479,6 +762,7 @@ module tb_mac;
 
   task automatic write_words(input int unsigned vc, input int unsigned count,
                              input bit packet_end);
+    for (int n = 0; n < count; n++) arrival[vc][(written[vc] + n) % ARRIVAL_RING] = cycle;
     written[vc] += count;
     if (packet_end) ends[vc].push_back(written[vc] - 1);
   endtask
@@ -550,6 +834,34 @@ module tb_mac;
       covered_cycles[vc]  = 0;
       resends_per_vc[vc]  = 0;
     end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      bw_model[vc]      = 0;
+      for (int age = 0; age < 3; age++) bw_seen[age][vc] = 0;
+      charged_total[vc] = 0;
+      fresh_model[vc]   = 0;
+      vc_bandwidth[vc]  = 16'h2000;
+    end
+    slot_model        = 0;
+    sched_slots       = 9'(SCHED_ENTRIES);
+    sched_table       = '1;
+    table_before      = '1;
+    slots_before      = SCHED_ENTRIES;
+    tick_percent      = 0;
+    tick_request      = 1'b0;
+    bc_tx_interval    = 16'd64;
+    bc_waiting        = 0;
+    bc_grants         = 0;
+    bc_granted_before = 1'b0;
+    bc_last_port      = 0;
+    cancel_auto       = 1'b1;
+    cancel_next       = 1'b0;
+    cancels_total     = 0;
+    nack_request      = 1'b0;
+    nack_release      = 0;
+    release_late      = 0;
+    bw_auto           = 1'b1;
+    bw_request        = 1'b0;
+    bw_word_left      = 0;
     resend_vc.delete();
     resend_first.delete();
     resend_gap      = 0;
@@ -643,6 +955,9 @@ module tb_mac;
     int unsigned high;
     $display("test round robin: equal shares within one priority level");
     reset_block();
+
+    // Hold the bandwidth counters at zero, so only the round robin decides
+    bw_auto = 1'b0;
     for (int vc = 0; vc < NUM_VC; vc++) vc_priority[vc] = (vc inside {1, 2, 5, 6}) ? 3'd4 : 3'd2;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       write_words(vc, VC_BUF_DEPTH, 1'b0);
@@ -987,7 +1302,7 @@ module tb_mac;
     expect_no_grant(300, "255 grants on 255 credits");
     if (tx_credit[7] !== 8'd0) fail("credit before the wrap");
     send_fct(7, 0);
-    step(2);
+    step();
     if (tx_credit[7] !== 8'd1) fail($sformatf("credit %0d after FCT 0", tx_credit[7]));
     wait_grant(30, "FCT count 0 after the wrap");
     expect_no_grant(300, "one credit after the wrap");
@@ -1014,6 +1329,288 @@ module tb_mac;
     quiet();
   endtask
 
+  task automatic tick_for(input int cycles);
+    tick_request = 1'b1;
+    step(cycles);
+    tick_request = 1'b0;
+  endtask
+
+  task automatic pulse_words(input int unsigned vc, input int unsigned count);
+    bw_auto = 1'b0;
+    repeat (count) begin
+      bw_request    = 1'b1;
+      bw_request_vc = vc;
+      step();
+    end
+    bw_request = 1'b0;
+    step(3);
+  endtask
+
+  // Counters at both limits and the babbling bit
+  task automatic test_bandwidth_limits();
+    $display("test bandwidth counters: saturation at both limits and the babbling bit");
+    reset_block();
+    vc_bandwidth[3] = 16'h0000;
+    vc_bandwidth[5] = 16'hFFFF;
+    pulse_words(1, 200);
+    if (vc_babbling !== 8'b0000_0010) fail("VC 1 not babbling after 200 words over its share");
+    $display("  VC 1 at %0d after 200 words, babbling %b", bw_model[1], vc_babbling);
+    pulse_words(2, 1100);
+    if (bw_model[0] != COUNT_MAX || bw_model[5] != COUNT_MAX) fail("counter did not reach its top");
+    if (bw_model[3] != -(200 * 0) && bw_model[3] != 0) fail("zero reservation moved");
+    if (vc_babbling[1] !== 1'b0) fail("babbling bit stayed with the counter off its floor");
+    if (vc_babbling[2] !== 1'b1) fail("VC 2 not babbling");
+    $display("  VC 0 at the top (%0d), VC 2 babbling", bw_model[0]);
+
+    // Block reset clears every counter
+    reset_block();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (dut.u_bandwidth.count_r[vc] !== '0) fail("counter not zero after reset");
+    end
+    if (vc_babbling !== '0) fail("babbling after reset");
+  endtask
+
+  // Shares of saturated VCs at one priority follow their reservations
+  task automatic test_bandwidth_share();
+    int unsigned words_per_vc[NUM_VC];
+    int unsigned total;
+    int unsigned start_grants[NUM_VC];
+    int unsigned start_taken[NUM_VC];
+    int unsigned reserve[NUM_VC];
+    $display("test bandwidth precedence: word shares of eight saturated VCs");
+    reset_block();
+    link_up = 1'b1;
+    reserve = '{16'h4000, 16'h1C00, 16'h1C00, 16'h1C00, 16'h1C00, 16'h1C00, 16'h1C00, 16'h1800};
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      vc_bandwidth[vc] = 16'(reserve[vc]);
+      write_words(vc, VC_BUF_DEPTH, 1'b0);
+      saturate[vc] = 1'b1;
+    end
+    for (int round = 0; round < 12; round++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 60);
+      if (round == 2) begin
+        for (int vc = 0; vc < NUM_VC; vc++) start_taken[vc] = taken[vc];
+      end
+      step(3000);
+    end
+    total = 0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      words_per_vc[vc] = taken[vc] - start_taken[vc];
+      total += words_per_vc[vc];
+    end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      real share;
+      real target;
+      share  = real'(words_per_vc[vc]) / real'(total);
+      target = real'(reserve[vc]) / 65536.0;
+      $display("  VC %0d: %0d words, share %.4f, reservation %.4f", vc, words_per_vc[vc], share,
+               target);
+      if (share < target - 0.02 || share > target + 0.02) fail("share off its reservation");
+    end
+    quiet();
+  endtask
+
+  // Slot advance, wrap, held tick, smaller slot count, no grant in a tick cycle
+  task automatic test_schedule();
+    int unsigned grants_before;
+    $display("test schedule: slot advance, wrap and slot masks");
+    reset_block();
+    link_up     = 1'b1;
+    sched_slots = 9'd4;
+    for (int slot = 0; slot < 4; slot++) sched_table[slot] = NUM_VC'(1) << slot;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      write_words(vc, VC_BUF_DEPTH, 1'b0);
+      saturate[vc] = 1'b1;
+      give_credit(vc, 100);
+    end
+    for (int round = 0; round < 10; round++) begin
+      grants_before = grants_total;
+      step(400);
+      if (grants_total == grants_before) fail($sformatf("no grant in slot %0d", slot_model));
+      tick_for(1);
+    end
+    $display("  ten slots, %0d grants, %0d cancels, slot now %0d", grants_total, cancels_total,
+             sched_slot);
+    if (sched_slot !== 8'd2) fail("slot after ten ticks of four slots");
+    for (int vc = 4; vc < NUM_VC; vc++) if (grants_per_vc[vc] != 0) fail("VC outside every slot granted");
+
+    // A tick held for three cycles counts three ticks
+    tick_for(3);
+    if (sched_slot !== 8'd1) fail("held tick did not count three ticks");
+
+    // A smaller slot count written while the slot is past it wraps at the next tick
+    sched_slots = 9'd8;
+    step(2);
+    tick_for(5);
+    if (sched_slot !== 8'd6) fail("slot with eight slots");
+    sched_slots = 9'd3;
+    step(20);
+    if (sched_slot !== 8'd6) fail("slot moved without a tick");
+    tick_for(1);
+    if (sched_slot !== 8'd0) fail("slot past the new count did not wrap to 0");
+
+    // A table write in the tick cycle is not seen by that tick
+    step(5);
+    sched_table[1] = 8'h80;
+    tick_for(1);
+    sched_table[1] = 8'h02;
+    step(5);
+    if (sched_slot !== 8'd1) fail("slot after the write");
+
+    // Ticks in a third of the cycles, and still no grant in any tick cycle
+    sched_slots = 9'(SCHED_ENTRIES);
+    sched_table = '1;
+    tick_percent = 30;
+    grants_before = grants_total;
+    step(3000);
+    tick_percent = 0;
+    $display("  %0d grants with ticks in 30%% of cycles", grants_total - grants_before);
+    if (grants_total == grants_before) fail("no grant between ticks");
+    quiet();
+  endtask
+
+  // A cancel gives back the credit and the retry slot
+  task automatic test_cancel();
+    $display("test tick cancel: credit and slot come back");
+    reset_block();
+    link_up      = 1'b1;
+    auto_release = 1'b0;
+    sched_slots  = 9'd2;
+    sched_table[0] = 8'h01;
+    sched_table[1] = 8'h00;
+    give_credit(0, 40);
+    saturate[0] = 1'b1;
+    while (!(pending_len.size() != 0 && words_left > 4)) step();
+    tick_for(1);
+    step();
+    if (cancels_total != 1) fail("pending grant not cancelled by the tick");
+    $display("  cancelled with %0d outstanding, credit %0d", outstanding, credit_of(0));
+    expect_no_grant(300, "slot 1 allows no VC");
+    tick_for(1);
+
+    // Cancel in every tick until all sixteen slots would have been taken twice
+    while (cancels_total < 12) begin
+      while (!(pending_len.size() != 0) && outstanding < RETRY_SLOTS) step();
+      if (outstanding >= RETRY_SLOTS) break;
+      tick_for(1);
+      step(2);
+      tick_for(1);
+    end
+    $display("  %0d cancels, %0d grants, %0d outstanding", cancels_total, grants_total,
+             outstanding);
+
+    // Every slot and credit that a cancel took back can be granted again
+    sched_table = '1;
+    step(2000);
+    if (outstanding != RETRY_SLOTS) fail($sformatf("%0d outstanding, slots lost", outstanding));
+    if (dut.free_r != '0) fail("free slot count does not match");
+    release_all();
+    if (dut.free_r !== 5'(RETRY_SLOTS - outstanding)) fail("free slots after release");
+    quiet();
+  endtask
+
+  // Broadcasts go first, ignore slot and credit, and keep their interval
+  task automatic test_broadcast();
+    int unsigned start;
+    $display("test broadcast grants: ahead of VCs and spaced by the grant interval");
+    reset_block();
+    link_up = 1'b1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      write_words(vc, VC_BUF_DEPTH, 1'b0);
+      saturate[vc] = 1'b1;
+      give_credit(vc, 200);
+    end
+    step(200);
+    bc_tx_interval = 16'd300;
+    bc_waiting     = 4;
+    start = cycle;
+    while (bc_waiting != 0) begin
+      step();
+      if (cycle - start > 2000) fail("broadcasts not granted");
+    end
+    $display("  four broadcasts in %0d cycles at an interval of 300", cycle - start);
+    if (cycle - start < 900) fail("broadcasts closer than their interval");
+
+    // Without credit or slot a broadcast still goes
+    sched_table    = '0;
+    bc_tx_interval = 16'd0;
+    for (int vc = 0; vc < NUM_VC; vc++) send_fct(vc, granted_model[vc]);
+    step(200);
+    bc_waiting = 3;
+    step(100);
+    if (bc_waiting != 0) fail("broadcast held by the schedule or credits");
+    if (bc_grants != 7) fail("broadcast count");
+    quiet();
+  endtask
+
+  // The time-out runs from the arrival of the oldest word not yet granted
+  task automatic test_wait_oldest();
+    int unsigned start;
+    $display("test wait time-out: measured from the oldest waiting word");
+    reset_block();
+    link_up      = 1'b1;
+    wait_timeout = 16'd100;
+    give_credit(1, 20);
+    open_mode = 2;
+    write_words(1, 100, 1'b0);
+    start = cycle;
+    step(60);
+
+    // Keep the send side open, so only the time-out holds the rest back
+    open_mode = 1;
+    wait_grant(20, "full frame");
+    if (last_grant_len != 64) fail("first frame length");
+    wait_grant(100, "rest of the words");
+    $display("  partial frame granted %0d cycles after its words arrived", grant_cycle - start);
+    if (last_grant_len != 36) fail("partial frame length");
+    if (grant_cycle - start < 100 || grant_cycle - start > 106) fail("time-out not from arrival");
+    open_mode = 0;
+    quiet();
+  endtask
+
+  // A NACK after a resync restarts the resend of charged frames, which must not stall
+  task automatic test_resync_nack();
+    $display("test resync and NACK: the restarted resend of charged frames goes on");
+    reset_block();
+    link_up      = 1'b1;
+    auto_release = 1'b0;
+    give_credit(2, 6);
+    write_words(2, 6 * 64, 1'b0);
+    while (grants_per_vc[2] < 6) step();
+    step(600);
+    resend_auto = 1'b0;
+    link_up     = 1'b0;
+    step(3);
+    resync_request = 1'b1;
+    step(3);
+    if (credit_of(2) != -6) fail("six frames not charged");
+    link_up     = 1'b1;
+    resend_auto = 1'b1;
+
+    // The partner promises four, and four charged frames go
+    send_fct(2, 4);
+    step(60);
+    if (resends_per_vc[2] != 4) fail($sformatf("%0d resends on four credits", resends_per_vc[2]));
+
+    // A NACK at the acknowledged point resends all six from the first
+    nack_release = 0;
+    nack_request = 1'b1;
+    step(60);
+    $display("  after the NACK %0d resends, credit ok %b", resends_per_vc[2], vc_credit_ok[2]);
+    if (resends_per_vc[2] != 8) fail("restarted resend stalled on the credit it already had");
+
+    // A NACK that releases two frames restarts from the third
+    nack_release = 2;
+    nack_request = 1'b1;
+    step(60);
+    if (resends_per_vc[2] != 10) fail("resend after a releasing NACK stalled");
+    send_fct(2, 6);
+    step(60);
+    if (resend_vc.size() != 0) fail("charged frames left after their cover");
+    if (vc_credit_ok[2] !== 1'b1) fail("credit ok low with every charged frame covered");
+    quiet();
+  endtask
+
   task automatic test_random();
     $display("test random traffic with precedence and credit checks");
     reset_block();
@@ -1034,12 +1631,21 @@ module tb_mac;
       release_delay = $urandom_range(0, 100);
       open_mode     = $urandom_range(9) == 0 ? 1 : 0;
       if ($urandom_range(19) == 0) resync_request = 1'b1;
+      tick_percent  = $urandom_range(3) == 0 ? 2 : 0;
+      sched_table[$urandom_range(3)] = NUM_VC'($urandom) | NUM_VC'($urandom);
+      sched_slots   = 9'($urandom_range(1, 4));
+      bc_tx_interval = 16'($urandom_range(0, 300));
+      if ($urandom_range(3) == 0) bc_waiting += $urandom_range(1, 3);
       step($urandom_range(50, 600));
     end
-    $display("  %0d grants checked", grants_total);
+    $display("  %0d grants checked, %0d broadcasts, %0d ticks, %0d cancels", grants_total,
+             bc_grants, ticks_seen, cancels_total);
     if (grants_total < 150) fail("too few grants in random traffic");
-    open_mode = 0;
-    vc_enable = '1;
+    if (cancels_total == 0) fail("no tick cancel in random traffic");
+    open_mode    = 0;
+    vc_enable    = '1;
+    tick_percent = 0;
+    sched_table  = '1;
     quiet();
   endtask
 
@@ -1053,6 +1659,29 @@ module tb_mac;
     vc_max_frame    = '0;
     wait_timeout    = '0;
     tick            = 1'b0;
+    tick_request    = 1'b0;
+    tick_percent    = 0;
+    vc_bandwidth    = '0;
+    sched_slots     = 9'(SCHED_ENTRIES);
+    sched_table     = '1;
+    bc_tx_interval  = '0;
+    vc_age          = '0;
+    bc_pending      = 1'b0;
+    nack_taken      = 1'b0;
+    cancel_valid    = 1'b0;
+    cancel_vc       = '0;
+    bw_word_valid   = 1'b0;
+    bw_word_vc      = '0;
+    cancel_next     = 1'b0;
+    nack_request    = 1'b0;
+    release_late    = 0;
+    bw_request      = 1'b0;
+    bw_word_left    = 0;
+    bw_auto         = 1'b0;
+    slot_model      = 0;
+    table_before    = '1;
+    slots_before    = SCHED_ENTRIES;
+    bc_waiting      = 0;
     vc_words        = '0;
     vc_has_end      = '0;
     fct_valid       = 1'b0;
@@ -1080,10 +1709,16 @@ module tb_mac;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       decision_credit[vc] = 0;
       decision_enable[vc] = 1'b0;
+      bw_model[vc]        = 0;
+      for (int age = 0; age < 3; age++) bw_seen[age][vc] = 0;
     end
     for (int age = 0; age < HISTORY; age++) begin
       open_history[age] = 1'b0;
       for (int vc = 0; vc < NUM_VC; vc++) priority_history[age][vc] = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) whole_history[age][vc] = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) sched_history[age][vc] = 1'b1;
+      bc_spaced_history[age]  = 1'b0;
+      bc_pending_history[age] = 1'b0;
       for (int vc = 0; vc < NUM_VC; vc++) begin
         eligible_history[age][vc] = 1'b0;
         words_history[age][vc]    = 0;
@@ -1103,6 +1738,13 @@ module tb_mac;
     test_resync();
     test_resend_one_by_one();
     test_fct_wrap();
+    test_bandwidth_limits();
+    test_bandwidth_share();
+    test_schedule();
+    test_cancel();
+    test_broadcast();
+    test_wait_oldest();
+    test_resync_nack();
     test_random();
 
     $display("PASS tb_mac (%0d cycles)", cycle);

@@ -33,6 +33,7 @@ module tb_vc;
 
   // Frame on the behavioral link
   class frame_c;
+    int        id;
     int        vc;
     gsl_word_t words[$];
     bit        rogue;
@@ -70,6 +71,11 @@ module tb_vc;
   logic [NUM_VC-1:0]                     tx_packet;
   logic [NUM_VC-1:0]                     tx_ecc_single;
   logic [NUM_VC-1:0]                     tx_ecc_double;
+  logic [NUM_VC-1:0][TIMER_W-1:0]        vc_age;
+  logic                                  cancel_valid;
+  logic [VC_W-1:0]                       cancel_vc;
+  logic [BC_DATA_W-1:0]                  bc_fill_data;
+  logic                                  bc_fill_taken;
 
   // Receive bank ports
   logic                                  link_up;
@@ -117,6 +123,11 @@ module tb_vc;
     .i_grant_bcast (grant_bcast),
     .i_grant_vc    (grant_vc),
     .i_grant_len   (grant_len),
+    .o_vc_age      (vc_age),
+    .i_cancel_valid (cancel_valid),
+    .i_cancel_vc   (cancel_vc),
+    .i_bc_fill_data (bc_fill_data),
+    .o_bc_fill_taken (bc_fill_taken),
     .o_fill_valid  (fill_valid),
     .o_fill_word   (fill_word),
     .o_fill_last   (fill_last),
@@ -393,10 +404,35 @@ module tb_vc;
 
   // Behavioral MAC, retry sender and deframer
   typedef struct {
+    int id;
+    bit bcast;
     int vc;
     int len;
+    int first;
     int grant_cycle;
   } grant_t;
+
+  // Broadcast payloads in grant order, and the tick cancel model
+  localparam int unsigned CANCEL_OFFSETS = 12;
+  logic [BC_DATA_W-1:0] bc_payloads[$];
+  logic [BC_DATA_W-1:0] bc_unread[$];
+  int          bc_fills;
+  int          bc_taken_pulses;
+  int          grant_id;
+  int          newest_id;
+  int          cancel_id;
+  int          cancel_grant_cycle;
+  int          cancels;
+  int          cancel_dropped_words;
+  bit          cancel_offset_seen[CANCEL_OFFSETS];
+  int          cancels_mid_fill;
+  int          cancels_after_fill;
+  int          grant_position[NUM_VC];
+  int          arrival[NUM_VC][$];
+  int          age_checks;
+  int          cancel_last_cycle;
+  int          newest_grant_cycle;
+  int          last_change[NUM_VC];
 
   grant_t      grants[$];
   frame_c      link_queue[$];
@@ -462,7 +498,10 @@ module tb_vc;
       wr_valid    <= 1'b0;
       resync      <= 1'b0;
       restart     <= 1'b0;
+      cancel_valid <= 1'b0;
+      bc_fill_data <= '0;
     end else begin
+      cancel_valid <= 1'b0;
       grant_valid <= 1'b0;
       grant_bcast <= 1'b0;
       sdf_sent    <= 1'b0;
@@ -537,8 +576,12 @@ module tb_vc;
     total_packets -= lost;
     grants.delete();
     link_queue.delete();
+    bc_payloads.delete();
+    bc_unread.delete();
     filling            = null;
     fill_words_pending = 0;
+    cancel_id          = -1;
+    newest_id          = -1;
     $display("[%0d] link restart, %0d packets lost in flight", cycle, lost);
   endtask
 
@@ -563,24 +606,71 @@ module tb_vc;
   endtask
 
   task automatic link_step();
-    // Collect fill words in grant order
-    if (fill_valid) begin
+    bit cancel_now;
+    bit cancel_chosen;
+    cancel_now    = cancel_id >= 0;
+    cancel_chosen = 1'b0;
+
+    // Let the broadcast queue move on once the bank has read a payload
+    if (bc_fill_taken) begin
+      bc_taken_pulses++;
+      if (bc_unread.size() == 0) begin
+        errors++;
+        $display("FAIL: broadcast payload taken with none granted");
+      end else begin
+        void'(bc_unread.pop_front());
+      end
+    end
+
+    // Collect fill words in grant order. In the cancel cycle a word of the cancelled frame
+    // is dropped, as the retry transmitter does.
+    if (fill_valid && cancel_now && (grants.size() != 0) && (grants[0].id == cancel_id)) begin
+      cancel_dropped_words++;
+    end else if (fill_valid) begin
       if (grants.size() == 0) begin
         errors++;
         $display("FAIL: fill word without a grant");
+      end else if (grants[0].bcast) begin
+        automatic int index;
+        if (filling == null) begin
+          filling    = new();
+          filling.id = grants[0].id;
+          filling.vc = -1;
+        end
+        index = filling.words.size();
+        filling.words.push_back(fill_word);
+        fill_words_pending--;
+        if (fill_word !== {4'b0000, bc_payloads[0][DATA_W*index+:DATA_W]}) begin
+          errors++;
+          $display("FAIL: broadcast fill word %0d is %h, expected %h", index, fill_word,
+                   bc_payloads[0][DATA_W*index+:DATA_W]);
+        end
+        if (fill_last != (index == 1)) begin
+          errors++;
+          $display("FAIL: broadcast fill_last %b at word %0d", fill_last, index);
+        end
+        if (index == 1) begin
+          void'(grants.pop_front());
+          void'(bc_payloads.pop_front());
+          bc_fills++;
+          filling         = null;
+          fill_last_cycle = cycle - 1;
+        end
       end else begin
         if (filling == null) begin
           automatic int start_after;
           filling    = new();
+          filling.id = grants[0].id;
           filling.vc = grants[0].vc;
           start_after = (grants[0].grant_cycle > fill_last_cycle) ?
                           grants[0].grant_cycle : fill_last_cycle;
           if ((cycle - 1 - start_after) > fill_max_latency) begin
             fill_max_latency = cycle - 1 - start_after;
           end
-          if (((cycle - 1 - grants[0].grant_cycle) < 2) ||
+          if ((((cycle - 1 - grants[0].grant_cycle) < 2) ||
                 (((cycle - 1 - grants[0].grant_cycle) > 6) &&
-                 ((cycle - 1) != (fill_last_cycle + 1)))) begin
+                 ((cycle - 1) != (fill_last_cycle + 1)))) &&
+              ((cycle - cancel_last_cycle) > 8)) begin
             errors++;
             $display("FAIL: fill started %0d cycles after its grant or the previous fill",
                      cycle - 1 - start_after);
@@ -601,9 +691,83 @@ module tb_vc;
           fill_last_cycle = cycle - 1;
         end
       end
-    end else if (filling != null) begin
+    end else if ((filling != null) && !cancel_now) begin
       errors++;
       $display("FAIL: gap inside a fill stream");
+    end
+
+    // Take the cancelled frame out and rewind its VC to the frame's first word
+    if (cancel_now) begin
+      automatic int vc = -1;
+      automatic int len = 0;
+      automatic int received = 0;
+      foreach (grants[i]) begin
+        if (grants[i].id == cancel_id) begin
+          vc  = grants[i].vc;
+          len = grants[i].len;
+          if ((i == 0) && (filling != null)) begin
+            received = filling.words.size();
+            filling  = null;
+            cancels_mid_fill++;
+          end
+          fill_words_pending -= len - received;
+          grants.delete(i);
+          break;
+        end
+      end
+      if (vc < 0) begin
+        foreach (link_queue[i]) begin
+          if (link_queue[i].id == cancel_id) begin
+            vc       = link_queue[i].vc;
+            len      = link_queue[i].words.size();
+            received = len;
+            link_queue.delete(i);
+            cancels_after_fill++;
+            break;
+          end
+        end
+      end
+      if (vc < 0) begin
+        errors++;
+        $display("FAIL: cancelled frame %0d not found", cancel_id);
+      end else begin
+        fill_position[vc] -= received;
+        granted[vc]--;
+        grant_position[vc] -= len;
+        last_change[vc] = cycle;
+      end
+      if (cycle - cancel_grant_cycle < CANCEL_OFFSETS) begin
+        cancel_offset_seen[cycle - cancel_grant_cycle] = 1'b1;
+      end
+      cancels++;
+      cancel_last_cycle = cycle;
+      cancel_id = -1;
+    end
+
+    // Cancel the newest grant now and then, as a tick does when its VC leaves the slot
+    if (!cancel_now && (newest_id >= 0) && ($urandom_range(0, 29) == 0)) begin
+      automatic int found_vc = -1;
+      foreach (grants[i]) begin
+        if ((grants[i].id == newest_id) && !grants[i].bcast &&
+            !((i == 0) && (filling != null) && filling.sent_once)) begin
+          found_vc = grants[i].vc;
+          cancel_grant_cycle = grants[i].grant_cycle;
+        end
+      end
+      foreach (link_queue[i]) begin
+        if ((link_queue[i].id == newest_id) && !link_queue[i].sent_once && !link_queue[i].rogue)
+        begin
+          found_vc = link_queue[i].vc;
+          cancel_grant_cycle = newest_grant_cycle;
+        end
+      end
+      if (found_vc >= 0) begin
+        cancel_chosen = 1'b1;
+        cancel_id     = newest_id;
+        newest_id     = -1;
+        cancel_valid <= 1'b1;
+        cancel_vc    <= VC_W'(found_vc);
+      end
     end
 
     // Grant a frame when the link side is close to needing one
@@ -611,7 +775,9 @@ module tb_vc;
       if (masked[vc] > 0) masked[vc]--;
       if ((vc_words[vc] != 0) && (masked[vc] == 0)) waited[vc]++;
     end
-    if ((fill_words_pending <= LOOKAHEAD_WORDS) && (link_queue.size() < LINK_QUEUE_FRAMES) &&
+    if (cancel_chosen) begin
+      // No grant goes with a cancel
+    end else if ((fill_words_pending <= LOOKAHEAD_WORDS) && (link_queue.size() < LINK_QUEUE_FRAMES) &&
           (grants.size() < 2) && ($urandom_range(
         0, 3
       ) != 0)) begin
@@ -625,10 +791,17 @@ module tb_vc;
           ) <= 127) &&
             ((words >= max_frame[vc]) || vc_has_end[vc] || (waited[vc] > WAIT_LIMIT))) begin
           automatic grant_t grant;
+          grant.id          = grant_id++;
+          grant.bcast       = 1'b0;
           grant.vc          = vc;
           grant.len         = (words < max_frame[vc]) ? words : max_frame[vc];
+          grant.first       = grant_position[vc];
           grant.grant_cycle = cycle;
           grants.push_back(grant);
+          newest_id          = grant.id;
+          newest_grant_cycle = cycle;
+          grant_position[vc] += grant.len;
+          last_change[vc]    = cycle;
           grant_valid <= 1'b1;
           grant_vc    <= VC_W'(vc);
           grant_len   <= FRAME_LEN_W'(grant.len);
@@ -640,12 +813,26 @@ module tb_vc;
           break;
         end
       end
-    end else if ($urandom_range(0, 49) == 0) begin
-      // Broadcast grants belong to another unit and must be ignored
+    end else if ((grants.size() < 3) && ($urandom_range(0, 49) == 0)) begin
+      // Broadcast grant, streamed from the broadcast queue's payload in grant order
+      automatic grant_t grant;
+      automatic logic [BC_DATA_W-1:0] payload = {$urandom(), $urandom()};
+      grant.id          = grant_id++;
+      grant.bcast       = 1'b1;
+      grant.vc          = -1;
+      grant.len         = BC_FRAME_WORDS;
+      grant.first       = 0;
+      grant.grant_cycle = cycle;
+      grants.push_back(grant);
+      bc_payloads.push_back(payload);
+      bc_unread.push_back(payload);
+      newest_id          = grant.id;
+      newest_grant_cycle = cycle;
+      fill_words_pending += BC_FRAME_WORDS;
       grant_valid <= 1'b1;
       grant_bcast <= 1'b1;
       grant_vc    <= VC_W'($urandom());
-      grant_len   <= FRAME_LEN_W'($urandom_range(1, 64));
+      grant_len   <= FRAME_LEN_W'(BC_FRAME_WORDS);
     end
 
     // Send frames to the receive bank, one at a time
@@ -656,6 +843,7 @@ module tb_vc;
           sending       = new();
           sending.vc    = VIOLATION_VC;
           sending.rogue = 1'b1;
+          sending.id    = -2;
           for (int i = 0; i < 5; i++) sending.words.push_back({4'b0000, $urandom()});
         end else if (resync_request) begin
           resync_request = 1'b0;
@@ -665,7 +853,7 @@ module tb_vc;
             granted[vc]  = in_flight(vc);
           end
           $display("[%0d] credit resynchronization", cycle);
-        end else if ((link_queue.size() != 0) && credit_ok(
+        end else if ((link_queue.size() != 0) && (link_queue[0].id != cancel_id) && credit_ok(
             link_queue[0].vc
           ) && ($urandom_range(
             0, 3
@@ -751,8 +939,9 @@ module tb_vc;
     endcase
 
     // Start a frame on the link while its fill is still streaming, as cut-through does
-    if (!sdf_driven && (filling != null) && !filling.sent_once && ($urandom_range(0, 3) == 0) &&
-        !unsent_before(filling.vc)) begin
+    if (!sdf_driven && (filling != null) && !filling.sent_once && (filling.vc >= 0) &&
+        (filling.id != cancel_id) && ($urandom_range(0, 3) == 0) && !unsent_before(filling.vc))
+    begin
       sdf_driven = 1'b1;
       sdf_sent  <= 1'b1;
       sdf_first <= 1'b1;
@@ -762,6 +951,9 @@ module tb_vc;
       filling.sent_once = 1'b1;
       early_releases++;
     end
+
+    // Show the payload of the oldest granted broadcast not yet read
+    bc_fill_data <= (bc_unread.size() != 0) ? bc_unread[0] : '0;
   endtask
 
   // Frames of a VC are released in grant order, so an early start waits for older frames
@@ -885,7 +1077,22 @@ module tb_vc;
       end
       // Count positions after the choice, so they match the pointers sampled with them
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        if (tx_write[vc]) tx_write_abs[vc]++;
+        if (tx_write[vc]) begin
+          tx_write_abs[vc]++;
+          arrival[vc].push_back(cycle);
+        end
+
+        // The age of the oldest word not yet granted, once the last grant has settled
+        if (!restart_done && !restart_request && (vc_words[vc] != 0) && (vc_words[vc] < 64) &&
+            (cycle - last_change[vc] > 6) && (grant_position[vc] < arrival[vc].size())) begin
+          automatic int expected_age = cycle - arrival[vc][grant_position[vc]];
+          age_checks++;
+          if ((int'(vc_age[vc]) < expected_age - 3) || (int'(vc_age[vc]) > expected_age + 1)) begin
+            errors++;
+            $display("FAIL: VC %0d age %0d, oldest word arrived %0d cycles ago", vc, vc_age[vc],
+                     expected_age);
+          end
+        end
         if (rx_read_issue[vc]) rx_read_abs[vc]++;
       end
     end
@@ -998,7 +1205,25 @@ module tb_vc;
     restart_request   = 1'b0;
     restart_done      = 1'b0;
     link_up           = 1'b1;
+    grant_id          = 0;
+    newest_id         = -1;
+    cancel_id         = -1;
+    cancels           = 0;
+    cancel_dropped_words = 0;
+    cancels_mid_fill  = 0;
+    cancels_after_fill = 0;
+    cancel_last_cycle = -100;
+    newest_grant_cycle = 0;
+    bc_fills          = 0;
+    bc_taken_pulses   = 0;
+    age_checks        = 0;
+    cancel_valid      = 1'b0;
+    cancel_vc         = '0;
+    bc_fill_data      = '0;
+    foreach (cancel_offset_seen[i]) cancel_offset_seen[i] = 1'b0;
     for (int vc = 0; vc < NUM_VC; vc++) begin
+      grant_position[vc] = 0;
+      last_change[vc]    = 0;
       tx_packet_index[vc] = 0;
       tx_byte_index[vc]   = 0;
       tx_gap_percent[vc]  = (vc % 3) * 20;
@@ -1037,6 +1262,24 @@ module tb_vc;
     $display("Longest fill start %0d cycles, credit violations %0d", fill_max_latency,
              violation_events);
     $display("Frames started while still filling %0d", early_releases);
+    $display("Broadcast fills %0d, payloads taken %0d", bc_fills, bc_taken_pulses);
+    $display("Cancels %0d (%0d mid-fill, %0d after the fill), %0d words dropped in the cancel cycle",
+             cancels, cancels_mid_fill, cancels_after_fill, cancel_dropped_words);
+    $display("Wait ages checked %0d", age_checks);
+    for (int offset = 2; offset < CANCEL_OFFSETS; offset++) begin
+      if (!cancel_offset_seen[offset]) begin
+        errors++;
+        $display("FAIL: no cancel %0d cycles after its grant", offset);
+      end
+    end
+    if ((bc_fills == 0) || (bc_taken_pulses < bc_fills)) begin
+      errors++;
+      $display("FAIL: broadcast fills and payload pulses do not match");
+    end
+    if ((cancels_mid_fill == 0) || (cancels_after_fill == 0) || (age_checks == 0)) begin
+      errors++;
+      $display("FAIL: cancel or age case not reached");
+    end
     if (early_releases == 0) begin
       errors++;
       $display("FAIL: no frame started while its fill was streaming");
