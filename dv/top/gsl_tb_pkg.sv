@@ -8,6 +8,11 @@ package gsl_tb_pkg;
   localparam int TB_SIDES = 2;
   localparam int TB_WINDOW = 16;
 
+  // An SDF leaves the framer 6 cycles before its first symbol is at the PHY (Striper and
+  // lane transmit to the PHY, in the credit loop steps), and the testbench samples the PHY
+  // port one edge later.
+  localparam int TB_FRAMER_TO_TAP = 7;
+
   // Byte codes
   localparam logic [7:0] CODE_CTRL = 8'hBC;
   localparam logic [7:0] CODE_ALIGN = 8'h3C;
@@ -28,6 +33,7 @@ package gsl_tb_pkg;
   localparam int TYPE_INIT = 8;
   localparam int TYPE_LANE_STATE = 9;
   localparam int TYPE_STANDBY = 10;
+  localparam int TYPE_SKIP = 11;
 
   // INIT field bits
   localparam int INIT_FRESH = 8;
@@ -45,6 +51,25 @@ package gsl_tb_pkg;
   localparam logic [31:0] REG_LANE_COUNT_RESET = 32'h104;
   localparam logic [11:0] REG_STATUS = 12'h080;
   localparam logic [31:0] REG_STATUS_LINK_UP = 32'h1;
+  localparam logic [11:0] REG_SCHEDULE_SLOTS = 12'h038;
+  localparam logic [11:0] REG_BCAST_ACCEPT = 12'h03C;
+  localparam logic [11:0] REG_BCAST_RATE = 12'h040;
+  localparam logic [11:0] REG_VC_STATUS = 12'h098;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h0A0;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h0A4;
+  localparam logic [31:0] REG_IRQ_BCAST_LOSS = 32'h800;
+  localparam logic [31:0] REG_IRQ_VC_BABBLING = 32'h1000;
+  localparam logic [11:0] REG_VC_CONFIG = 12'h100;
+  localparam logic [11:0] REG_VC_BANDWIDTH = 12'h120;
+  localparam logic [11:0] REG_SCHEDULE_STATUS = 12'h0A8;
+  localparam logic [11:0] REG_BCAST_LOCAL_REJECTED = 12'h2B0;
+  localparam logic [11:0] REG_BCAST_DROPPED = 12'h2B4;
+  localparam logic [11:0] REG_BCAST_LINK_REJECTED = 12'h2B8;
+  localparam logic [11:0] REG_BCAST_LOCAL_ACCEPTED = 12'h2BC;
+  localparam logic [11:0] REG_BCAST_LINK_ACCEPTED = 12'h2C0;
+  localparam logic [11:0] REG_BCAST_TX_FRAMES = 12'h2C4;
+  localparam logic [11:0] REG_BCAST_RX_FRAMES = 12'h2C8;
+  localparam logic [11:0] REG_SCHEDULE = 12'h400;
 
   // Word classes seen on the wire
   typedef enum int {
@@ -60,6 +85,7 @@ package gsl_tb_pkg;
     WK_INIT,
     WK_LANE_STATE,
     WK_STANDBY,
+    WK_SKIP,
     WK_END,
     WK_ALIGN,
     WK_BAD
@@ -203,6 +229,7 @@ package gsl_tb_pkg;
       TYPE_INIT:       return WK_INIT;
       TYPE_LANE_STATE: return WK_LANE_STATE;
       TYPE_STANDBY:    return WK_STANDBY;
+      TYPE_SKIP:       return WK_SKIP;
       default:         return WK_BAD;
     endcase
   endfunction
@@ -566,6 +593,16 @@ package gsl_tb_pkg;
       out_gap.delete();
     endfunction
 
+    // A SKIP row carries no framer word and takes no row position
+    function void drop_skips();
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        while (queue[lane].size() > 0 && tb_classify(queue[lane][0]) == WK_SKIP) begin
+          void'(queue[lane].pop_front());
+          void'(queue_first[lane].pop_front());
+        end
+      end
+    endfunction
+
     // Take one cycle of symbols from the transmit port
     function void clock(input logic [4:0] awake, input logic [4:0][7:0] symbol,
                         input logic [4:0] k, input longint cycle);
@@ -575,6 +612,7 @@ package gsl_tb_pkg;
       bit         ready;
       logic [4:0] next_map;
       bit         align_row;
+      bit         lane_lost;
 
       // Collect words per lane
       for (int lane = 0; lane < TB_LANES; lane++) begin
@@ -620,12 +658,14 @@ package gsl_tb_pkg;
 
       // Pop whole rows
       forever begin
+        drop_skips();
         ready = 1;
         for (int lane = 0; lane < TB_LANES; lane++) begin
           if (map[lane] && queue[lane].size() == 0) ready = 0;
         end
         if (!ready) break;
         align_row = 0;
+        lane_lost = 0;
         next_map = map;
         for (int lane = 0; lane < TB_LANES; lane++) begin
           if (!map[lane]) continue;
@@ -636,7 +676,11 @@ package gsl_tb_pkg;
               align_row = 1;
               next_map = tb_align_map(word);
             end
-            WK_LANE_STATE, WK_STANDBY: gap = 1;
+            WK_LANE_STATE: begin
+              gap = 1;
+              lane_lost = 1;
+            end
+            WK_STANDBY: gap = 1;
             default: begin
               out_words.push_back(word);
               out_first.push_back(first);
@@ -645,10 +689,32 @@ package gsl_tb_pkg;
             end
           endcase
         end
-        if (align_row && next_map != '0) map = next_map;
+
+        // Learn the map again from the ALIGN words of every awake lane when a mapped lane
+        // has left ACTIVE or an ALIGN row empties the map, because the new map may then
+        // only be announced on lanes outside the old one
+        if (lane_lost || (align_row && next_map == '0)) begin
+          map = '0;
+          gap = 1;
+          break;
+        end
+        if (align_row) map = next_map;
       end
     endfunction
   endclass
+
+  // Frame seen on the wire, for the broadcast and MAC checks
+  typedef struct {
+    bit          broadcast;
+    bit          first;
+    int          vc;
+    int          seq;
+    int          words;
+    logic [11:0] field;
+    logic [63:0] payload;
+    longint      start_cycle;
+    longint      end_cycle;
+  } tb_frame_t;
 
   // Protocol checks on one direction of the link
   //
@@ -671,6 +737,10 @@ package gsl_tb_pkg;
     int     frame_vc;
     int     frame_words;
     int     frame_fct;
+    logic [11:0] frame_field;
+    logic [63:0] frame_payload;
+    longint frame_start;
+    tb_frame_t frames[$];
     logic [15:0] crc;
     bit     after_retry;
     int     fct_count[TB_VCS];
@@ -688,6 +758,7 @@ package gsl_tb_pkg;
     bit     expect_resend;
     int     nack_seq;
     bit     lost_sync;
+    bit     skip_allowed;
     bit     receiver_pending;
     bit     receiver_in_init;
 
@@ -749,6 +820,7 @@ package gsl_tb_pkg;
       acked = 127;
       in_frame = 0;
       after_retry = 0;
+      skip_allowed = 0;
       foreach (charged[vc]) charged[vc] = 0;
     endfunction
 
@@ -816,6 +888,7 @@ package gsl_tb_pkg;
         in_frame = 0;
         after_retry = 0;
         lost_sync = 1;
+        skip_allowed = 1;
       end
       if (kind inside {WK_SDF, WK_SBF}) lost_sync = 0;
       if (sender_pending && sender_in_init && kind inside {WK_SDF, WK_SBF, WK_RETRY}) link_up();
@@ -836,6 +909,9 @@ package gsl_tb_pkg;
           end
           in_frame = 1;
           frame_vc = (kind == WK_SDF) ? int'(field[2:0]) : -1;
+          frame_field = field;
+          frame_payload = '0;
+          frame_start = first_cycle;
           frame_words = 0;
           frame_fct = (kind == WK_SDF) ? fct_count[frame_vc] : 0;
           crc = tb_crc16(16'hFFFF, word);
@@ -849,16 +925,25 @@ package gsl_tb_pkg;
           if (in_frame) begin
             frame_words++;
             crc = tb_crc16(crc, word);
+            if (frame_vc < 0 && frame_words <= 2) begin
+              frame_payload[32*(frame_words-1)+:32] = word.d;
+              if (word.k != '0) begin
+                frame_error = 1;
+                last_error = $sformatf("broadcast data word %09h carries K flags", word);
+              end
+            end
           end else if (!lost_sync) begin
             frame_error = 1;
             last_error = $sformatf("data word %09h outside a frame", word);
           end
         end
         WK_END: begin
-          if (in_frame) end_frame(word);
+          if (in_frame) end_frame(word, first_cycle);
           else if (!lost_sync) begin
             frame_error = 1;
             last_error = "end word without a start";
+          end else begin
+            lost_frame_end(word);
           end
           in_frame = 0;
         end
@@ -900,12 +985,13 @@ package gsl_tb_pkg;
       endcase
     endfunction
 
-    function void end_frame(tb_word_t word);
+    function void end_frame(tb_word_t word, longint end_cycle);
       int seq;
       bit pol;
       int distance;
       int credit;
       logic [15:0] expect_crc;
+      tb_frame_t record;
       seq = int'(word.d[14:8]);
       pol = word.d[15];
 
@@ -920,16 +1006,21 @@ package gsl_tb_pkg;
         frame_error = 1;
         last_error = $sformatf("frame %0d sent with %0d data words", seq, frame_words);
       end
+      if (frame_vc < 0 && frame_words != 2) begin
+        frame_error = 1;
+        last_error = $sformatf("broadcast frame %0d sent with %0d data words", seq, frame_words);
+      end
       polarity_seen(pol, $sformatf("frame %0d", seq));
       after_resume = 0;
 
       // New frames take the next sequence number, resends repeat an old one
       distance = tb_seq_dist(highest, seq);
       if (distance >= 1 && distance <= TB_WINDOW) begin
-        if (distance != 1) begin
+        if (distance != 1 && !skip_allowed) begin
           frame_error = 1;
           last_error = $sformatf("frame %0d skips sequence numbers after %0d", seq, highest);
         end
+        skip_allowed = 0;
         highest = seq;
         seq_vc[seq] = frame_vc;
         frames_new++;
@@ -956,6 +1047,36 @@ package gsl_tb_pkg;
         end
       end else begin
         frames_resent++;
+      end
+
+      // Keep the frame for the broadcast and MAC checks
+      record.broadcast = frame_vc < 0;
+      record.first = distance >= 1 && distance <= TB_WINDOW;
+      record.vc = frame_vc;
+      record.seq = seq;
+      record.words = frame_words;
+      record.field = frame_field;
+      record.payload = frame_payload;
+      record.start_cycle = frame_start;
+      record.end_cycle = end_cycle;
+      frames.push_back(record);
+    endfunction
+
+    // A frame cut by a lane leaving the link still took its sequence number
+    function void lost_frame_end(tb_word_t word);
+      int seq;
+      int distance;
+      seq = int'(word.d[14:8]);
+      distance = tb_seq_dist(highest, seq);
+      if (distance < 1 || distance > TB_WINDOW) return;
+      skip_allowed = 0;
+      highest = seq;
+      seq_vc[seq] = -1;
+      frames_new++;
+      if (tb_seq_dist(acked, highest) > TB_WINDOW) begin
+        window_error = 1;
+        last_error = $sformatf("%0d frames outstanding after frame %0d",
+                               tb_seq_dist(acked, highest), seq);
       end
     endfunction
 
@@ -1206,6 +1327,674 @@ package gsl_tb_pkg;
       end
       ready = tb_chance(ready_percent);
       tready = ready;
+    endfunction
+  endclass
+
+  // Broadcast filter outcome of one broadcast at one port of arrival
+  typedef enum int {
+    BC_WAITING,
+    BC_ACCEPT,
+    BC_REJECT,
+    BC_EITHER
+  } bc_verdict_e;
+
+  localparam int BC_LOCAL = 0;
+  localparam int BC_LINK = 1;
+  localparam int BC_CHANNELS = 256;
+
+  // Filter times are estimated at the ports. Two arrivals on one port share their pipeline,
+  // so their ages are close to exact, while a local and a link arrival differ by the
+  // receive path, which the link delay only estimates.
+  localparam int BC_MARGIN_SAME = 8;
+  localparam int BC_MARGIN_MIXED = 64;
+  localparam int BC_SETTLE = 256;
+  localparam int BC_DEADLINE = 4000;
+
+  // One broadcast from its offer to its delivery
+  class gsl_tb_bcast;
+    int          id;
+    int          origin;
+    logic [7:0]  channel;
+    bit          late;
+    logic [2:0]  kind;
+    logic [63:0] data;
+    longint      filter_cycle[2];
+    bc_verdict_e verdict[2];
+    bit          settled[2];
+    bit          accepted[2];
+    bit          passed_over[2];
+    bit          at_risk;
+    bit          drop_allowed;
+    int          sent;
+    longint      wire_index;
+    bit          delivered;
+
+    function new(int id, int origin, logic [7:0] channel, bit late, logic [2:0] kind);
+      this.id = id;
+      this.origin = origin;
+      this.channel = channel;
+      this.late = late;
+      this.kind = kind;
+      data = {32'($urandom), 32'(id)};
+      foreach (verdict[port]) begin
+        verdict[port] = BC_WAITING;
+        filter_cycle[port] = -1;
+      end
+    endfunction
+
+    function logic [11:0] user();
+      return {kind, late, channel};
+    endfunction
+
+    function string describe();
+      return $sformatf("broadcast %08h from side %0d channel %0d%s type %0d", id, origin, channel,
+                       late ? " LATE" : "", kind);
+    endfunction
+  endclass
+
+  // Filter state of one channel at one side, with the arrivals waiting to be judged
+  class gsl_tb_bcast_channel;
+    bit          ever;
+    bit          known;
+    logic [1:0]  maybe_ports;
+    int          port;
+    longint      stamp;
+    gsl_tb_bcast arrivals[$];
+    int          ports[$];
+    gsl_tb_bcast blocked;
+    int          blocked_port;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      ever = 0;
+      known = 1;
+      maybe_ports = '0;
+      port = BC_LOCAL;
+      stamp = 0;
+      blocked = null;
+    endfunction
+
+    // Keep arrivals in filter-time order, a link arrival first on a tie
+    function void add(gsl_tb_bcast item, int item_port);
+      int index;
+      index = arrivals.size();
+      while (index > 0 && (arrivals[index-1].filter_cycle[ports[index-1]] >
+                           item.filter_cycle[item_port] ||
+                           (arrivals[index-1].filter_cycle[ports[index-1]] ==
+                            item.filter_cycle[item_port] && item_port == BC_LINK &&
+                            ports[index-1] == BC_LOCAL))) begin
+        index--;
+      end
+      arrivals.insert(index, item);
+      ports.insert(index, item_port);
+    endfunction
+  endclass
+
+  // Broadcast reference model and scoreboard for both sides
+  //
+  // Each side has one acceptance filter. A local broadcast is judged at its own side when it
+  // is taken from the port, and a broadcast from the link at the partner once its frame has
+  // arrived. An outcome that falls inside the time unit's uncertainty is settled by what is
+  // seen next: the frame on the wire, the delivery, or a later broadcast that overtakes it
+  // in the transmit or receive queue, which are first in, first out.
+  class gsl_tb_bcast_board;
+    int                  time_unit;
+    int                  link_delay;
+    int                  min_interval[TB_SIDES];
+    int                  timeout[TB_SIDES];
+    gsl_tb_bcast_channel channels[TB_SIDES][BC_CHANNELS];
+    gsl_tb_bcast         by_id[int];
+    gsl_tb_bcast         unsent[TB_SIDES][$];
+    gsl_tb_bcast         undelivered[TB_SIDES][$];
+    longint              wire_count[TB_SIDES];
+    longint              last_delivered[TB_SIDES];
+    longint              drop_from[TB_SIDES];
+    longint              drop_to[TB_SIDES];
+    int                  next_serial[TB_SIDES];
+    longint              cycle;
+    bit                  verbose;
+    int                  errors;
+
+    // Counts per filter side
+    int offered[TB_SIDES];
+    int accepted_local[TB_SIDES];
+    int rejected_local[TB_SIDES];
+    int accepted_link[TB_SIDES];
+    int rejected_link[TB_SIDES];
+    int unsure[TB_SIDES][2];
+    int delivered[TB_SIDES];
+    int dropped[TB_SIDES];
+    int lost[TB_SIDES];
+    int frames_first[TB_SIDES];
+    int frames_resent[TB_SIDES];
+
+    function new(int time_unit);
+      this.time_unit = time_unit;
+      link_delay = 40;
+      verbose = 0;
+      errors = 0;
+      foreach (channels[side, channel]) channels[side][channel] = new();
+      for (int side = 0; side < TB_SIDES; side++) begin
+        min_interval[side] = 0;
+        timeout[side] = 1024;
+        drop_from[side] = -1;
+        drop_to[side] = -1;
+        next_serial[side] = 0;
+        wire_count[side] = 0;
+        last_delivered[side] = 0;
+      end
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      $error("[%0d] broadcast scoreboard: %s", cycle, what);
+    endfunction
+
+    function gsl_tb_bcast create(int origin, logic [7:0] channel, bit late, logic [2:0] kind);
+      gsl_tb_bcast item;
+      next_serial[origin]++;
+      item = new((origin << 28) | next_serial[origin], origin, channel, late, kind);
+      return item;
+    endfunction
+
+    // Outcome of one limit in units, with one unit and the margin of uncertainty either side
+    function bc_verdict_e limit(longint age, int units, int margin);
+      if (units == 0) return BC_ACCEPT;
+      if (age >= longint'(units + 1) * time_unit + margin) return BC_ACCEPT;
+      if (age < longint'(units - 1) * time_unit - margin) return BC_REJECT;
+      return BC_EITHER;
+    endfunction
+
+    // The three acceptance rules
+    function bc_verdict_e judge(int side, gsl_tb_bcast item, int port);
+      gsl_tb_bcast_channel entry;
+      longint              age;
+      int                  margin;
+      bc_verdict_e         same;
+      bc_verdict_e         expired;
+      entry = channels[side][item.channel];
+      if (item.at_risk) return BC_EITHER;
+
+      // After a broadcast lost to a reset only the ports it may have come from are known
+      if (!entry.known) begin
+        if (timeout[side] == 0) return BC_ACCEPT;
+        if (min_interval[side] == 0 && entry.maybe_ports == 2'(1 << port)) return BC_ACCEPT;
+        return BC_EITHER;
+      end
+      if (!entry.ever) return BC_ACCEPT;
+      age = item.filter_cycle[port] - entry.stamp;
+      margin = (port == entry.port) ? BC_MARGIN_SAME : BC_MARGIN_MIXED;
+      same = (port == entry.port) ? limit(age, min_interval[side], margin) : BC_REJECT;
+      expired = limit(age, timeout[side], margin);
+      if (same == BC_ACCEPT || expired == BC_ACCEPT) return BC_ACCEPT;
+      if (same == BC_EITHER || expired == BC_EITHER) return BC_EITHER;
+      return BC_REJECT;
+    endfunction
+
+    // Record a final outcome and move the channel state on an acceptance
+    function void settle(int side, gsl_tb_bcast item, int port, bit accepted);
+      gsl_tb_bcast_channel entry;
+      entry = channels[side][item.channel];
+      item.settled[port] = 1;
+      item.accepted[port] = accepted;
+      if (entry.blocked == item) entry.blocked = null;
+      if (accepted) begin
+        entry.ever = 1;
+        entry.known = !item.at_risk;
+        entry.maybe_ports = 2'(1 << port);
+        entry.port = port;
+        entry.stamp = item.filter_cycle[port];
+        if (port == BC_LOCAL) accepted_local[side]++;
+        else accepted_link[side]++;
+      end else if (item.at_risk && item.verdict[port] == BC_EITHER) begin
+        // Rejected or lost to a reset, the count and the channel state are unknown
+        unsure[side][port]++;
+        if (entry.known && entry.ever) entry.maybe_ports = 2'(1 << entry.port);
+        entry.maybe_ports |= 2'(1 << port);
+        entry.known = 0;
+      end else if (port == BC_LOCAL) begin
+        rejected_local[side]++;
+      end else begin
+        rejected_link[side]++;
+      end
+      if (verbose) begin
+        $display("[%0d] broadcast model: side %0d %s %s at %0d: %s%s%s", cycle, side,
+                 port == BC_LOCAL ? "local" : "link", item.describe(), item.filter_cycle[port],
+                 item.verdict[port].name(), accepted ? " accepted" : " not accepted",
+                 item.at_risk ? ", at risk" : "");
+      end
+    endfunction
+
+    // A broadcast taken from a local port
+    function void offer(gsl_tb_bcast item, longint at_cycle);
+      by_id[item.id] = item;
+      item.filter_cycle[BC_LOCAL] = at_cycle;
+      channels[item.origin][item.channel].add(item, BC_LOCAL);
+      unsent[item.origin].push_back(item);
+      offered[item.origin]++;
+    endfunction
+
+    // Something later went first, so this one was not accepted there
+    function void pass_over(int side, gsl_tb_bcast item, int port);
+      gsl_tb_bcast_channel entry;
+      entry = channels[side][item.channel];
+      item.passed_over[port] = 1;
+      if (entry.blocked == item) begin
+        settle(side, item, port, 0);
+      end else if (item.settled[port] && item.accepted[port]) begin
+        missing(item, port);
+      end
+    endfunction
+
+    // An accepted broadcast that never arrived
+    function void missing(gsl_tb_bcast item, int port);
+      if (item.at_risk) begin
+        lost[item.origin]++;
+      end else if (port == BC_LINK && item.drop_allowed) begin
+        dropped[1 - item.origin]++;
+      end else begin
+        fail($sformatf("%s was accepted at the %s filter but %s", item.describe(),
+                       port == BC_LOCAL ? "local" : "link",
+                       port == BC_LOCAL ? "never sent" : "never delivered"));
+      end
+    endfunction
+
+    // A broadcast frame on the wire from one side
+    function void on_wire(int side, tb_frame_t frame);
+      gsl_tb_bcast item;
+      gsl_tb_bcast head;
+      int          id;
+      if (!frame.broadcast) return;
+      if (frame.first) frames_first[side]++;
+      else frames_resent[side]++;
+      id = int'(frame.payload[31:0]);
+      if (!by_id.exists(id)) begin
+        fail($sformatf("side %0d sent an unknown broadcast frame, field %03h payload %016h", side,
+                       frame.field, frame.payload));
+        return;
+      end
+      item = by_id[id];
+      if (item.origin != side || frame.field != item.user() || frame.payload != item.data) begin
+        fail($sformatf("side %0d sent field %03h payload %016h for %s, expected field %03h payload %016h",
+                       side, frame.field, frame.payload, item.describe(), item.user(), item.data));
+      end
+
+      // A resend moves the arrival at the partner. The first copy of a frame cut by a lane
+      // leaving the link is not seen, so its resend counts as its first transmission.
+      if (!frame.first && item.sent > 0) begin
+        if (!item.settled[BC_LINK]) item.filter_cycle[BC_LINK] = frame.end_cycle + link_delay;
+        return;
+      end
+      item.sent++;
+      if (item.sent > 1) begin
+        fail($sformatf("%s sent as a new frame %0d times", item.describe(), item.sent));
+        return;
+      end
+
+      // Earlier broadcasts still in the transmit queue were not accepted
+      while (unsent[side].size() > 0) begin
+        head = unsent[side].pop_front();
+        if (head == item) break;
+        pass_over(side, head, BC_LOCAL);
+      end
+      if (item.settled[BC_LOCAL] && !item.accepted[BC_LOCAL]) begin
+        fail($sformatf("%s was rejected by its local filter but sent", item.describe()));
+      end else if (channels[side][item.channel].blocked == item) begin
+        settle(side, item, BC_LOCAL, 1);
+      end
+
+      // Judge it at the partner once its frame has arrived
+      wire_count[side]++;
+      item.wire_index = wire_count[side];
+      item.filter_cycle[BC_LINK] = frame.end_cycle + link_delay;
+      if (drop_from[1 - side] >= 0 && item.filter_cycle[BC_LINK] >= drop_from[1 - side] &&
+          (drop_to[1 - side] < 0 || item.filter_cycle[BC_LINK] <= drop_to[1 - side] + BC_MARGIN_MIXED)) begin
+        item.drop_allowed = 1;
+      end
+      channels[1 - side][item.channel].add(item, BC_LINK);
+      undelivered[1 - side].push_back(item);
+    endfunction
+
+    // A broadcast delivered on one side's receive port
+    function void deliver(int side, logic [63:0] data, logic [11:0] user);
+      gsl_tb_bcast item;
+      gsl_tb_bcast head;
+      int          id;
+      id = int'(data[31:0]);
+      if (!by_id.exists(id)) begin
+        fail($sformatf("side %0d delivered an unknown broadcast, user %03h data %016h", side, user,
+                       data));
+        return;
+      end
+      item = by_id[id];
+      if (item.origin != 1 - side || user != item.user() || data != item.data) begin
+        fail($sformatf("side %0d delivered user %03h data %016h for %s, expected user %03h data %016h",
+                       side, user, data, item.describe(), item.user(), item.data));
+      end
+      if (item.delivered) begin
+        fail($sformatf("%s delivered twice", item.describe()));
+        return;
+      end
+      item.delivered = 1;
+      delivered[side]++;
+      if (item.sent == 0) begin
+        fail($sformatf("%s delivered but never sent as a frame", item.describe()));
+        return;
+      end
+      if (item.wire_index <= last_delivered[side]) begin
+        fail($sformatf("%s delivered out of order", item.describe()));
+        return;
+      end
+      last_delivered[side] = item.wire_index;
+
+      // Earlier broadcasts still in the receive queue were not accepted
+      while (undelivered[side].size() > 0) begin
+        head = undelivered[side].pop_front();
+        if (head == item) break;
+        pass_over(side, head, BC_LINK);
+      end
+      if (item.settled[BC_LINK] && !item.accepted[BC_LINK]) begin
+        fail($sformatf("%s was rejected by the link filter but delivered", item.describe()));
+      end else if (channels[side][item.channel].blocked == item) begin
+        settle(side, item, BC_LINK, 1);
+      end
+    endfunction
+
+    // Judge every arrival whose filter time has passed
+    function void step(longint now);
+      cycle = now;
+      for (int side = 0; side < TB_SIDES; side++) begin
+        for (int channel = 0; channel < BC_CHANNELS; channel++) begin
+          if (channels[side][channel].arrivals.size() > 0 || channels[side][channel].blocked != null) begin
+            judge_channel(side, channel, now);
+          end
+        end
+      end
+    endfunction
+
+    function void judge_channel(int side, int channel, longint now);
+      gsl_tb_bcast_channel entry;
+      gsl_tb_bcast         item;
+      int                  port;
+      bit                  seen;
+      entry = channels[side][channel];
+
+      // An undecided outcome that shows nothing for long was a rejection
+      if (entry.blocked != null &&
+          now > entry.blocked.filter_cycle[entry.blocked_port] + BC_DEADLINE) begin
+        settle(side, entry.blocked, entry.blocked_port, 0);
+      end
+
+      while (entry.blocked == null && entry.arrivals.size() > 0) begin
+        item = entry.arrivals[0];
+        port = entry.ports[0];
+        if (item.filter_cycle[port] + BC_SETTLE > now) break;
+        void'(entry.arrivals.pop_front());
+        void'(entry.ports.pop_front());
+        item.verdict[port] = judge(side, item, port);
+        seen = (port == BC_LOCAL) ? item.sent > 0 : item.delivered;
+        case (item.verdict[port])
+          BC_ACCEPT: begin
+            settle(side, item, port, 1);
+            if (item.passed_over[port] && !seen) missing(item, port);
+          end
+          BC_REJECT: begin
+            if (seen) begin
+              fail($sformatf("%s should be rejected at side %0d (%s port) but was %s",
+                             item.describe(), side, port == BC_LOCAL ? "local" : "link",
+                             port == BC_LOCAL ? "sent" : "delivered"));
+            end
+            settle(side, item, port, 0);
+          end
+          default: begin
+            if (seen) settle(side, item, port, 1);
+            else if (item.passed_over[port]) settle(side, item, port, 0);
+            else begin
+              entry.blocked = item;
+              entry.blocked_port = port;
+            end
+          end
+        endcase
+      end
+    endfunction
+
+    // Every broadcast offered before a reset may be lost, though never duplicated
+    function void put_at_risk();
+      foreach (by_id[id]) begin
+        if (!by_id[id].delivered) by_id[id].at_risk = 1;
+      end
+    endfunction
+
+    // Block reset of one side clears its filter and its queues
+    function void block_reset(int side, longint now);
+      put_at_risk();
+      for (int channel = 0; channel < BC_CHANNELS; channel++) begin
+        while (channels[side][channel].arrivals.size() > 0 &&
+               channels[side][channel].arrivals[0].filter_cycle[channels[side][channel].ports[0]] < now) begin
+          gsl_tb_bcast item;
+          int          port;
+          item = channels[side][channel].arrivals[0];
+          port = channels[side][channel].ports[0];
+          item.verdict[port] = BC_EITHER;
+          settle(side, item, port, (port == BC_LOCAL) ? item.sent > 0 : item.delivered);
+          void'(channels[side][channel].arrivals.pop_front());
+          void'(channels[side][channel].ports.pop_front());
+        end
+        if (channels[side][channel].blocked != null) begin
+          settle(side, channels[side][channel].blocked, channels[side][channel].blocked_port, 0);
+        end
+        channels[side][channel].clear();
+      end
+    endfunction
+
+    // Open or close a window in which a full receive queue may drop broadcasts
+    function void allow_drops(int side, bit open, longint now);
+      if (open) begin
+        drop_from[side] = now;
+        drop_to[side] = -1;
+      end else begin
+        drop_to[side] = now;
+      end
+    endfunction
+
+    // Counts a side's counters must show, at least and at most, by port of arrival
+    function void rejected_range(int side, int port, output int least, output int most);
+      least = (port == BC_LOCAL) ? rejected_local[side] : rejected_link[side];
+      most = least + unsure[side][port];
+    endfunction
+
+    function void accepted_range(int side, int port, output int least, output int most);
+      least = (port == BC_LOCAL) ? accepted_local[side] : accepted_link[side];
+      most = least + unsure[side][port];
+    endfunction
+
+    // Judge what is left and check that every accepted broadcast arrived
+    function int finish_check(longint now);
+      int waiting;
+      step(now + BC_SETTLE + BC_DEADLINE + 1);
+      step(now + BC_SETTLE + BC_DEADLINE + 1);
+      waiting = 0;
+      foreach (by_id[id]) begin
+        gsl_tb_bcast item;
+        item = by_id[id];
+        if (!item.settled[BC_LOCAL]) waiting++;
+        else if (item.accepted[BC_LOCAL] && item.sent == 0 && !item.passed_over[BC_LOCAL]) begin
+          missing(item, BC_LOCAL);
+        end else if (item.sent > 0 && !item.settled[BC_LINK]) waiting++;
+        else if (item.sent > 0 && item.accepted[BC_LINK] && !item.delivered &&
+                 !item.passed_over[BC_LINK]) begin
+          missing(item, BC_LINK);
+        end
+      end
+      if (waiting > 0) fail($sformatf("%0d broadcasts were never judged", waiting));
+      cycle = now;
+      return errors;
+    endfunction
+
+    function string summary(int side);
+      return $sformatf("side %0d offered %0d, local accepted %0d rejected %0d, link accepted %0d rejected %0d, unsure %0d/%0d, frames %0d new %0d resent, delivered %0d, dropped %0d, lost %0d",
+                       side, offered[side], accepted_local[side], rejected_local[side],
+                       accepted_link[side], rejected_link[side], unsure[side][BC_LOCAL],
+                       unsure[side][BC_LINK], frames_first[side],
+                       frames_resent[side], delivered[side], dropped[side], lost[side]);
+    endfunction
+  endclass
+
+  // Local broadcast source for one side
+  class gsl_tb_bcast_source;
+    int                side;
+    gsl_tb_bcast_board board;
+    gsl_tb_bcast       queue[$];
+    gsl_tb_bcast       current;
+    int                flood_channel;
+    longint            taken;
+
+    function new(int side, gsl_tb_bcast_board board);
+      this.side = side;
+      this.board = board;
+      flood_channel = -1;
+      current = null;
+      taken = 0;
+    endfunction
+
+    function gsl_tb_bcast post(logic [7:0] channel, bit late, logic [2:0] kind);
+      gsl_tb_bcast item;
+      item = board.create(side, channel, late, kind);
+      queue.push_back(item);
+      return item;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0 && flood_channel < 0;
+    endfunction
+
+    // One clock edge: take the handshake, then present the next broadcast
+    function void clock(input bit ready, input longint cycle, output logic tvalid,
+                        output logic [63:0] tdata, output logic [11:0] tuser);
+      if (current != null && ready) begin
+        board.offer(current, cycle);
+        current = null;
+        taken++;
+      end
+      if (current == null && queue.size() > 0) current = queue.pop_front();
+      if (current == null && flood_channel >= 0) begin
+        current = board.create(side, 8'(flood_channel), 1'($urandom), 3'($urandom));
+      end
+      tvalid = current != null;
+      tdata = (current != null) ? current.data : {32'($urandom), 32'($urandom)};
+      tuser = (current != null) ? current.user() : 12'($urandom);
+    endfunction
+  endclass
+
+  // Broadcast sink and monitor for one side
+  class gsl_tb_bcast_sink;
+    int                side;
+    gsl_tb_bcast_board board;
+    int                ready_percent;
+    bit                ready;
+
+    function new(int side, gsl_tb_bcast_board board);
+      this.side = side;
+      this.board = board;
+      ready_percent = 100;
+      ready = 0;
+    endfunction
+
+    function void clock(input logic tvalid, input logic [63:0] tdata, input logic [11:0] tuser,
+                        output logic tready);
+      if (tvalid && ready) board.deliver(side, tdata, tuser);
+      ready = tb_chance(ready_percent);
+      tready = ready;
+    endfunction
+  endclass
+
+  // Schedule slot as one side's block counts it from its tick input
+  class gsl_tb_schedule;
+    logic [7:0] entries[256];
+    int         slot;
+    longint     slot_from[$];
+    int         slot_value[$];
+    longint     slots_from[$];
+    int         slots_value[$];
+    int         ticks;
+
+    function new();
+      reset(0);
+    endfunction
+
+    function void reset(longint cycle);
+      foreach (entries[entry]) entries[entry] = 8'hFF;
+      slot = 0;
+      ticks = 0;
+      slot_from = '{cycle};
+      slot_value = '{0};
+      slots_from = '{cycle};
+      slots_value = '{256};
+    endfunction
+
+    // A sched_slots write seen by the units from the cycle after its access phase
+    function void set_slots(int value, longint access_cycle);
+      slots_from.push_back(access_cycle + 1);
+      slots_value.push_back((value == 0 || value > 256) ? 256 : value);
+    endfunction
+
+    function int slots_at(longint cycle);
+      for (int index = slots_from.size() - 1; index > 0; index--) begin
+        if (slots_from[index] <= cycle) return slots_value[index];
+      end
+      return slots_value[0];
+    endfunction
+
+    // A tick sampled at one edge moves the slot from the next cycle on
+    function void tick(longint cycle);
+      slot = (slot + 1 >= slots_at(cycle)) ? 0 : slot + 1;
+      slot_from.push_back(cycle + 1);
+      slot_value.push_back(slot);
+      ticks++;
+    endfunction
+
+    function int slot_at(longint cycle);
+      for (int index = slot_from.size() - 1; index > 0; index--) begin
+        if (slot_from[index] <= cycle) return slot_value[index];
+      end
+      return slot_value[0];
+    endfunction
+
+    function bit allowed(int vc, longint cycle);
+      return entries[slot_at(cycle)][vc];
+    endfunction
+  endclass
+
+  // Data words of first transmissions per VC, and the order of their frames
+  class gsl_tb_share;
+    bit     counting;
+    longint words[TB_VCS];
+    longint frames[TB_VCS];
+    longint total;
+    int     order[$];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (words[vc]) begin
+        words[vc] = 0;
+        frames[vc] = 0;
+      end
+      total = 0;
+      order.delete();
+    endfunction
+
+    function void frame(tb_frame_t record);
+      if (!counting || record.broadcast || !record.first) return;
+      words[record.vc] += record.words;
+      frames[record.vc]++;
+      total += record.words;
+      order.push_back(record.vc);
     endfunction
   endclass
 

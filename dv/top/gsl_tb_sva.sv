@@ -18,6 +18,9 @@ module gsl_tb_sva (
   input logic [7:0]            o_vc_rx_tuser,
   input logic                  o_bc_tx_tready,
   input logic                  o_bc_rx_tvalid,
+  input logic                  i_bc_rx_tready,
+  input logic [63:0]           o_bc_rx_tdata,
+  input logic [11:0]           o_bc_rx_tuser,
   input logic                  i_apb_psel,
   input logic                  i_apb_penable,
   input logic                  o_apb_pready,
@@ -52,6 +55,13 @@ module gsl_tb_sva (
     assert property (@(posedge i_clk) armed && was_reset && i_rst_n |=> o_vc_tx_tready == '1)
     else $error("TREADY %b in the first cycle after reset", o_vc_tx_tready);
 
+  // The broadcast port opens and the broadcast receive port stays quiet in that cycle
+  a_bc_open_after_reset :
+    assert property (@(posedge i_clk) armed && was_reset && i_rst_n |=>
+                     o_bc_tx_tready && !o_bc_rx_tvalid)
+    else $error("broadcast TREADY %0b, TVALID %0b in the first cycle after reset", o_bc_tx_tready,
+                o_bc_rx_tvalid);
+
   // Transmit lanes send zero while asleep, waking or in reset
   for (genvar lane = 0; lane < 5; lane++) begin : g_lane
     a_tx_zero_asleep :
@@ -70,6 +80,13 @@ module gsl_tb_sva (
                        $stable(o_vc_rx_tuser[vc]))
       else $error("VC %0d receive beat changed before it was taken", vc);
   end
+
+  // Received broadcasts hold until taken
+  a_bc_rx_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_bc_rx_tvalid && !i_bc_rx_tready |=>
+                     o_bc_rx_tvalid && $stable(o_bc_rx_tdata) && $stable(o_bc_rx_tuser))
+    else $error("broadcast receive transfer changed before it was taken");
 
   // APB ready outside reset only, zero wait states
   a_apb_ready :
