@@ -86,6 +86,7 @@ module gsl_framer
   gsl_word_t                 crc_data;
   logic [15:0]               crc_out;
   gsl_word_t                 end_word;
+  logic                      frame_turn;
 
   // Pick the next word, control words first
   always_comb begin
@@ -260,9 +261,14 @@ module gsl_framer
     end
   end
 
+  // Bring the item valid into the ready at its last gate. The valid arrives late from the
+  // retry transmitter, and the ready fans out into its cancel and FIFO updates.
+  assign frame_turn = i_link_up && (resend_due_r || !(i_retry_req || i_nack_req ||
+                                                      i_ack_req || i_fct_req || i_init_req));
+
   assign o_word        = word_r;
   assign o_busy        = i_pull && busy_r;
-  assign o_frame_ready = i_pull && (select == SEL_FRAME);
+  assign o_frame_ready = i_pull && frame_turn && i_frame_valid;
   assign o_retry_sent  = i_pull && (select == SEL_RETRY);
   assign o_nack_sent   = i_pull && (select == SEL_NACK);
   assign o_ack_sent    = i_pull && (select == SEL_ACK);
@@ -274,6 +280,10 @@ module gsl_framer
   a_ready_needs_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_ready |-> i_frame_valid && i_link_up)
     else $error("frame item taken without valid");
+
+  a_ready_matches_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_ready == (i_pull && (select == SEL_FRAME)))
+    else $error("frame ready disagrees with the word select");
 
   a_one_word_per_pull : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({o_frame_ready, o_retry_sent, o_nack_sent, o_ack_sent, o_fct_sent, o_init_sent}))

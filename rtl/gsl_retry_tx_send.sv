@@ -141,10 +141,10 @@ module gsl_retry_tx_send
   logic [DEPTH-1:0]                       fifo_first_nxt;
   gsl_word_t [DEPTH-1:0]                  fifo_word_r;
   gsl_word_t [DEPTH-1:0]                  fifo_word_nxt;
-  logic [DEPTH-1:0]                       fifo_holdable_r;
-  logic [DEPTH-1:0]                       fifo_holdable_nxt;
-  logic [DEPTH-1:0][VC_W-1:0]             fifo_vc_r;
-  logic [DEPTH-1:0][VC_W-1:0]             fifo_vc_nxt;
+  logic [DEPTH-1:0][NUM_VC-1:0]           fifo_hold_vcs_r;
+  logic [DEPTH-1:0][NUM_VC-1:0]           fifo_hold_vcs_nxt;
+  logic [NUM_VC-1:0]                      decode_hold_vcs;
+  logic [NUM_VC-1:0]                      load_hold_vcs;
   logic                                   head_valid;
   logic                                   pop;
   logic                                   push;
@@ -331,9 +331,15 @@ module gsl_retry_tx_send
     end
   end
 
+  // Keep each entry's VC as a one-hot hold mask, zero for an item that is never held.
+  // A select by VC number at the head sat in front of the framer's ready and made the
+  // FIFO and cancel updates miss the clock at the slow corner.
+  assign decode_hold_vcs = decode_holdable_r ? (NUM_VC'(1) << decode_vc_r) : '0;
+  assign load_hold_vcs   = i_load_holdable ? (NUM_VC'(1) << i_load_vc) : '0;
+
   // Present the FIFO head only
   assign head_valid    = count_r != '0;
-  assign o_frame_valid = head_valid && !(fifo_holdable_r[0] && i_vc_hold[fifo_vc_r[0]]);
+  assign o_frame_valid = head_valid && !(|(fifo_hold_vcs_r[0] & i_vc_hold));
   assign pop           = o_frame_valid && i_frame_ready;
   assign push          = decode_valid_r && !cancel_decode;
 
@@ -355,16 +361,14 @@ module gsl_retry_tx_send
     fifo_seq_nxt      = fifo_seq_r;
     fifo_first_nxt    = fifo_first_r;
     fifo_word_nxt     = fifo_word_r;
-    fifo_holdable_nxt = fifo_holdable_r;
-    fifo_vc_nxt       = fifo_vc_r;
+    fifo_hold_vcs_nxt = fifo_hold_vcs_r;
     count_nxt         = count_r;
     if (i_flush) begin
       fifo_kind_nxt[0]     = FI_START;
       fifo_seq_nxt[0]      = i_flush_seq;
       fifo_first_nxt[0]    = i_load_first;
       fifo_word_nxt[0]     = i_load_word;
-      fifo_holdable_nxt[0] = i_load_holdable;
-      fifo_vc_nxt[0]       = i_load_vc;
+      fifo_hold_vcs_nxt[0] = load_hold_vcs;
       count_nxt            = COUNT_W'(i_load_start);
     end else begin
       if (pop) begin
@@ -373,8 +377,7 @@ module gsl_retry_tx_send
           fifo_seq_nxt[entry]      = fifo_seq_r[entry+1];
           fifo_first_nxt[entry]    = fifo_first_r[entry+1];
           fifo_word_nxt[entry]     = fifo_word_r[entry+1];
-          fifo_holdable_nxt[entry] = fifo_holdable_r[entry+1];
-          fifo_vc_nxt[entry]       = fifo_vc_r[entry+1];
+          fifo_hold_vcs_nxt[entry] = fifo_hold_vcs_r[entry+1];
         end
       end
       if (push) begin
@@ -384,8 +387,7 @@ module gsl_retry_tx_send
             fifo_seq_nxt[entry]      = decode_seq_r;
             fifo_first_nxt[entry]    = decode_first_r;
             fifo_word_nxt[entry]     = decode_item_word;
-            fifo_holdable_nxt[entry] = decode_holdable_r;
-            fifo_vc_nxt[entry]       = decode_vc_r;
+            fifo_hold_vcs_nxt[entry] = decode_hold_vcs;
           end
         end
       end
@@ -448,8 +450,7 @@ module gsl_retry_tx_send
     fifo_seq_r        <= fifo_seq_nxt;
     fifo_first_r      <= fifo_first_nxt;
     fifo_word_r       <= fifo_word_nxt;
-    fifo_holdable_r   <= fifo_holdable_nxt;
-    fifo_vc_r         <= fifo_vc_nxt;
+    fifo_hold_vcs_r   <= fifo_hold_vcs_nxt;
   end
 
   assign o_frame_kind = fifo_kind_r[0];
@@ -470,6 +471,9 @@ module gsl_retry_tx_send
 
   a_push_has_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push && !i_flush |-> count_after_pop < COUNT_W'(DEPTH));
+
+  a_hold_mask_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid |-> $onehot0(fifo_hold_vcs_r[0]));
 
   a_decoder_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decode_valid_r && (decode_kind_r == FI_DATA) |-> decoder_valid);
