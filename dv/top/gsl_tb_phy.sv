@@ -27,39 +27,83 @@ package gsl_tb_phy_pkg;
     AIM_DATA
   } aim_e;
 
+  // Ways a lane direction can break. FAIL_LOSS drops signal detect and valid, as a cut
+  // fibre does. FAIL_LOSS_VALID drops signal detect but keeps valid high with code errors,
+  // and FAIL_NOISE keeps both high with a code error on every symbol.
+  typedef enum int {
+    FAIL_NONE,
+    FAIL_LOSS,
+    FAIL_LOSS_VALID,
+    FAIL_NOISE
+  } fail_e;
+
+  // SKIP word as the PHY recognizes it, byte 0 first
+  localparam logic [35:0] SKIP_WORD = 36'h1_7200B0BC;
+
+  // Elastic buffer in symbols, two words
+  localparam int ELASTIC_SYMBOLS = 8;
+
   typedef struct packed {
     logic       valid;
     logic       k;
     logic [7:0] value;
     logic       error;
+    logic       broken;
+    logic       dark;
+    logic       skip_start;
   } symbol_t;
 
   // One lane in one direction
   class gsl_tb_phy_lane;
-    int      latency;
-    int      skew;
-    int      wake_delay;
-    int      sleep_delay;
-    bit      failed;
-    int      code_error_ppm;
-    int      flip_ppm;
+    int               latency;
+    int               skew;
+    int               wake_delay;
+    int               sleep_delay;
+    bit               failed;
+    fail_e            fail_mode;
+    int               code_error_ppm;
+    int               flip_ppm;
 
-    symbol_t pipe[PIPE_SIZE];
-    int      head;
-    bit      tx_asleep;
-    int      tx_timer;
-    bit      rx_asleep;
-    int      rx_timer;
+    // Wake delay range, used instead of wake_delay when wake_high is set
+    int               wake_low;
+    int               wake_high;
+    bit               wake_match;
+    int               tx_wake_now;
+    int               rx_wake_now;
+
+    // Clock offset and the elastic buffer
+    int               offset_ppm;
+    int               drift;
+    int               slips_due;
+    int               elastic;
+    int               delay_low;
+    int               delay_high;
+    bit               drop_allowed;
+    bit               repeat_allowed;
+    int               last_slip;
+
+    symbol_t          pipe              [PIPE_SIZE];
+    int               head;
+    bit               tx_asleep;
+    int               tx_timer;
+    bit               rx_asleep;
+    int               rx_timer;
     gsl_tb_lane_words entry;
 
     // Word that entered the pipe this cycle
-    bit       entered;
-    tb_word_t entered_word;
+    bit               entered;
+    tb_word_t         entered_word;
 
     // Counts
-    int      symbols_corrupted;
-    int      words_damaged;
-    longint  asleep_cycles;
+    int               symbols_corrupted;
+    int               words_damaged;
+    longint           asleep_cycles;
+    int               skips_seen;
+    int               skips_dropped;
+    int               skips_repeated;
+    int               slips_deferred;
+    int               elastic_overflows;
+    int               failures;
 
     function new();
       latency = 8;
@@ -67,6 +111,21 @@ package gsl_tb_phy_pkg;
       wake_delay = 100;
       sleep_delay = 2;
       failed = 0;
+      fail_mode = FAIL_NONE;
+      wake_low = 0;
+      wake_high = 0;
+      wake_match = 1;
+      tx_wake_now = wake_delay;
+      rx_wake_now = wake_delay;
+      offset_ppm = 0;
+      drift = 0;
+      slips_due = 0;
+      elastic = 0;
+      delay_low = 4;
+      delay_high = PIPE_SIZE - 8;
+      drop_allowed = 1;
+      repeat_allowed = 1;
+      last_slip = -1;
       code_error_ppm = 0;
       flip_ppm = 0;
       head = 0;
@@ -81,23 +140,115 @@ package gsl_tb_phy_pkg;
     // Step the transmit standby handshake and put one symbol into the channel
     function void enter(input logic tx_k, input logic [7:0] tx_value, input logic tx_request,
                         input longint cycle);
-      symbol_t    symbol;
-      bit         error;
-      longint     first;
-      tx_timer = handshake(tx_request, tx_asleep, tx_timer);
+      symbol_t symbol;
+      bit      error;
+      longint  first;
+      if (tx_asleep && !tx_request && tx_timer == 0) tx_wake_now = draw_wake();
+      tx_timer = step_standby(tx_request, tx_asleep, tx_timer, tx_wake_now);
 
-      symbol.valid = !tx_asleep && !failed;
+      // A broken lane loses what enters it, the tail already on the wire still arrives
+      if (failed && fail_mode == FAIL_NONE) fail_mode = FAIL_LOSS;
+      symbol = '0;
+      symbol.valid = !tx_asleep && !(failed && fail_mode == FAIL_LOSS);
+      symbol.broken = symbol.valid && failed;
+      symbol.dark = symbol.broken && fail_mode == FAIL_LOSS_VALID;
       symbol.k = tx_k;
       symbol.value = tx_value;
-      symbol.error = 1'b0;
       head = (head + 1) % PIPE_SIZE;
       pipe[head] = symbol;
 
       entered = 0;
-      if (!symbol.valid) begin
+      if (!symbol.valid || symbol.broken) begin
         entry.reset();
       end else begin
         entered = entry.push(tx_k, tx_value, 1'b0, cycle, entered_word, error, first);
+      end
+
+      // Mark whole SKIP words for the elastic buffer
+      if (entered && entered_word == SKIP_WORD) begin
+        pipe[(head-3+PIPE_SIZE)%PIPE_SIZE].skip_start = 1'b1;
+        skips_seen++;
+      end
+    endfunction
+
+    // Break and mend this direction of the lane
+    function void fail(fail_e mode = FAIL_LOSS);
+      failed = 1;
+      fail_mode = (mode == FAIL_NONE) ? FAIL_LOSS : mode;
+      failures++;
+    endfunction
+
+    // Break the lane some symbols back, which must still be on the wire
+    function void fail_back(int symbols, fail_e mode = FAIL_LOSS);
+      int index;
+      fail(mode);
+      if (symbols > delay() - 1) symbols = delay() - 1;
+      for (int back = 0; back < symbols; back++) begin
+        index = (head - back + PIPE_SIZE) % PIPE_SIZE;
+        if (!pipe[index].valid) continue;
+        if (fail_mode == FAIL_LOSS) begin
+          pipe[index].valid = 1'b0;
+        end else begin
+          pipe[index].broken = 1'b1;
+          pipe[index].dark   = fail_mode == FAIL_LOSS_VALID;
+        end
+        pipe[index].skip_start = 1'b0;
+      end
+      entry.reset();
+    endfunction
+
+    function void recover();
+      failed = 0;
+      fail_mode = FAIL_NONE;
+    endfunction
+
+    function bit broken();
+      return failed;
+    endfunction
+
+    // Wake delay drawn from the range for each wake
+    function void set_wake_range(int low, int high);
+      wake_low  = low;
+      wake_high = high;
+    endfunction
+
+    function int draw_wake();
+      if (wake_high <= 0 || wake_high < wake_low) return wake_delay;
+      return wake_low + int'($urandom % (wake_high - wake_low + 1));
+    endfunction
+
+    // Offset of the far end's clock in ppm, with the slip phase drawn at random
+    function void set_offset(int ppm);
+      offset_ppm = ppm;
+      drift = int'($urandom % (4 * 1000000));
+      slips_due = 0;
+    endfunction
+
+    // Channel delay in cycles as it stands
+    function int delay();
+      int cycles;
+      cycles = latency + skew + elastic;
+      if (cycles < 4) cycles = 4;
+      return cycles;
+    endfunction
+
+    // Gather the clock difference into whole SKIP words to drop or repeat
+    function void step_offset(bit running);
+      int step;
+      if (!running) begin
+        slips_due = 0;
+        return;
+      end
+      if (offset_ppm == 0) return;
+      step = (offset_ppm > 0) ? offset_ppm : -offset_ppm;
+      drift += step;
+      if (drift >= 4 * 1000000) begin
+        drift -= 4 * 1000000;
+        slips_due += (offset_ppm > 0) ? 1 : -1;
+        if (slips_due > ELASTIC_SYMBOLS / 4 || slips_due < -ELASTIC_SYMBOLS / 4) begin
+          elastic_overflows++;
+          slips_due = (slips_due > 0) ? ELASTIC_SYMBOLS / 4 : -ELASTIC_SYMBOLS / 4;
+        end
       end
     endfunction
 
@@ -144,12 +295,53 @@ package gsl_tb_phy_pkg;
                         output logic rx_error, output logic rx_valid, output logic tx_ack,
                         output logic rx_ack, output logic signal_detect);
       symbol_t symbol;
-      int      delay;
-      rx_timer = handshake(rx_request, rx_asleep, rx_timer);
+      int      cycles;
+      int      index;
+      int      previous;
+      if (rx_asleep && !rx_request && rx_timer == 0) begin
+        rx_wake_now = (wake_match && wake_high > 0) ? tx_wake_now : draw_wake();
+      end
+      rx_timer = step_standby(rx_request, rx_asleep, rx_timer, rx_wake_now);
       if (rx_asleep) asleep_cycles++;
-      delay = latency + skew;
-      if (delay < 4) delay = 4;
-      symbol = pipe[(head - delay + PIPE_SIZE) % PIPE_SIZE];
+
+      // The elastic buffer starts again centred when the receiver wakes
+      if (rx_asleep) elastic = 0;
+      step_offset(!rx_asleep);
+      cycles = delay();
+      index = (head - cycles + PIPE_SIZE) % PIPE_SIZE;
+      previous = (index - 4 + PIPE_SIZE) % PIPE_SIZE;
+
+      // Drop a whole SKIP word, so the lane runs one word earlier
+      if (slips_due > 0 && pipe[index].skip_start && index != last_slip) begin
+        if (drop_allowed && cycles - 4 >= delay_low) begin
+          last_slip = index;
+          elastic -= 4;
+          slips_due--;
+          skips_dropped++;
+          index = (index + 4) % PIPE_SIZE;
+        end else begin
+          slips_deferred++;
+        end
+      end else if (slips_due < 0 && pipe[previous].skip_start && previous != last_slip) begin
+        // Send the SKIP word just delivered once more, so the lane runs one word later
+        if (repeat_allowed && cycles + 4 <= delay_high) begin
+          last_slip = previous;
+          elastic += 4;
+          slips_due++;
+          skips_repeated++;
+          index = previous;
+        end else begin
+          slips_deferred++;
+        end
+      end
+      symbol = pipe[index];
+
+      // Symbols sent into a broken lane
+      if (symbol.broken) begin
+        symbol.error = 1'b1;
+        symbol.k = 1'($urandom);
+        symbol.value = 8'($urandom);
+      end
 
       // Random symbol damage
       if (symbol.valid && code_error_ppm > 0 && int'($urandom % 1000000) < code_error_ppm) begin
@@ -167,22 +359,27 @@ package gsl_tb_phy_pkg;
       rx_error = rx_valid ? symbol.error : 1'b0;
       tx_ack = tx_asleep;
       rx_ack = rx_asleep;
-      signal_detect = symbol.valid;
+      signal_detect = symbol.valid && !symbol.dark;
     endfunction
 
     // Standby request high sleeps after a short delay, low wakes after the wake delay
     function int handshake(input logic request, inout bit asleep, input int timer);
+      return step_standby(request, asleep, timer, wake_delay);
+    endfunction
+
+    function int step_standby(input logic request, inout bit asleep, input int timer,
+                              input int wake_cycles);
       if (request && !asleep) begin
         timer++;
         if (timer >= sleep_delay) begin
           asleep = 1;
-          timer = 0;
+          timer  = 0;
         end
       end else if (!request && asleep) begin
         timer++;
-        if (timer >= wake_delay) begin
+        if (timer >= wake_cycles) begin
           asleep = 0;
-          timer = 0;
+          timer  = 0;
         end
       end else begin
         timer = 0;
@@ -194,21 +391,24 @@ package gsl_tb_phy_pkg;
   // Five lanes in one direction with a shared word aim
   class gsl_tb_phy_dir;
     string          name;
-    gsl_tb_phy_lane lanes[TB_LANES];
+    gsl_tb_phy_lane lanes       [TB_LANES];
 
-    bit      armed;
-    aim_e    aim;
-    int      aim_count;
-    damage_e aim_damage;
-    bit      after_retry;
-    longint  hit_cycle;
-    tb_word_t hit_word;
-    int      hits;
+    bit             armed;
+    aim_e           aim;
+    int             aim_count;
+    damage_e        aim_damage;
+    bit             after_retry;
+    longint         hit_cycle;
+    tb_word_t       hit_word;
+    int             hits;
 
     // FCT aim filter and the count added by DAMAGE_FCT_RAISE
-    int      aim_vc;
-    int      fct_raise;
-    tb_word_t forged_word;
+    int             aim_vc;
+    int             fct_raise;
+    tb_word_t       forged_word;
+
+    // Largest spread of channel delay between running lanes that a slip may leave
+    int             skew_limit;
 
     function new(string name);
       this.name = name;
@@ -217,6 +417,84 @@ package gsl_tb_phy_pkg;
       hits = 0;
       aim_vc = -1;
       fct_raise = 1;
+      skew_limit = 32;
+    endfunction
+
+    // Break and mend one lane in this direction
+    function void fail_lane(int lane, fail_e mode = FAIL_LOSS);
+      lanes[lane].fail(mode);
+      $display("%s: lane %0d fails (%s)", name, lane, lanes[lane].fail_mode.name());
+    endfunction
+
+    function void fail_lane_back(int lane, int symbols, fail_e mode = FAIL_LOSS);
+      lanes[lane].fail_back(symbols, mode);
+      $display("%s: lane %0d fails %0d symbols back (%s)", name, lane, symbols,
+               lanes[lane].fail_mode.name());
+    endfunction
+
+    function void recover_lane(int lane);
+      lanes[lane].recover();
+      $display("%s: lane %0d works again", name, lane);
+    endfunction
+
+    function logic [4:0] broken_lanes();
+      logic [4:0] bits;
+      foreach (lanes[i]) bits[i] = lanes[i].broken();
+      return bits;
+    endfunction
+
+    // Wake delays drawn per lane and per wake from a range
+    function void set_wake_range(int low, int high);
+      foreach (lanes[i]) lanes[i].set_wake_range(low, high);
+    endfunction
+
+    // Same clock offset on every lane, each with its own slip phase
+    function void set_offset(int ppm);
+      foreach (lanes[i]) lanes[i].set_offset(ppm);
+    endfunction
+
+    // Let a lane slip only while the spread of running lanes stays within the limit
+    function void limit_slips();
+      int lowest;
+      int highest;
+      bit any;
+      any = 0;
+      lowest = 0;
+      highest = 0;
+      foreach (lanes[i]) begin
+        if (lanes[i].tx_asleep || lanes[i].rx_asleep || lanes[i].failed) continue;
+        if (!any || lanes[i].delay() < lowest) lowest = lanes[i].delay();
+        if (!any || lanes[i].delay() > highest) highest = lanes[i].delay();
+        any = 1;
+      end
+      foreach (lanes[i]) begin
+        lanes[i].drop_allowed   = lanes[i].delay() - 4 >= highest - skew_limit;
+        lanes[i].repeat_allowed = lanes[i].delay() + 4 <= lowest + skew_limit;
+      end
+    endfunction
+
+    function string slips();
+      string text = "";
+      foreach (lanes[i]) begin
+        text = {
+          text,
+          $sformatf(
+              "lane %0d: %0d SKIP, %0d dropped, %0d repeated, delay %0d; ",
+              i,
+              lanes[i].skips_seen,
+              lanes[i].skips_dropped,
+              lanes[i].skips_repeated,
+              lanes[i].delay()
+          )
+        };
+      end
+      return text;
+    endfunction
+
+    function int overflows();
+      int count = 0;
+      foreach (lanes[i]) count += lanes[i].elastic_overflows;
+      return count;
     endfunction
 
     // Aim at the count-th word of a kind from now, over all lanes
@@ -246,12 +524,11 @@ package gsl_tb_phy_pkg;
     endfunction
 
     // Move every lane by one cycle
-    function void clock(input logic [4:0][7:0] tx_value, input logic [4:0] tx_k,
-                        input logic [4:0] tx_request, input logic [4:0] rx_request,
-                        input longint cycle, output logic [4:0][7:0] rx_value,
-                        output logic [4:0] rx_k, output logic [4:0] rx_error,
-                        output logic [4:0] rx_valid, output logic [4:0] tx_ack,
-                        output logic [4:0] rx_ack, output logic [4:0] signal_detect);
+    function void clock(
+        input logic [4:0][7:0] tx_value, input logic [4:0] tx_k, input logic [4:0] tx_request,
+        input logic [4:0] rx_request, input longint cycle, output logic [4:0][7:0] rx_value,
+        output logic [4:0] rx_k, output logic [4:0] rx_error, output logic [4:0] rx_valid,
+        output logic [4:0] tx_ack, output logic [4:0] rx_ack, output logic [4:0] signal_detect);
       for (int lane = 0; lane < TB_LANES; lane++) begin
         lanes[lane].enter(tx_k[lane], tx_value[lane], tx_request[lane], cycle);
       end
@@ -269,20 +546,23 @@ package gsl_tb_phy_pkg;
             armed = 0;
             hits++;
             hit_cycle = cycle;
-            hit_word = lanes[lane].entered_word;
+            hit_word  = lanes[lane].entered_word;
             $display("[%0d] %s: damaged %s word %09h on lane %0d", cycle, name, aim.name(),
                      hit_word, lane);
           end else begin
             aim_count--;
           end
         end
-        case (tb_classify(lanes[lane].entered_word))
+        case (tb_classify(
+            lanes[lane].entered_word
+        ))
           WK_RETRY: after_retry = 1;
-          WK_SDF: after_retry = 0;
-          default: ;
+          WK_SDF:   after_retry = 0;
+          default:  ;
         endcase
       end
 
+      limit_slips();
       for (int lane = 0; lane < TB_LANES; lane++) begin
         lanes[lane].leave(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
                           rx_valid[lane], tx_ack[lane], rx_ack[lane], signal_detect[lane]);

@@ -816,22 +816,94 @@
     finish();
   endtask
 
-  task automatic run_test(string name);
+  // Start the test named on the command line, one initial block per test.
+  // The wait holds no string literal, because Verilator copies a waited
+  // expression's text unescaped into the generated C++.
+  // Each test gets its own process, so Verilator emits one function per test
+  // instead of one coroutine that g++ needs many minutes to compile.
+  `define GSL_TB_TEST(NAME) \
+    initial begin \
+      wait (armed_test.len() > 0); \
+      if (armed_test == `"NAME`") test_``NAME(); \
+    end
+
+  `GSL_TB_TEST(one_lane)
+  `GSL_TB_TEST(four_lanes)
+  `GSL_TB_TEST(goodput)
+  `GSL_TB_TEST(nack_latency)
+  `GSL_TB_TEST(lost_nack)
+  `GSL_TB_TEST(bad_edf)
+  `GSL_TB_TEST(bad_retry)
+  `GSL_TB_TEST(idle_after_retry)
+  `GSL_TB_TEST(first_resent_error)
+  `GSL_TB_TEST(seq_wrap)
+  `GSL_TB_TEST(resets)
+  `GSL_TB_TEST(random_errors)
+  `GSL_TB_TEST(single_vc)
+  `GSL_TB_TEST(credit_upset)
+  `GSL_TB_TEST(lane_fail_oneway)
+  `GSL_TB_TEST(lane_fail_twoway)
+  `GSL_TB_TEST(lane_recover)
+  `GSL_TB_TEST(spare_promotion)
+  `GSL_TB_TEST(spare_fail_promotion)
+  `GSL_TB_TEST(degraded_three)
+  `GSL_TB_TEST(standby_quarter)
+  `GSL_TB_TEST(wake_latency)
+  `GSL_TB_TEST(load_steps)
+  `GSL_TB_TEST(last_lane_break)
+  `GSL_TB_TEST(join_guard)
+  `GSL_TB_TEST(clock_offset)
+  `GSL_TB_TEST(bcast_accept)
+  `GSL_TB_TEST(bcast_age_wrap)
+  `GSL_TB_TEST(bcast_babble_slot)
+  `GSL_TB_TEST(bcast_retry)
+  `GSL_TB_TEST(bcast_seq_wrap)
+  `GSL_TB_TEST(bcast_overflow)
+  `GSL_TB_TEST(bcast_resets)
+  `GSL_TB_TEST(vc_share)
+  `GSL_TB_TEST(vc_priority)
+  `GSL_TB_TEST(sched_tick)
+  `undef GSL_TB_TEST
+
+  // Name every test, so an unknown name fails at once
+  function automatic bit known_test(string name);
     case (name)
-      "one_lane":           test_one_lane();
-      "four_lanes":         test_four_lanes();
-      "goodput":            test_goodput();
-      "nack_latency":       test_nack_latency();
-      "lost_nack":          test_lost_nack();
-      "bad_edf":            test_bad_edf();
-      "bad_retry":          test_bad_retry();
-      "idle_after_retry":   test_idle_after_retry();
-      "first_resent_error": test_first_resent_error();
-      "seq_wrap":           test_seq_wrap();
-      "resets":             test_resets();
-      "random_errors":      test_random_errors();
-      "single_vc":          test_single_vc();
-      "credit_upset":       test_credit_upset();
-      default: $fatal(1, "FAIL %s: unknown test", name);
+      "one_lane",
+      "four_lanes",
+      "goodput",
+      "nack_latency",
+      "lost_nack",
+      "bad_edf",
+      "bad_retry",
+      "idle_after_retry",
+      "first_resent_error",
+      "seq_wrap",
+      "resets",
+      "random_errors",
+      "single_vc",
+      "credit_upset",
+      "lane_fail_oneway",
+      "lane_fail_twoway",
+      "lane_recover",
+      "spare_promotion",
+      "spare_fail_promotion",
+      "degraded_three",
+      "standby_quarter",
+      "wake_latency",
+      "load_steps",
+      "last_lane_break",
+      "join_guard",
+      "clock_offset",
+      "bcast_accept",
+      "bcast_age_wrap",
+      "bcast_babble_slot",
+      "bcast_retry",
+      "bcast_seq_wrap",
+      "bcast_overflow",
+      "bcast_resets",
+      "vc_share",
+      "vc_priority",
+      "sched_tick": return 1'b1;
+      default: return 1'b0;
     endcase
-  endtask
+  endfunction

@@ -1,6 +1,9 @@
 // Back-to-back link testbench
 
-module tb_b2b;
+module tb_b2b #(
+  parameter int BC_TIME_UNIT = 256,
+  parameter int BC_STAMP_W = 18
+);
   import gsl_tb_pkg::*;
   import gsl_tb_phy_pkg::*;
 
@@ -14,6 +17,8 @@ module tb_b2b;
   longint     cycle;
   longint     watchdog_limit;
   string      test_name;
+  // A string starts empty, unlike a bit under random initial state
+  string      armed_test;
 
   initial begin
     clk = 1'b0;
@@ -50,6 +55,10 @@ module tb_b2b;
   logic             bc_rx_tvalid[2];
   logic [63:0]      bc_rx_tdata[2];
   logic [11:0]      bc_rx_tuser[2];
+  logic             bc_tx_tvalid[2];
+  logic [63:0]      bc_tx_tdata[2];
+  logic [11:0]      bc_tx_tuser[2];
+  logic             bc_rx_tready[2];
 
   logic [1:0]       tick;
   logic             apb_psel[2];
@@ -64,7 +73,10 @@ module tb_b2b;
 
   // Two tops back to back
   for (genvar side = 0; side < 2; side++) begin : g_side
-    gsl_top u_top (
+    gsl_top #(
+      .BC_TIME_UNIT (BC_TIME_UNIT),
+      .BC_STAMP_W   (BC_STAMP_W)
+    ) u_top (
       .i_clk                (clk),
       .i_rst_n              (rst_n[side]),
       .o_phy_tx_symbol      (phy_tx_symbol[side]),
@@ -90,12 +102,12 @@ module tb_b2b;
       .o_vc_rx_tkeep        (vc_rx_tkeep[side]),
       .o_vc_rx_tlast        (vc_rx_tlast[side]),
       .o_vc_rx_tuser        (vc_rx_tuser[side]),
-      .i_bc_tx_tvalid       (1'b0),
+      .i_bc_tx_tvalid       (bc_tx_tvalid[side]),
       .o_bc_tx_tready       (bc_tx_tready[side]),
-      .i_bc_tx_tdata        (64'h0),
-      .i_bc_tx_tuser        (12'h0),
+      .i_bc_tx_tdata        (bc_tx_tdata[side]),
+      .i_bc_tx_tuser        (bc_tx_tuser[side]),
       .o_bc_rx_tvalid       (bc_rx_tvalid[side]),
-      .i_bc_rx_tready       (1'b1),
+      .i_bc_rx_tready       (bc_rx_tready[side]),
       .o_bc_rx_tdata        (bc_rx_tdata[side]),
       .o_bc_rx_tuser        (bc_rx_tuser[side]),
       .i_tick               (tick[side]),
@@ -131,6 +143,9 @@ module tb_b2b;
     .o_vc_rx_tuser        (o_vc_rx_tuser),
     .o_bc_tx_tready       (o_bc_tx_tready),
     .o_bc_rx_tvalid       (o_bc_rx_tvalid),
+    .i_bc_rx_tready       (i_bc_rx_tready),
+    .o_bc_rx_tdata        (o_bc_rx_tdata),
+    .o_bc_rx_tuser        (o_bc_rx_tuser),
     .i_apb_psel           (i_apb_psel),
     .i_apb_penable        (i_apb_penable),
     .o_apb_pready         (o_apb_pready),
@@ -147,6 +162,11 @@ module tb_b2b;
   gsl_tb_lane_words rx_tap[2][TB_LANES];
   gsl_tb_axi_source source[2][TB_VCS];
   gsl_tb_axi_sink   sink[2][TB_VCS];
+  gsl_tb_bcast_board  bc_board;
+  gsl_tb_bcast_source bc_source[2];
+  gsl_tb_bcast_sink   bc_sink[2];
+  gsl_tb_schedule     schedule[2];
+  gsl_tb_share        share[2];
 
   // Restart pending per sending side after a reset event
   bit               cut_pending[2];
@@ -162,6 +182,17 @@ module tb_b2b;
   // Tick source
   int               tick_period;
   int               tick_count;
+  bit               tick_after_reset;
+  bit               tick_reset_seen[2];
+
+  // Broadcast reset edges and schedule checks on the wire
+  bit               bc_reset_seen[2];
+  longint           bc_release_cycle[2];
+  int               bc_errors;
+  bit               schedule_check[2];
+  int               schedule_violations[2];
+  longint           schedule_frames[2];
+  longint           schedule_close[2];
 
   // Invariant pulses for the assertions
   logic [1:0]       credit_error;
@@ -184,8 +215,22 @@ module tb_b2b;
         sink[side][vc] = new(1 - side, vc, scoreboard);
       end
     end
+    bc_board = new(BC_TIME_UNIT);
+    for (int side = 0; side < 2; side++) begin
+      bc_source[side] = new(side, bc_board);
+      bc_sink[side] = new(side, bc_board);
+      schedule[side] = new();
+      share[side] = new();
+      bc_reset_seen[side] = 0;
+      tick_reset_seen[side] = 0;
+      schedule_check[side] = 0;
+      schedule_violations[side] = 0;
+      schedule_frames[side] = 0;
+      schedule_close[side] = 0;
+    end
     tick_period = 1000;
     tick_count = 0;
+    tick_after_reset = 0;
   endfunction
 
   // Step the PHYs, taps, streams and checks on every edge
@@ -261,7 +306,30 @@ module tb_b2b;
         link[other].reverse(word);
       end
     end
+    // Hand the frames on the wire to the broadcast and MAC checks
+    for (int side = 0; side < 2; side++) begin
+      while (link[side].frames.size() > 0) begin : frame_checks
+        tb_frame_t frame;
+        frame = link[side].frames.pop_front();
+        bc_board.on_wire(side, frame);
+        share[side].frame(frame);
+        if (schedule_check[side] && !frame.broadcast && frame.first) begin
+          schedule_frames[side]++;
+          if (!schedule[side].allowed(frame.vc, frame.start_cycle - TB_FRAMER_TO_TAP + 16)) begin
+            schedule_close[side]++;
+          end
+          if (!schedule[side].allowed(frame.vc, frame.start_cycle - TB_FRAMER_TO_TAP)) begin
+            schedule_violations[side]++;
+            $display("[%0d] side %0d: VC %0d frame %0d starts at the PHY in cycle %0d, after the tick that ended slot %0d",
+                     cycle, side, frame.vc, frame.seq, frame.start_cycle,
+                     schedule[side].slot_at(frame.start_cycle - TB_FRAMER_TO_TAP - 1));
+          end
+        end
+      end
+    end
+
     scoreboard_errors <= scoreboard.errors;
+    bc_errors <= bc_board.errors;
     for (int side = 0; side < 2; side++) begin
       credit_error[side] <= link[side].credit_error;
       window_error[side] <= link[side].window_error;
@@ -312,6 +380,24 @@ module tb_b2b;
       end
     end
 
+    // Drive and watch the broadcast streams, and clear a filter at its block reset
+    for (int side = 0; side < 2; side++) begin : bcast_streams
+      logic        bc_valid;
+      logic [63:0] bc_data;
+      logic [11:0] bc_user;
+      logic        bc_ready;
+      if (!rst_n[side] && bc_reset_seen[side]) bc_board.block_reset(side, cycle);
+      if (rst_n[side] && !bc_reset_seen[side]) bc_release_cycle[side] = cycle;
+      bc_reset_seen[side] = rst_n[side];
+      bc_source[side].clock(bc_tx_tready[side], cycle, bc_valid, bc_data, bc_user);
+      bc_tx_tvalid[side] <= bc_valid;
+      bc_tx_tdata[side] <= bc_data;
+      bc_tx_tuser[side] <= bc_user;
+      bc_sink[side].clock(bc_rx_tvalid[side], bc_rx_tdata[side], bc_rx_tuser[side], bc_ready);
+      bc_rx_tready[side] <= bc_ready;
+    end
+    bc_board.step(cycle);
+
     // Find the word offsets again on drained VCs
     for (int side = 0; side < 2; side++) begin
       if (cut_pending[side]) continue;
@@ -322,10 +408,20 @@ module tb_b2b;
       end
     end
 
-    // Tick both sides together
+    // Follow the slot that each block counts, ignoring ticks in reset
+    for (int side = 0; side < 2; side++) begin
+      if (!rst_n[side]) schedule[side].reset(cycle);
+      else if (tick[side]) schedule[side].tick(cycle);
+    end
+
+    // Tick both sides together, and in the first cycle after a reset when a test asks
     tick_count++;
     if (tick_period > 0 && tick_count >= tick_period) tick_count = 0;
-    tick <= (tick_period > 0 && tick_count == 0) ? 2'b11 : 2'b00;
+    for (int side = 0; side < 2; side++) begin
+      tick[side] <= (tick_period > 0 && tick_count == 0) ||
+                    (tick_after_reset && rst_n[side] && !tick_reset_seen[side]);
+      tick_reset_seen[side] = rst_n[side];
+    end
 
     // Report progress and end a hung test
     if (cycle % PROGRESS_CYCLES == 0) begin
@@ -359,6 +455,10 @@ module tb_b2b;
   a_scoreboard :
     assert property (@(posedge clk) scoreboard_errors == 0)
     else $error("scoreboard mismatch");
+
+  a_bcast_scoreboard :
+    assert property (@(posedge clk) bc_errors == 0)
+    else $error("broadcast scoreboard mismatch");
 
   // APB access, zero or more wait states
   task automatic apb_access(input int side, input bit write, input logic [11:0] address,
@@ -564,6 +664,9 @@ module tb_b2b;
   endtask
 
   `include "gsl_tb_tests.svh"
+  `include "gsl_tb_tests_lanes.svh"
+  `include "gsl_tb_tests_bcast.svh"
+  `include "gsl_tb_tests_mac.svh"
 
   // Pick the test
   initial begin
@@ -576,6 +679,7 @@ module tb_b2b;
     stale_retry = '0;
     frame_error = '0;
     scoreboard_errors = 0;
+    bc_errors = 0;
     tick = '0;
     for (int side = 0; side < 2; side++) begin
       apb_psel[side] = 1'b0;
@@ -587,7 +691,8 @@ module tb_b2b;
     if (tb_encoding_errors() != 0) $fatal(1, "FAIL: testbench encoders disagree with the examples");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_lane";
     $display("[%0d] test %s", cycle, test_name);
-    run_test(test_name);
+    if (!known_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
+    armed_test = test_name;
   end
 
 endmodule
