@@ -128,6 +128,9 @@ module gsl_vc_tx_bank
   gsl_word_t                    fill_word;
   logic                         drop_nxt;
   logic                         fill_valid;
+  logic                         fill_valid_r;
+  logic                         fill_last_r;
+  gsl_word_t                    fill_word_r;
 
 
   assign grant         = i_grant_valid && !i_restart;
@@ -322,11 +325,30 @@ module gsl_vc_tx_bank
     end
   end
 
-  // Drive the fill port straight from the decoder stage to save a cycle of the credit loop
-  assign fill_valid      = dec_r.valid && !dec_kill;
-  assign o_fill_valid    = fill_valid;
-  assign o_fill_word     = fill_word;
-  assign o_fill_last     = fill_valid && dec_r.last;
+  assign fill_valid = dec_r.valid && !dec_kill;
+
+  // Register the fill port
+  // The decoder and the retry ECC encoder do not fit in one cycle at the slow corner. A word
+  // of the cancelled frame can still sit here in the cancel cycle, and the retry transmitter
+  // drops it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      fill_valid_r <= 1'b0;
+      fill_last_r  <= 1'b0;
+    end else begin
+      fill_valid_r <= fill_valid;
+      fill_last_r  <= fill_valid && dec_r.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fill_word_r <= fill_word;
+  end
+
+  assign o_fill_valid    = fill_valid_r;
+  assign o_fill_word     = fill_word_r;
+  assign o_fill_last     = fill_last_r;
+
   // Tell the broadcast queue in the cycle word 1 is read, so a broadcast streamed right
   // behind this one finds its own payload in the next cycle
   assign o_bc_fill_taken = dec_r.valid && dec_r.bcast && dec_r.last;
@@ -349,6 +371,9 @@ module gsl_vc_tx_bank
   a_broadcast_two_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant && i_grant_bcast |-> i_grant_len == FRAME_LEN_W'(BC_FRAME_WORDS));
+
+  a_fill_last_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_last |-> o_fill_valid);
 
   a_cancel_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) cancel |-> !grant);
