@@ -45,7 +45,9 @@ given.
      - Protocol model case RETRY followed by an idle frame.
        ``top idle_after_retry``, one NACK on four lanes with up to 24 cycles of
        skew and exactly one episode, and the top-level wire check that fails on
-       any word between RETRY and a resent SDF. ``partner retry_then_idle``
+       any word between RETRY and a resent SDF. ``partner retry_then_idle``.
+       ``dv/unit/framer``, which fails on a SIF sent between a processed NACK
+       and its RETRY and requires a SIF to fall due in that time
    * - 3
      - The fill side copies granted frames into the retry buffer faster than
        the wire drains them, so up to 15 sequenced frames queue ahead of the
@@ -56,9 +58,15 @@ given.
        tick cancels a granted frame whose SDF has not gone out if the new slot
        excludes its VC. VC buffers release words at the first SDF and
        bandwidth counters count words as first sent, so a cancel only rewinds.
-     - Not covered yet, because the schedule tick and the broadcast unit are
-       not built. Grant pacing alone is covered by ``dv/unit/mac``, pacing
-       case
+     - ``dv/unit/retry_tx``, a tick in each cycle from a grant to its SDF on
+       one to four lanes and random ticks during resends, with each cancel
+       checked against a model and every frame delivered once and in order.
+       ``top sched_tick``, ticks every 1,000, 150, 97 and 40 cycles under
+       saturated traffic, which fails on a VC frame started after its slot.
+       The MAC proof of no grant on a tick and of the free-slot balance with
+       cancels, and the retry transmitter's cancel properties to a depth of
+       16 cycles. ``dv/unit/mac``, pacing case. No test measures broadcast
+       latency under saturated VC traffic on one lane
    * - 4
      - Free-slot eligibility registered several stages before the grant lets
        two back-to-back grants take the last free slot. The second overwrites
@@ -111,16 +119,25 @@ given.
        lead after the local PHY's wake acknowledge, and both sides switch at
        that row. A lane not locked by then is withdrawn and retry recovers its
        words.
-     - Not covered yet, because lane sleep and wake are not built
+     - ``top wake_latency``, 19 wakes measured at the transmit PHY ports with
+       the wake intent on a lane 32 cycles late and PHY wake times of 40 to
+       240 cycles, which fails above 64 cycles. ``dv/unit/ml``, six wakes with
+       the intent on a lane 32 cycles late and a wake given up before its
+       join. ``top join_guard`` and ``dv/unit/ml``, a woken lane that never
+       locks withdrawn after the join guard. ``partner wake`` is a known
+       failure, because the block wakes lane 1 within 63 cycles but never a
+       third lane. ``partner join_guard`` is a known failure, because the
+       block does not join a lane that is dead toward the partner
    * - 8
      - With 64-word frames a VC reserved 2% gets 31 or 32 frames in 100,000
        words, 1,984 or 2,048 words, outside 2% of its reservation.
      - Target miss
      - A maximum frame length per VC keeps one frame within 1% of the VC's
        share of the window. Goodput is still measured with 64-word frames.
-     - Not covered yet, because the bandwidth credit counters are not
-       built. The maximum frame length alone is covered by ``dv/unit/mac``,
-       maximum frame length case
+     - ``top vc_share``, three reservation sets on eight saturated VCs, one
+       of them with two VCs at 2% and 32-word frames, which fails if any
+       VC's share of 100,000 data words is more than 2% off its reservation.
+       ``dv/unit/mac``, maximum frame length case
    * - 9
      - A 64-cycle ACK timer is shorter than the 68-cycle frame period under
        saturation, so it fires once per frame and goodput falls to 93.4% with
@@ -149,7 +166,14 @@ given.
      - A receiver with no healthy lane in the partner's map wakes all its lane
        receivers without an intent. A transmitter with no usable lane wakes
        all its lanes and sends ALIGN on them.
-     - Not covered yet, because lane sleep and wake are not built
+     - ``partner last_lane``, the only awake lane broken toward the partner,
+       toward the block and both ways, with the link resumed within 60,000
+       cycles, no restart and every packet delivered once. ``dv/unit/ml``, the
+       only mapped lane stopped in each direction, after which the map moves
+       to another lane and the other lanes sleep again. ``top last_lane_break``
+       is a known failure. The link recovers and every packet arrives, but
+       some receivers stay awake afterwards while the far transmitter of their
+       lane sleeps
    * - 12
      - A credit resynchronization promises the same buffer space twice,
        because resent frames were charged to the erased counts.
@@ -175,7 +199,12 @@ given.
        512 rows, a PHY elastic buffer may drop or repeat only SKIP words, and
        the lane receiver removes them, as the specification's Clock tolerance
        section describes.
-     - Not covered yet, because clock tolerance is not built yet
+     - ``top clock_offset`` and ``partner clock_offset``, saturated traffic
+       while the PHY model drops and repeats SKIP words as at 200 ppm each
+       way, which fail on a resend or a goodput below 92%. Both ends share one
+       clock in these tests. ``dv/unit/lane``, SKIP rows removed with no error
+       counted. ``dv/unit/ml``, SKIP rows at the specification's period with
+       drops and repeats on every lane and no lock lost
    * - 15
      - After a wake, an old health report that still marks the lane unhealthy
        cannot be told from a lane that failed to lock.
@@ -183,13 +212,23 @@ given.
      - The transmitter ignores the lane's unhealthy bit for a configured grace
        time after the join, longer than the worst round trip, and withdraws
        the lane if the bit is still clear at its end.
-     - Not covered yet, because lane sleep and wake are not built
+     - ``top join_guard``, a woken lane carrying only code errors, which must
+       join and be withdrawn 128 to 144 rows later, then a woken lane kept at
+       100 cycles of channel latency. ``dv/unit/ml``, a lane that never locks
+       withdrawn no earlier than the guard and a lane kept whose health report
+       is 300 cycles late. ``partner join_guard`` is a known failure, because
+       the block does not join lane 1 when it wakes it while the lane is dead
+       toward the partner
    * - 16
      - The default wake lead is too short when the lane that carried the wake
        intent is the late one.
      - Target miss
      - The default lead is 13 rows, which includes 32 cycles of skew.
-     - Not covered yet, because lane sleep and wake are not built
+     - ``top wake_latency`` and ``dv/unit/ml``, wakes whose intent is carried
+       on a lane 32 cycles behind the waking lane, at most 64 cycles at the
+       PHY port and at most 60 cycles in the unit test. ``partner wake``, the
+       same case at the block's transmit port, is a known failure because the
+       block wakes lane 1 but no third lane
    * - 17
      - Lanes 0 and 3 of one direction are 32 cycles apart, the deskew's limit.
        In one SKIP row the PHY drops SKIP on lane 0 and repeats it on lane 3,
@@ -204,7 +243,12 @@ given.
        include the elastic buffers. Two-word buffers can move two lanes 8
        cycles against each other, so the PHYs' own skew must stay within 24
        cycles. The NACK hold-off and the wake lead keep their values.
-     - Not covered yet, because clock tolerance is not built yet
+     - ``top clock_offset``, PHY skew of 28 cycles, where a slip that would
+       take the spread at the receive ports past 32 cycles waits for a later
+       SKIP row, and no NACK episode or RETRY. ``partner clock_offset``, PHY skews up to 24
+       cycles with SKIP words slipping and no resend. ``dv/unit/ml``, PHY
+       skews up to 24 cycles with drops and repeats and no lock lost. No test
+       carries a wake intent on a late lane while SKIP words slip
    * - 18
      - A code error hits the SKIP word on lane 2 of four mapped lanes between
        two ALIGN rows. The word reaches the deskew as an error word and lane 2
@@ -220,7 +264,13 @@ given.
        deskew takes it as that lane's ALIGN word of the row just read and
        keeps the lane locked and healthy. A damaged SKIP then costs one retry,
        as any damaged word does.
-     - Not covered yet, because clock tolerance is not built yet
+     - ``partner skip_damage``, one SKIP word damaged on each data lane each
+       way, with every lane kept locked and healthy on both sides, the block's
+       ALIGN word one row late after its damaged SKIP, and at most one NACK
+       episode of the block per damaged SKIP. ``dv/unit/ml``, a damaged SKIP
+       on lane 2 of four giving one error word with the lane still locked. A
+       damaged SKIP on the only mapped lane or on a waking lane is not
+       covered yet
    * - 19
      - A SKIP row falls among the 13 lead rows of a waking lane, or right
        after its join. SKIP rows are not counted, so the join and the first
@@ -232,7 +282,10 @@ given.
      - No SKIP row is placed in front of the ALIGN row that starts a wake, and
        none is sent during a waking lane's lead rows or right after its join.
        The SKIP row goes in front of the next ALIGN row instead.
-     - Not covered yet, because clock tolerance is not built yet
+     - Not covered yet, because no test makes a SKIP row fall due during a
+       waking lane's lead rows or right after its join. ``top wake_latency``
+       measures every wake at 64 cycles or less with the block's SKIP rows
+       running
    * - 20
      - A flipped bit in byte 2 of a SKIP word gives ``1_7204B0BC``, which has
        no code error but a bad CRC-8. Error counting makes a bad CRC a lane
@@ -242,4 +295,5 @@ given.
        word depend on which text a model follows.
      - Minor
      - A bad CRC on a SKIP word is a lane error, as on the other lane words.
-     - Not covered yet, because clock tolerance is not built yet
+     - ``dv/unit/lane``, a SKIP word with a bad CRC-8 (``1_7204B0BC``) passed
+       on as a lane error word and counted as one CRC error

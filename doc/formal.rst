@@ -12,10 +12,16 @@ Each block has a harness in ``formal/`` that instantiates the unchanged RTL,
 constrains its inputs to what its neighbours can legally drive, keeps a few
 ghost registers written from the specification, and states every property as
 an immediate assertion. The RTL is read with ``read_slang -D SYNTHESIS``, so
-the RTL's own concurrent assertions are left out of the proofs. Every property
-also exists as a concurrent SVA assertion in ``formal/gsl_formal_sva.sv``,
-bound into the RTL module with ``bind``, so that you can add the file to any
-Verilator build.
+the RTL's own concurrent assertions are left out of the proofs. The main
+properties also exist as concurrent SVA assertions in
+``formal/gsl_formal_sva.sv``, bound into the RTL module with ``bind``, so that
+you can add the file to any Verilator build. The bind file's
+``a_cancel_no_fill`` stands for both cancel fill properties of the harness.
+The helper assertions (``a_open_frame``, ``a_all_promised``,
+``a_idle_rewound``, ``a_cut_alone``, ``a_fct_match``, ``a_granted_match``)
+and ``a_accept_polarity``, ``a_promises``, ``a_committed_inside``,
+``a_accept_in_promise``, ``a_newest_counted``, ``a_bcast_waiting`` and
+``a_cancel_unstarted`` are in the harnesses only.
 
 Running the proofs
 ------------------
@@ -54,7 +60,10 @@ Results
 The run times below were measured with ``make -C formal`` on a shared machine.
 The eight tasks took 148 seconds in all. With other jobs running on the same
 machine an earlier run took 4 minutes 25 seconds, the longest task (the MAC
-cover) 121 seconds.
+cover) 121 seconds. Those times predate the tick and cancel inputs of the
+MAC and retry transmitter harnesses and the MAC's broadcast and NACK inputs.
+Both tasks of each of these two blocks pass with the new inputs and
+properties, but their times have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -134,22 +143,40 @@ MAC
    * - ``a_free_range``
      - The free-slot count stays within 0 to 16
    * - ``a_free_balance``
-     - Free slots plus granted frames not yet released always equal 16
+     - Free slots, plus granted frames not yet released or cancelled, plus a
+       decided grant on its way to the port, always equal 16
    * - ``a_no_grant_at_zero``
      - No grant is decided while the free count is zero
+   * - ``a_no_grant_on_tick``
+     - No grant is made or decided in a tick cycle
    * - ``a_outstanding``
-     - At most 16 granted frames are outstanding against releases
+     - At most 16 granted frames are outstanding against releases and
+       cancels
+   * - ``a_newest_counted``
+     - The newest grant, while it can still be cancelled, is counted as
+       outstanding
    * - ``a_credit_model``, ``a_grant_credit``
      - Each VC's credit equals its latest FCT count minus the frames granted
-       since link-up (with the frames charged at a resynchronization), and
-       a grant goes only to an enabled VC whose credit was 1 to 127
+       since link-up and not cancelled (with the frames charged at a
+       resynchronization), and a VC grant goes only to an enabled VC whose
+       credit was 1 to 127
+   * - ``a_bcast_waiting``
+     - A broadcast grant is made only while a broadcast was waiting
    * - ``a_grant_paced``
      - A grant is made only while the send side is open and the link is up
    * - ``a_one_winner``
      - At most one VC wins a decision
 
-The environment releases only frames that were granted and none in a restart
-cycle. VC buffer counts, FCTs, resynchronization and restart are free.
+The cover task also reaches a cancel with all 16 slots taken
+(``c_cancel_at_full``), a broadcast grant (``c_bcast_grant``) and a decided
+grant dropped by a tick before it reaches the port (``c_squash``). The
+environment releases only granted frames that have started and none in a
+restart cycle. It cancels only the newest grant not yet started, never a
+broadcast and never in a grant, restart or resynchronization cycle. That is
+the retry transmitter's rule, and simulation checks it in ``gsl_mac`` with
+``a_cancel_newest``. VC buffer counts, FCTs, ticks, NACKs, the waiting
+broadcast, resynchronization, restart and the bandwidth and schedule settings
+are free.
 
 VC receive buffer
 ~~~~~~~~~~~~~~~~~
@@ -206,12 +233,24 @@ Retry transmitter
      - RETRY is requested only after a NACK-caused flip of P that has not yet
        been answered with RETRY, so a NACK whose polarity differs from P
        never causes a RETRY
+   * - ``a_cancel_returns_seq``
+     - A tick cancel gives back the newest sequence number and frees its
+       slot
+   * - ``a_cancel_no_fill``, ``a_cancelled_no_fill``
+     - No fill word of a cancelled frame is written into the retry buffer,
+       in the cancel cycle or later, until its sequence number is granted
+       again
+   * - ``a_cancel_unstarted``
+     - No cancel is made in a cycle in which the framer takes the SDF of a
+       first transmission
 
-The environment grants like the MAC (only while fewer than 16 frames are
-outstanding as seen through releases, only while the send side is open, 1 to
-64 words, 2 for a broadcast), restarts, resumes and resynchronizes only while
-the link is down, and reports RETRY as sent only while it is requested.
-ACK and NACK fields of all six sources are free.
+The cover task also reaches a cancel with a frame outstanding
+(``c_cancel``). The environment grants like the MAC (only while fewer than
+16 frames are outstanding as seen through releases and cancels, only while
+the send side is open, 1 to 64 words, 2 for a broadcast), never ticks in a
+grant cycle, restarts, resumes and resynchronizes only while the link is
+down, and reports RETRY as sent only while it is requested. ACK and NACK
+fields of all six sources and the next slot's mask are free.
 
 What the proofs leave out
 -------------------------
@@ -227,8 +266,12 @@ What the proofs leave out
   sequence state, not the data that comes out.
 * Triplicated registers are proved without upsets, because every copy takes
   the same value after reset.
-* The broadcast grant, the schedule tick and bandwidth counters of the MAC
-  are not covered (the tick and broadcast grant are not built yet).
+* The cancel properties of the retry transmitter hold to the same depth of
+  16 cycles only.
+* The MAC's bandwidth counters and schedule table run in the proof, but no
+  property checks the counts or that a grant keeps to the current slot's
+  mask. The cancel is assumed to follow the retry transmitter's rule rather
+  than proved against that block.
 * Exactly-once delivery end to end, across the link and both retry units, is
   not proved here. It is model-checked at small sizes with rumur and checked
   by the scoreboards in simulation.

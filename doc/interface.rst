@@ -405,7 +405,8 @@ A control word carries a 4-bit type and a 12-bit field.
    * - INIT
      - 8
      - ``[7:0]`` ``{Q, last good sequence number}``, ``[8]`` fresh, ``[9]``
-       acknowledge, ``[10]`` credit resynchronization, ``[11]`` exchange
+       acknowledge, ``[10]`` credit resynchronization in a request or the
+       echo of the partner's toggle in an acknowledge, ``[11]`` exchange
        toggle
    * - LANE_STATE
      - 9
@@ -723,6 +724,11 @@ after A and no later than E. Windows are taken modulo 128.
      - S takes its sequence number.
      - SEND
    * - any
+     - A tick cancels the newest grant, whose SDF has never gone out
+     - N steps back to that frame's number and its slot is freed, so the
+       sequence numbers on the link stay contiguous.
+     - same
+   * - any
      - Matching ACK a
      - Release frames A+1 to a and set A to a.
      - same
@@ -950,20 +956,27 @@ it again after a loss of every lane in either direction, a link soft reset, a
 partner reset and a credit violation. Each side keeps a fresh flag, which block
 reset and link soft reset set and link-up clears.
 
-The link state machine has three states, DOWN, INIT and UP. Each side also
-keeps an exchange toggle T, which it sends in bit 11 of its INIT words, and the
-partner's toggle of the last handshake that went up, PT, which may be unset.
-Block reset clears T and leaves PT unset. Entering INIT flips T if a handshake
-has gone up with the current T, clears the handshake flags (partner seen,
-partner fresh, acknowledge received, acknowledge sent) and sends an INIT word
-at once. A side that enters INIT twice without going up therefore keeps its
-toggle. An INIT word whose toggle equals a set PT belongs to a handshake that
-has already gone up, and it is stale, with two exceptions. An INIT with
-acknowledge 0 is never stale, and neither is a later INIT whose toggle matches
-one already taken in the current exchange. Words arrive in order, so neither
-can be the tail of an old handshake, and without the first exception a partner
-whose block reset happened to give it the toggle in PT would go up on your
-acknowledges while you ignore its fresh INIT words.
+The link state machine has three states, DOWN, INIT and UP. Each side keeps
+its own exchange toggle T and the partner's toggle of the last handshake that
+went up, PT, which may be unset. Block reset clears T and leaves PT unset.
+Entering INIT flips T if a handshake has gone up with the current T, clears the
+handshake flags (partner seen, partner fresh, acknowledge received,
+acknowledge sent) and sends a request at once. A side that enters INIT twice
+without going up therefore keeps its toggle.
+
+Every INIT word carries the sender's own T in bit 11. A side sends requests
+(acknowledge 0) until it has seen the partner, and acknowledges after that. An
+acknowledge carries in bit 10 the partner's toggle that it answers (the echo),
+and a request carries the resync bit there. A side goes up only on an
+acknowledge whose echo equals its own T, and only after it has sent an
+acknowledge that echoes the partner's latest toggle. Each side therefore knows
+that the partner has taken a word of the exchange that it is in now.
+
+An acknowledge whose toggle equals a set PT belongs to a handshake that has
+already gone up, and it is stale unless its toggle is the one already taken in
+the current exchange. A request is never stale. Words arrive in order, and a
+side sends no request once it has seen the partner, so every request of a
+finished handshake has arrived before the acknowledge that completed it.
 
 .. list-table::
    :header-rows: 1
@@ -979,14 +992,17 @@ acknowledges while you ignore its fresh INIT words.
      - INIT
    * - INIT
      - ``init_interval`` cycles since the last INIT
-     - Send INIT with fresh, acknowledge = partner seen, resync, T and last
-       good ``{Q, G}``. If its acknowledge bit is set, set acknowledge sent.
+     - Send a request if partner seen is clear, otherwise an acknowledge that
+       echoes the partner's toggle and set acknowledge sent. Both carry fresh,
+       T and last good ``{Q, G}``.
      - INIT
    * - INIT
      - INIT received that is not stale
      - Set partner seen, note its fresh bit in partner fresh and keep its last
-       good field and toggle. If its acknowledge bit is set, set acknowledge
-       received. If partner seen was clear, send INIT at once.
+       good field and toggle. If the toggle differs from the one taken
+       before, clear acknowledge sent. If the word is an acknowledge whose
+       echo equals T, set acknowledge received. Answer a request, or any word
+       while acknowledge sent is clear, at once with an acknowledge.
      - INIT
    * - INIT
      - Stale INIT received
@@ -998,30 +1014,32 @@ acknowledges while you ignore its fresh INIT words.
        fresh, otherwise resume. Clear fresh and resync.
      - UP
    * - INIT
-     - INIT time-out since entering INIT or since the last time-out
-     - Flip T, unset PT and clear the handshake flags, so the next INIT starts
-       a new exchange with acknowledge 0. If partner fresh was set, set fresh,
-       because the partner may already have restarted.
+     - INIT time-out since entering INIT or since the last time-out, with
+       partner seen clear
+     - Keep T, unset PT, clear the handshake flags and send a request at once.
      - INIT
    * - INIT
-     - INIT with fresh 0 from a partner that was fresh in this exchange
-     - The partner has already gone up and restarted. Handle it as a time-out
-       and set fresh, so both sides restart again.
+     - INIT with fresh 0 and a new toggle from a partner that was fresh in
+       this exchange
+     - The partner has already gone up and restarted. Flip T, unset PT, set
+       fresh and clear the handshake flags, send a request, then take the
+       word, so both sides restart again.
      - INIT
    * - UP
-     - INIT with acknowledge 0 received that is not stale
-     - The partner has started a new handshake. Enter INIT and take the INIT
-       as received, so the INIT sent at once has acknowledge 1.
+     - Request received
+     - The partner has started a new handshake. Enter INIT and take the
+       request, so a request and then an acknowledge are sent at once.
      - INIT
    * - UP
-     - INIT with acknowledge 1 and a new toggle
-     - Ignore it. Only an INIT with acknowledge 0 starts a new handshake,
-       because two time-outs that cross would otherwise make both sides go up
-       and start again forever.
+     - Stale acknowledge whose echo equals T
+     - The partner has not received the last acknowledge. Answer with an
+       acknowledge, at most once per INIT time-out.
      - UP
    * - UP
-     - Stale INIT received
-     - Ignore it. It is the tail of the handshake just finished.
+     - Any other acknowledge
+     - Ignore it. Only a request starts a new handshake, because two
+       time-outs that cross would otherwise make both sides go up and start
+       again forever.
      - UP
    * - UP
      - Credit violation
@@ -1040,21 +1058,26 @@ acknowledges while you ignore its fresh INIT words.
 The lanes are up when the transmit map holds at least one usable lane and at
 least one lane of the partner's announced map is locked (see `Multi-lane`_).
 Outside UP the deframer passes on INIT words only and ignores every other word
-without counting errors. The resync bit of an INIT tells the partner that the
-handshake was started by a credit violation. It changes nothing else, because
-every link-up resynchronizes the credits.
+without counting errors. The resync bit of a request tells the partner that
+the handshake was started by a credit violation. It changes nothing else,
+because every link-up resynchronizes the credits.
 
-A side that went up may still see a few INIT words from the partner, sent just
-before the partner went up, and a side that has started a new handshake may
-still see INIT words of the last one. Their toggle equals PT, so they are
-ignored and can neither end a new handshake nor start one. This rule comes from
-a counterexample in the protocol model document, in which a repeated INIT
-answer of one exchange ended the next. The INIT time-out covers the loss of the
-last INIT word of a handshake, and a toggle that happens to match PT after a
-block reset of the partner. The side left behind starts a new exchange, which
-the other side then joins. The time-out must exceed a round trip plus two INIT
-intervals, which the default INIT interval allows for one-way channel latencies
-up to about 400 cycles.
+A side never times out once it has seen the partner in the exchange, because
+the partner may already have gone up on its acknowledge. A time-out at that
+point would start a new exchange that the partner, still up, could join only
+by going up a second time, while the side that timed out goes up once. If the
+last acknowledge is lost instead, the side left in INIT repeats its
+acknowledge every INIT interval and the side that is up answers it. The rate
+limit on those answers stops two sides that are both up from answering each
+other's tail words for ever. The protocol model document gives the two cases
+that led to these rules.
+
+The time-out covers a partner that is silent and a toggle that matches PT after
+a block reset of the partner. Because it keeps T, a time-out never brings back
+the toggle of a handshake that went up, which a partner that is still up would
+take for a repeat. The time-out must exceed a round trip plus two INIT
+intervals, which the default INIT interval allows for one-way channel
+latencies up to about 400 cycles.
 
 Restart
 ~~~~~~~
@@ -1229,7 +1252,8 @@ A VC is eligible when all of these hold:
 * it has a credit,
 * the current schedule slot allows it,
 * its buffer holds at least its maximum frame length in words, or an EOP or EEP
-  word, or its oldest word not yet granted has waited ``wait_timeout`` cycles,
+  word, or its oldest word not yet granted has waited ``wait_timeout`` cycles
+  since it was written into the buffer,
 * it was not granted in the last few cycles (a VC just granted is masked until
   its buffer and credit state have been recomputed).
 
@@ -1238,17 +1262,20 @@ words in its buffer at the grant. ``vc_max_frame`` holds 1 to 64 and 0 is taken
 as 64. A frame does not stop at a packet end.
 
 A waiting broadcast frame goes ahead of every VC. It ignores the schedule and
-credits. The MAC grants a broadcast frame only when ``bc_tx_interval`` cycles
-have passed since the last broadcast grant, which bounds the link time that
-broadcasts can take from the VCs.
+credits, but it takes a retry slot from the same count as the VCs and waits for
+the same pacing. Two broadcast grants are at least ``bc_tx_interval`` cycles
+apart, which bounds the link time that broadcasts can take from the VCs, and a
+value of 0 sets no spacing.
 
 Precedence
 ~~~~~~~~~~
 
 Among eligible VCs the one with the highest precedence wins. Precedence is the
 priority ``vc_priority`` (0 to 7, 7 highest), then the whole-word part of the
-bandwidth credit counter (higher wins). VCs equal in both go round-robin, in VC
-order starting after the VC last granted at that priority.
+bandwidth credit counter (higher wins). The whole-word part is the counter
+rounded down to a whole word, so ``-8000`` (half a word below zero) counts as
+-1. VCs equal in both go round-robin, in VC order starting after the VC last
+granted at that priority.
 
 Pacing and retry slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1278,29 +1305,39 @@ the same units (``2000`` is one eighth).
 For every data word of a first transmission of a data frame that the send side
 passes to the framer, every counter adds its own reservation and the counter of
 the frame's VC subtracts one word (``10000``). SDF, end words, resent frames and
-broadcast frames do not change the counters. A counter at its lower limit marks a babbling VC, which shows in a status bit and sets an interrupt
-status bit.
+broadcast frames do not change the counters, and neither does a grant or a
+cancel. A counter saturates at ``7FFFFF`` and at ``800000``, and only a block
+reset clears it. While a counter sits at ``800000`` its VC is babbling, which
+shows in the ``vc_babbling`` status bit, and the rise of that bit sets the
+interrupt status bit.
 
 Each VC's share of the data words stays within 2% of its reservation over
 100,000 words when the reservations add up to one and every VC is saturated,
-provided each VC's ``vc_max_frame`` keeps one frame within 1% of its share of
-that window (32 words for a 2% VC, 64 words from 6.4% up).
+provided each VC's ``vc_max_frame`` keeps one frame within 1.6% of its share
+of that window (32 words for a 2% VC, 64 words from 4% up). The share is
+measured as a fraction of the reservation, so a 2% VC must receive 1,960 to
+2,040 of the 100,000 words.
 
 Schedule table
 ~~~~~~~~~~~~~~
 
 The schedule table has 256 entries, each an 8-bit VC mask in which bit v allows
 VC v. ``sched_slots`` sets the number of slots in use, 1 to 256. The current
-slot is 0 after block reset. Each tick advances it by one and it wraps from
+slot is 0 after block reset and can be read in ``sched_slot``. Each cycle in
+which ``i_tick`` is high advances it by one, and it wraps from
 ``sched_slots`` - 1 to 0. A slot number that is already past a new, smaller
-``sched_slots`` wraps to 0 at the next tick. After reset every entry is ``FF``,
-so the schedule allows every VC until you program it.
+``sched_slots`` wraps to 0 at the next tick. The slot a tick selects is worked
+out from the table and ``sched_slots`` as they were in the cycle before the
+tick, and its mask decides grants from the cycle after the tick. After reset every entry is
+``FF``, so the schedule allows every VC until you program it.
 
 A VC frame never starts after the tick that ends its slot. In the cycle of a
-tick the MAC makes no grant and discards its pipelined decision. If a granted
-VC frame has not sent its SDF and the new slot does not allow its VC, the tick
-cancels it and gives back its retry slot, its sequence number and its credit.
-A frame whose SDF has gone out runs to its end. Broadcast frames are never
+tick the MAC makes no grant, broadcasts included, and discards its pipelined
+decision. If a granted VC frame has not sent its SDF and the new slot does not
+allow its VC, the tick cancels it. The cancel gives back the frame's retry
+slot, its sequence number and its credit, and its words stay in the VC buffer
+ahead of any later words, so they are granted again in the same order. A
+frame whose SDF has gone out runs to its end. Broadcast frames are never
 cancelled.
 
 
@@ -1327,28 +1364,94 @@ accepted one and its time. A broadcast is accepted when any of these holds:
   at least ``bc_min_interval``,
 * its channel's age is at least ``bc_timeout``.
 
-The age of a channel is the number of broadcast time units, counted from block
-reset, since its last accepted broadcast. It saturates, so a channel left idle
-for any length of time never wraps into a false rejection. Because of the time unit, a test should allow one unit of
-uncertainty on both limits.
+A local broadcast arrives in the cycle it is taken from ``i_bc_tx_tdata``, and
+a broadcast from the link arrives in the cycle the retry receiver accepts its
+frame. Every broadcast is judged against all broadcasts accepted before it on
+its channel, however close they are, so two broadcasts in adjacent cycles see
+each other. When a link and a local broadcast arrive in the same cycle, the
+link broadcast is judged first (see `Requests that meet`_).
 
-The LATE flag is carried from input to output and never filtered. Rejected
-broadcasts are counted. An accepted local broadcast is queued for the link. A
-broadcast from the link reaches the filter once the retry receiver has accepted
-its frame, and if the filter accepts it too it is queued for ``o_bc_rx``.
+The age of a channel is counted in broadcast time units. A time unit counter
+steps once every 256 cycles from block reset, and the age is the number of
+steps between the arrival of the last accepted broadcast and the arrival of
+the new one. A broadcast that arrives d cycles after the last accepted one on
+its channel therefore sees an age of d / 256 rounded down or rounded up.
+Where the two give different results, a test must accept either.
+
+The age saturates, so a channel left idle for any length of time is accepted
+as its age demands and never wraps into a false rejection. The filter stores
+an 18-bit time stamp per channel. A background sweep visits one channel per
+time unit and marks a channel idle for good once its age has passed 65,536
+units, at the latest when it reaches 131,328 units, long before the stamp
+could wrap at 262,144 units. The largest limit, 65,535 units, is below the
+point at which a channel can be marked.
+
+The filter table is held in flops without ECC. An upset in an entry can change
+the outcome for broadcasts on that channel until one of them is accepted and
+rewrites the entry.
+
+The LATE flag is carried from input to output and never filtered, so it is
+neither a cause of rejection nor of acceptance. A rejected broadcast is
+counted in BCAST_LOCAL_REJECTED or BCAST_LINK_REJECTED by its port of arrival,
+and an accepted one in BCAST_LOCAL_ACCEPTED or BCAST_LINK_ACCEPTED. An accepted
+local broadcast is queued for the link, and an accepted broadcast from the link
+is queued for ``o_bc_rx``.
+
+Two parameters of ``gsl_top`` set the time base. You change them only to test
+saturation in a short run, and the limits you program must then stay at or
+below a quarter of the stamp range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Parameter
+     - Default
+     - Function
+   * - ``BC_TIME_UNIT``
+     - 256
+     - Cycles per broadcast time unit, at least 2.
+   * - ``BC_STAMP_W``
+     - 18
+     - Width of the time stamp in bits, at least 10. Both limits must be at
+       most 2^(``BC_STAMP_W`` - 2) units.
 
 Queues and rate limit
 ~~~~~~~~~~~~~~~~~~~~~
 
-``o_bc_tx_tready`` is high while the transmit queue has room. A local
-broadcast that the filter rejects is still taken from the port and then
-dropped. Broadcasts have no flow control on the link, so the receive queue
-drops a broadcast that arrives when it is full and counts it.
+The transmit queue holds four local broadcasts and the receive queue holds
+eight broadcasts from the link. Each queue delivers its broadcasts in the order
+they arrived, with payload, type and LATE unchanged.
+
+``o_bc_tx_tready`` is high in a cycle when fewer than four local broadcasts
+were held at the end of the previous cycle. A local broadcast is held from the
+cycle it is taken until one of these:
+
+* the filter rejects it, at the end of the second cycle after the one in which
+  it was taken,
+* the MAC grants it to the link,
+* an uncorrectable error in the queue drops it.
+
+A local broadcast that the filter rejects is still taken from the port and
+then dropped, and while it is judged it holds a place in the queue.
+
+Broadcasts have no flow control on the link. A broadcast from the link that
+the filter accepts is dropped, and counted in BCAST_DROPPED, when the receive
+queue holds eight at the end of the cycle after its arrival. An accepted
+broadcast is held from the end of the second cycle after its arrival until the
+end of the cycle in which it is transferred on ``o_bc_rx``.
+
+Both queues carry SECDED. A single-bit error is corrected and not counted. A
+double-bit error drops that one broadcast and counts it in BCAST_DROPPED,
+which also sets ``irq_bcast_loss``. It does not count in the ECC counters and
+does not set ``irq_ecc_double``, and the broadcasts around it are delivered as
+usual.
 
 The broadcast rate limit works per channel through the filter's minimum
 interval, and a minimum interval of zero sets no limit. A local source cannot
-place more than one broadcast per channel in each ``bc_min_interval``, so a
-babbling source cannot flood the link on one channel. The MAC's
+place more than one broadcast per channel in each ``bc_min_interval``, or in
+each ``bc_timeout`` when that is shorter, so a babbling source cannot flood the
+link on one channel. The MAC's
 ``bc_tx_interval`` (see `MAC`_) bounds the broadcast traffic of all channels
 together.
 
@@ -1418,6 +1521,22 @@ of signal. The lane stays ACTIVE, puts its receiver into standby, checks no
 further word and counts no error until its receiver is awake again. The
 partner may raise its transmit standby request in the cycle after the STANDBY
 word's last symbol.
+
+A sleeping receiver is woken, that is its receive standby request falls, in
+three cases:
+
+* A good ALIGN word on any active lane names the lane in its wake intent. The
+  request falls by the fourth cycle after that word's last symbol, or once the
+  PHY has acknowledged the standby if it has not yet.
+* No lane of the partner's announced map is healthy (see `Recovery when no
+  lane is left`_).
+* Signal detect rises again after it fell.
+
+The block's own transmitter sends one more word after STANDBY. Its symbols are
+zero from the next cycle on, and its transmit standby request rises two cycles
+later. When the transmit acknowledge falls again, the transmitter starts with
+byte 0 of a whole word, in the first row that begins four or more cycles after
+the first cycle with the acknowledge low.
 
 A LANE_STATE word whose lane number differs from the receiving lane's number
 shows a crossed lane. It is counted as an alignment error and does not let the
@@ -1534,8 +1653,27 @@ cycles.
   ``lane_down_threshold`` / 256 of the capacity of m - 1 lanes.
 * It changes the count at most once in ``lane_dwell`` cycles.
 
+A frame word is any word that the multi-lane transmitter takes from the framer
+other than IDLE and SIF, so ALIGN rows, lane words and idle frames are not
+demand. With w frame words in a window of N cycles the two tests are exact
+integer comparisons, 1024 w > ``lane_up_threshold`` x m x N and
+1024 w < ``lane_down_threshold`` x (m - 1) x N. Note the following details,
+which a model of the policy needs:
+
+* Windows run back to back from the first cycle after reset, whether the link
+  is up or not.
+* The decision of a window takes effect 12 cycles after its last cycle. If
+  both tests pass, one lane is added.
+* A decision takes effect only if more than ``lane_dwell`` cycles have passed
+  since the count last changed, where the first cycle after reset counts as a
+  change. A decision that comes too early is dropped, not delayed.
+* A ``lane_window`` of 0 stops the policy and holds the count.
+* Setting ``lane_count_fixed``, or lowering ``lane_count`` below the current
+  count, changes the count in the next cycle, without waiting for the dwell.
+
 A lane that is neither mapped nor the hot spare is put to sleep. The spare is
-kept awake only when four lanes are mapped.
+kept awake only when four lanes are mapped, so with a count of 4 no lane
+sleeps, and with a count of 1 to 3 every enabled lane outside the map sleeps.
 
 Sleep and wake
 ~~~~~~~~~~~~~~
@@ -1545,9 +1683,29 @@ lane while the lane stays ACTIVE.
 
 To put a lane's transmitter to sleep, the transmitter removes the lane from the
 map with an ALIGN row, sends one STANDBY word on the lane and then raises its
-transmit standby request. When the partner's lane receives STANDBY, it raises
-its receive standby request. A lane receiver that sleeps counts no errors and
-reports the lane unhealthy, which is expected.
+transmit standby request. The STANDBY word goes no earlier than the second row
+after that ALIGN row, and no earlier than 12 rows after the last ALIGN row that
+named the lane in its wake intent. For 12 rows after the transmitter last had
+no usable lane or an empty map, no STANDBY word is sent, because the partner's
+receivers stay awake until they have deskewed a map that holds a lane and drop
+a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
+word has arrived on the lane since the lane became ACTIVE, because only a
+partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
+more word after it. When the
+partner's lane receives STANDBY, it raises its receive standby request. A lane
+receiver that sleeps counts no errors and reports the lane unhealthy, which is
+expected.
+
+A transmitter that has been put to sleep stays asleep for at least 12 rows
+before it is woken with an intent. Because of these two holds, a wake intent
+and a STANDBY word for the same lane never arrive in the wrong order, even when
+one travels on a lane 32 cycles later than the other.
+
+The transmitter wakes a lane in two cases. When fewer than m lanes are usable,
+counting the lanes already waking, it wakes the lowest-numbered enabled lane
+whose transmitter sleeps. A lane that the join guard has withdrawn is chosen
+only when no other sleeping lane is left. When the count is 4, it wakes every
+sleeping lane, so that the spare is awake.
 
 To wake a lane, the transmitter drops its transmit standby request and sends an
 ALIGN row with the lane set in the wake intent. The partner's lane receivers
@@ -1558,22 +1716,42 @@ fallen, the lane sends an ALIGN word in every row. After ``wake_lead`` such rows
 the transmitter sends the ALIGN row that adds the lane to the map and clears its
 intent bit. This map-changing ALIGN row is the join, and the lane carries data
 from the next row. Both sides switch at that row without waiting for a round
-trip.
+trip. A lane that wakes as the spare clears its intent bit in the same way
+without joining the map.
+
+While the count is 4, the wake intent also holds every awake, enabled lane
+outside the map that the partner's bitmap marks unhealthy, outside its join
+grace. A receiver that was left asleep, for example because a sleep was given
+up after its STANDBY word had gone, is then woken by the next ALIGN row.
 
 ALIGN and data words on the lane see the same PHY latency and skew, so the lead
 covers only the partner's wake, alignment and deskew lock. The default lead is
 13 rows (52 cycles): 4 cycles for the intent to be read and the receiver wake
 to be asked, 32 cycles of skew in case the lane that carried the intent is the
 late one, 8 cycles to align on two ALIGN words and 8 cycles for deskew lock.
-The controller's part of the wake, measured at the transmitter's PHY port from
-the wake request to the first data word on the lane less the PHY wake time, is
-then about 60 cycles.
+
+The controller's part of a wake of lane l is measured at the transmitter's PHY
+ports. It starts in the first cycle in which ``i_phy_tx_standby_ack[l]`` is low
+after ``o_phy_tx_standby_req[l]`` fell, and it ends in the cycle in which
+``o_phy_tx_symbol[l]`` carries byte 0 of the first word after the join row. The
+time from the fall of the request to the fall of the acknowledge is the PHY
+wake time and is not counted. The controller's part is 4 x ``wake_lead`` + 8
+to 4 x ``wake_lead`` + 11 cycles, depending on the row phase in which the
+acknowledge falls, so it is 60 to 63 cycles with the default lead.
 
 After a join, the transmitter ignores the lane's unhealthy bit in the partner's
-bitmap for ``join_guard`` rows, which must exceed the worst round trip of an
-ALIGN row. If the bit is still clear when that time ends, the lane was not
-locked in time. The transmitter withdraws it with an ALIGN row, and retry
-recovers its words.
+bitmap for ``join_guard`` rows, counted from the join row, which must exceed
+the worst round trip of an ALIGN row. If the bit is still clear when that time
+ends, the lane was not locked in time. The transmitter withdraws it with an
+ALIGN row, and retry recovers its words. A health report that arrives within
+the guard keeps the lane.
+
+Standby is counted per direction. In every cycle in which
+``i_phy_tx_standby_ack[l]`` is high, the transmitter of lane l is in standby,
+and in every cycle in which ``i_phy_rx_standby_ack[l]`` is high, its receiver
+is. Each such direction-cycle counts as half a lane-cycle, so the standby share
+of a run at one end is the number of these direction-cycles over the five
+lanes, divided by ten times the number of cycles in the run.
 
 Recovery when no lane is left
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1582,13 +1760,27 @@ The wake intent travels only on awake lanes, so two more rules keep a link from
 being stranded when its last lane breaks.
 
 * A receiver that has no healthy lane in the partner's announced map wakes every
-  enabled lane receiver that sleeps, without an intent.
+  enabled lane receiver that sleeps, without an intent. The rule applies once
+  the receive direction has been up (a locked lane in the announced map) since
+  reset or since every lane last left ACTIVE, and it holds while the condition
+  lasts, so a STANDBY word that arrives meanwhile does not put a
+  receiver to sleep for more than a cycle. An empty announced map counts as
+  having no healthy lane.
 * A transmitter that has no usable lane wakes every enabled lane transmitter
-  that sleeps. Once awake, each of these lanes sends ALIGN in every row, and the
-  transmitter maps the lanes the partner reports healthy.
+  that sleeps, without the hold and without an intent. Once awake, each of
+  these lanes sends ALIGN in every row, and the transmitter maps the lanes the
+  partner reports healthy.
 
-The lane-count policy puts the lanes it does not need back to sleep once the
-link is up again.
+An ALIGN row with an empty map means that no lane carries data from the next
+row. The transmitter sends one whenever it has no usable lane, which also
+happens at start-up while the partner's first health reports name no lane yet.
+
+While the transmitter has no usable lane or an empty map, or before the first
+good ALIGN word from the partner has arrived, it puts no lane to sleep. Once
+its map holds a lane again, the lane-count policy puts the lanes it does not
+need back to sleep. The map then holds the lowest-numbered lanes that the
+partner reported healthy at that time, which need not be the lowest-numbered
+lanes overall.
 
 
 Clock tolerance
@@ -1656,6 +1848,18 @@ Every RAM carries SECDED. A single-bit error is corrected and counted. A
 double-bit error is counted and sets an interrupt status bit, and the packet
 that holds the bad word ends with EEP at the receiver while the rest of that
 packet is dropped. Other packets are not affected.
+
+The retry buffer makes this cut as the frames go out. The bad word is sent as
+an EEP word (EEP in byte 0 and FILL in bytes 1 to 3, ``k = 1111``,
+``d = 7C7C7C5C``), and so is every later data word of the same packet, in that
+frame and in the following frames of its VC, up to and including the word that
+holds the packet's own end. Frames keep their lengths, and a resent frame
+carries the same words as its first transmission. Your receiver ends the packet
+at the first EEP word and drops each further one as an empty packet, as
+described in `Packets on the link`_. When the bad word is the first word of its
+packet, no byte of that packet is delivered. The packet end of every stored word
+is also kept in three copies outside its code word, so the cut stops at the
+right word even when the bad word is the last of its packet.
 
 An upset in any other control register is repaired by the protocol. Retry
 repairs the data, the FCT refresh and the credit resynchronization repair the
@@ -1800,14 +2004,20 @@ the same cycle.
    * - Fast-path NACK and the same NACK from the deframer
      - Whichever comes first is processed. The other fails the polarity check
        and is counted as ignored. In one cycle, the lanes are taken in
-       ascending order and the deframer last.
+       ascending order and the deframer last, and every copy that is not
+       processed adds one to the ignored count.
    * - A tick and a grant in one cycle
-     - The tick wins. No grant is made in that cycle.
+     - The tick wins. No grant is made in that cycle, broadcasts included.
+   * - A tick cancel and a release of slots
+     - Both apply. The count rises by the released number plus one.
    * - A tick and a granted frame whose SDF has not gone out
      - The frame is cancelled if the new slot excludes its VC, and its slot,
        sequence number and credit are returned.
    * - A tick and the SDF of a granted frame in one cycle
      - The SDF wins and the frame runs to its end.
+   * - A tick during a resend, or in the cycle a NACK is processed
+     - Both apply. Only the newest grant can be cancelled, and only while its
+       SDF has never gone out, so no resent frame is cancelled.
    * - An APB write to the schedule table and a tick
      - The tick reads the table as it was before the write.
    * - FCT refresh due and a new count for the same VC
@@ -1831,12 +2041,18 @@ the same cycle.
    * - Link soft reset and an INIT received in the same cycle
      - The soft reset wins and that INIT is dropped. The handshake goes on
        with the partner's next INIT.
+   * - Several events of one statistics counter in one cycle
+     - Every event is counted.
    * - APB write and a hardware update of the same statistics counter
-     - The write wins. The event of that cycle is lost.
+     - The write wins. The events of that cycle are lost.
    * - APB write clearing an interrupt status bit and a new cause of that bit
      - The cause wins and the bit stays set, so no interrupt is lost.
    * - Link and local broadcast at the filter
-     - The link broadcast is filtered first.
+     - The link broadcast is filtered first and the local broadcast sees its
+       outcome. If the link broadcast is accepted, the local one on the same
+       channel has an age of zero from another port, so it is accepted only
+       when ``bc_timeout`` is zero. When both are rejected in one cycle,
+       BCAST_LOCAL_REJECTED and BCAST_LINK_REJECTED each count one.
 
 
 Register access
@@ -1964,7 +2180,10 @@ values.
      - ``sched_slots``, schedule table
    * - Broadcast time unit
      - 256 cycles
-     - fixed
+     - ``BC_TIME_UNIT``
+   * - Broadcast time stamp
+     - 18 bits
+     - ``BC_STAMP_W``
    * - Broadcast minimum interval
      - 0 units
      - ``bc_min_interval``
@@ -2034,6 +2253,12 @@ values.
    * - Join grace
      - 128 rows (512 cycles)
      - ``join_guard``
+   * - Sleep hold before a wake with an intent
+     - 12 rows
+     - fixed
+   * - Policy decision after the end of its window
+     - 12 cycles
+     - fixed
    * - Goodput, eight saturated VCs, 64-word frames, no errors
      - at least 92% of 18.4 Gbit/s
      - target

@@ -16,9 +16,9 @@ The block is checked from the specification, at four levels.
   framer, retry and credits, can lose, corrupt or inject any word, and reports
   a protocol fault whenever the block breaks a rule it can see.
 * Unit testbenches (``dv/unit``) cover the hardest units against their own
-  reference models: the framer and deframer, lane, link control, MAC,
-  multi-lane, RAM and SECDED, registers, retry transmitter, retry receiver and
-  the VC buffers.
+  reference models: the broadcast unit, the framer and deframer, lane, link
+  control, MAC, multi-lane, RAM and SECDED, registers, retry transmitter,
+  retry receiver and the VC buffers.
 * The retry protocol is model-checked in Murphi before its RTL (see the
   protocol model document), and the retry and credit invariants of four
   blocks are proved with SymbiYosys (see the formal proofs document).
@@ -118,7 +118,7 @@ rows are those of the design review document.
    * - RST
      - Each reset alone and in mid-traffic, with an access in the first cycle
        after it
-   * - R1 to R16
+   * - R1 to R20
      - Rows of the design review table
 
 Top-level tests
@@ -129,8 +129,30 @@ one checks I1, I3 (``a_credit``), the 16-frame window (``a_window``), I2
 (``a_stale_nack``, a polarity change or RETRY without a NACK of the current
 polarity) and frame structure and CRC-16 (``a_frame``, which also fails on any
 word between RETRY and a resent SDF, R2). The table lists only what each test
-adds. The tick source pulses every 1,000 cycles in every test, but the block
-does not use it yet.
+adds. The tick source pulses every 1,000 cycles unless a test sets its own
+period, and the schedule table at its reset value allows every VC in every
+slot.
+
+The broadcast model predicts each broadcast's outcome at the filter of its own
+side and at the partner's filter from the arrival cycles, as the
+specification's Broadcast section defines them. A local arrival is the cycle
+the port takes the broadcast. A link arrival is estimated as the first symbol
+of its EBF at the sender's PHY port plus the channel latency, the skew and 24
+cycles. Where a limit falls within one time unit of the age, plus a margin
+for these estimates (8 cycles between arrivals on one port, 64 between
+ports), either outcome is accepted and the one seen on the wire or at
+``o_bc_rx`` is kept. The scoreboard checks every broadcast frame on the wire
+and every delivery on both ``o_bc_rx`` ports for payload, type, LATE and
+channel, exactly once and in order, and fails on an accepted broadcast that
+never arrives. Only a broadcast in flight at a reset may be missing. The
+back-to-back build sets ``BC_TIME_UNIT`` to 16 and ``BC_STAMP_W`` to 12, so a
+time stamp wraps in 65,536 cycles. A narrower stamp would not take the reset
+value of ``bc_timeout``.
+
+The schedule check follows each block's slot from its tick input and takes an
+SDF as sent 6 cycles before its first symbol at the PHY, from the credit loop
+steps in the specification. A VC frame fails the check when its slot at that
+cycle does not allow its VC.
 
 .. list-table::
    :header-rows: 1
@@ -204,8 +226,7 @@ does not use it yet.
      - A block reset of A, a link soft reset of A and a block reset of B, on
        an idle link and in mid-traffic. In the first cycle after each it
        checks a transfer on VC 0, the broadcast ``TREADY`` and an APB read of
-       a reset value, with an APB read of the other side in the same cycle.
-       Known failure, see below
+       a reset value, with an APB read of the other side in the same cycle
      - RST, I1
    * - ``random_errors``
      - 12
@@ -229,6 +250,203 @@ does not use it yet.
        past it at 40 cycles. It fails below 92% at the first three points.
        Known failure, see below
      - R10
+   * - ``bcast_accept``
+     - 31
+     - Broadcasts on both ports placed one time unit inside and one unit past
+       ``bc_min_interval`` and ``bc_timeout``, the first broadcast on a
+       channel, port changes from local to link and back, and LATE on
+       accepted broadcasts. It checks every broadcast counter and
+       ``irq_bcast_loss`` on both sides against the model
+     - Broadcast acceptance
+   * - ``bcast_age_wrap``
+     - 32
+     - Two channels left idle for more than one wrap of the time stamp, then
+       a broadcast on the same port and one on the other port, each of which
+       a wrapped age would reject
+     - Broadcast acceptance
+   * - ``bcast_babble_slot``
+     - 33
+     - A flood of local broadcasts on one channel for 20,000 cycles, with VC
+       traffic and other channels from both sides, while ticks every 100
+       cycles move an eight-slot schedule. The flooded channel must stay
+       within one broadcast per minimum interval, and no VC frame may start
+       after its slot
+     - C5, I1
+   * - ``bcast_retry``
+     - 34
+     - Broadcast frames damaged on the link at an EBF and at a data word, with
+       no other traffic, then damaged end words among data frames and
+       broadcasts from both sides. Each broadcast is delivered once
+     - C2, I1
+   * - ``bcast_seq_wrap``
+     - 35
+     - The ``seq_wrap`` run with a broadcast for every lost ACK, losing six
+       ACKs in a row because broadcast frames are short, across two sequence
+       wraps with the window full
+     - C4
+   * - ``bcast_overflow``
+     - 36
+     - B's broadcast sink is stalled for 3,000 cycles while A sends. The
+       receive queue must keep eight broadcasts, drop and count the rest,
+       and set ``irq_bcast_loss``, while VC traffic goes on
+     - Broadcast queues, I1
+   * - ``bcast_resets``
+     - 37
+     - A block reset of A, a link soft reset of A and a block reset of B in
+       mid-traffic with broadcasts from both sides. A broadcast waiting at
+       the reset side's port must be taken in the first cycle after a block
+       reset and must arrive
+     - RST
+   * - ``vc_share``
+     - 38
+     - Eight saturated VCs at one priority, for reservations of one eighth
+       each, of 40, 20, 10, 10, 5, 5, 5 and 5%, and of two VCs at 2% with
+       32-word frames and six at 16%. It prints each VC's share of 100,000
+       data words and its error, and fails beyond 2%
+     - T2, R8
+   * - ``vc_priority``
+     - 39
+     - A VC at priority 7 with 1.56% reserved must take at least 90% of the
+       data words, be flagged in ``VC_STATUS`` and raise ``irq_vc_babbling``
+       and ``o_irq``, and clear its flag once it stops. Four VCs at one
+       priority with no reservation must then take turns in VC order, with
+       none of the lower priority sent
+     - MAC precedence
+   * - ``sched_tick``
+     - 40
+     - An eight-slot schedule with saturated traffic, ticks every 1,000, 150,
+       97 and 40 cycles, and the slot count cut to three and restored in
+       mid-traffic. Then a tick in the first cycle after a block reset of A,
+       which ``SCHEDULE_STATUS`` and the VCs sent must show
+     - R3, RST
+   * - ``lane_fail_oneway``
+     - 41
+     - Each of the five lanes in turn is broken in one direction, from A and
+       then from B, by loss of signal, by loss of signal with valid kept high,
+       or by code errors on every symbol. The receiver must clear its own
+       health bit, the sender must see the bit clear in ``LANE_PARTNER``, and
+       both transmit maps must drop the lane, because the lane leaves ACTIVE.
+       A data lane is replaced by the spare. Once mended, the lane must rejoin
+       and the spare stand back
+     - I1
+   * - ``lane_fail_twoway``
+     - 42
+     - Lane 1 broken in both directions under traffic, then the spare broken
+       in both directions. The spare stands in for lane 1, and a lost spare
+       leaves both maps at lanes 0 to 3
+     - I1
+   * - ``lane_recover``
+     - 43
+     - Lanes 3 and then 2 broken in both directions with code errors and
+       mended 2,000 cycles later. The lane must rejoin on the wire, every
+       lane must be ACTIVE again in ``LANE_STATE``, and the partner's health
+       of the rejoined lane and of the spare must be set
+     - I1
+   * - ``spare_promotion``
+     - 44
+     - Lane 2 broken from A, then lane 0 broken from B. A monitor on each
+       transmit port checks that the spare carries ALIGN words until the
+       ALIGN row that adds it to the map, and a framer word in the next row.
+       A monitor on the far receive port checks that the spare's words from
+       that ALIGN word on arrive as they were sent
+     - I1
+   * - ``spare_fail_promotion``
+     - 45
+     - Lane 1 broken one way, and the spare broken the same way during its
+       promotion, at 0, 2, 4, 8 and 16 symbols after the start of its
+       announcing ALIGN word, from A and then from B. Both maps must shrink to
+       lanes 0, 2 and 3, and every packet must arrive once, in order, within
+       the drain limit
+     - C3, I1
+   * - ``degraded_three``
+     - 46
+     - Saturated traffic while lane 2 and then the spare are lost in both
+       directions. The maps must shrink to lanes 0, 1 and 3. The goodput on
+       three lanes is printed against 18.4 Gbit/s and against three quarters
+       of it
+     - I1
+   * - ``standby_quarter``
+     - 47
+     - The lane-count policy on with its default settings and 25% offered
+       load in each direction (VCs 0 to 4 at 5% each, 1 KB packets). Once
+       both maps hold two lanes, it counts at each end over 40,000 cycles the
+       direction-cycles in standby as the specification's Sleep and wake
+       section defines them, and fails if either end's share is below half.
+       It also prints how long the policy took to settle
+     - T4
+   * - ``wake_latency``
+     - 48
+     - One fixed lane, lane 0, skewed 32 cycles behind the others, so every
+       wake intent travels on the late lane, and PHY wake times drawn between
+       40 and 240 cycles. Lane 1 is woken and put back to sleep six times on
+       both sides, then three lanes are woken at once. At each transmit port
+       it counts the controller's part of each wake as the specification's
+       Sleep and wake section defines it, from the first cycle with the
+       acknowledge low to byte 0 of the first word after the join row, both
+       included, and fails above 64 cycles. The woken lane must be lane 1 and
+       must still be mapped once the join guard has passed
+     - T4, R7, R16
+   * - ``load_steps``
+     - 49
+     - The policy on with a window of 1,024 cycles and a dwell of 4,096,
+       offered load 25%, then 100% on all eight VCs, then 25% again. It waits
+       for two, four and again two lanes and fails if the goodput at full load
+       is below 92%
+     - T1, T4
+   * - ``last_lane_break``
+     - 50
+     - One fixed lane, lane 0, the others asleep. Lane 0 breaks from A to B,
+       then in both directions. Each side must move to one other lane and
+       deliver every packet. Once lane 0 is mended it must be ACTIVE again, and
+       both ends must put every lane outside each map back to sleep
+     - R11, I1
+   * - ``join_guard``
+     - 51
+     - Lane 1 from A to B carries only code errors when A wakes it. It must
+       join, be withdrawn between 128 and 144 rows later and be replaced by
+       lane 2. Then, at a channel latency of 100 cycles, a woken lane must
+       stay in the map
+     - R15
+   * - ``clock_offset``
+     - 52
+     - Saturated traffic on four lanes, 28 cycles of skew between the PHYs,
+       with the PHY model dropping SKIP words from A to B and repeating them
+       from B to A as at 200 ppm, then the other way round. Each lane slips
+       at its own SKIP rows, and the spread at the receive ports stays within
+       32 cycles. Over each 60,000-cycle window it fails on any NACK episode
+       or RETRY in ``NACKS_SENT`` and ``RETRIES_SENT``, a goodput below 92%,
+       or a lane that never slipped. Both ends share one clock here, so a
+       drop shortens the lane's channel by one word and a repeat lengthens it
+     - R14, R17
+
+The lane tests from ``lane_fail_oneway`` on also run a row monitor on both
+transmit ports. It rebuilds each row and fails the test if the ALIGN words of a
+row differ, a mapped lane sends ALIGN in a data row, a lane outside the map
+sends a framer word, or a SKIP row is not followed at once by an ALIGN row. It
+learns the map from ALIGN rows only, and a test that waits for a map in
+``LANE_STATUS`` also checks that the same map is on the wire, so every map
+change is seen to go through an ALIGN row. The first map after start-up holds
+whichever lanes the partner reported healthy first, so the tests that need
+lane 0 as the only lane disable lanes 1 to 4 for a moment after link-up.
+
+The corner cases of the requirements are each covered by these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Tests
+   * - A lost NACK (C1)
+     - ``lost_nack``, ``partner_lost_nack``
+   * - Corruption of an end-of-frame word (C2)
+     - ``bad_edf``, ``partner_bad_edf``
+   * - A spare lane failing in one direction during promotion (C3)
+     - ``spare_fail_promotion``, ``partner_spare_fail_promotion``
+   * - Sequence wrap with the buffer full (C4)
+     - ``seq_wrap``, ``partner_seq_wrap``
+   * - A babbling broadcast source during a slot change (C5)
+     - ``bcast_babble_slot``, ``partner_bcast_babble``
 
 Partner tests
 -------------
@@ -243,6 +461,30 @@ word before the acknowledging INIT, a K code in a committed word and a lost
 row on a lane. Tests marked "drawn" run on one lane or on four lanes with up
 to 32 cycles of skew, as the seed draws. The table gives what each seed
 drew.
+
+The partner also checks the block's lane rules on its receive side. A fault is
+raised when the ALIGN words of one row differ, when a row mixes ALIGN and
+framer words (so a spare that starts one row early or late is caught), when a
+lane joins the map after link-up with its wake intent still set or while the
+partner's receiver sleeps without an intent, and when STANDBY arrives on a
+lane that the block's map still holds. A tap on each of the block's transmit
+lanes fails the test when a transmitter that was sending words is put to
+sleep without STANDBY among its last two words. Every test also runs a model
+of the block's broadcast acceptance filter. It judges each broadcast at its
+arrival, the cycle it is taken at ``i_bc_tx`` or the partner's end word plus
+the channel delay, and keeps every state a channel may be in when a verdict
+falls within the time unit's uncertainty. Each broadcast the model accepts
+must arrive exactly once and in order with its channel, LATE and type, no
+broadcast it rejects may arrive, and the accept and reject counters must fall
+between the model's sure and possible counts.
+
+In the lane tests the partner chooses its own map from the block's health
+reports (the m lowest usable lanes, with the hot spare), wakes a lane with an
+intent and a join row, and follows the recovery rules when no lane is left.
+In every partner test the partner sends SKIP rows and removes those of the
+block, and it raises a fault when a SKIP of the block on an active lane is not
+followed by an ALIGN word or when an active lane carries 1,400 rows without a
+SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
 
 .. list-table::
    :header-rows: 1
@@ -328,14 +570,141 @@ drew.
    * - ``partner_init_lost``
      - 14
      - Drawn, four lanes. The partner's acknowledging INIT after its soft reset
-       is lost. The block times out and restarts exactly once
+       is lost. The partner goes up and must answer the block's repeated
+       acknowledge without an INIT time-out, and each side restarts exactly
+       once
+     - RST
+   * - ``partner_init_timeout_ack``
+     - 16
+     - Drawn. The partner starts its exchange so that its first request
+       reaches the block just before the block's INIT time-out. Once up, the
+       partner takes a link soft reset and its first request is lost. Both
+       sides must restart the same number of times, the block at least once
+     - RST
+   * - ``partner_init_timeout_restart``
+     - 17
+     - Drawn. The partner takes a link soft reset while the block's link is
+       disabled, and the block starts just before the partner's INIT
+       time-out. The partner's first acknowledge is lost. Both sides must
+       restart the same number of times, the block at least once
      - RST
    * - ``partner_block_standby``
      - 15
      - One lane fixed. The block must send STANDBY on lanes 1 to 4 and put
-       their transmitters to sleep while the lanes stay ACTIVE. Known failure,
-       see below
+       their transmitters to sleep while the lanes stay ACTIVE
      - T4
+   * - ``partner_bcast``
+     - 21
+     - Four lanes, 8 cycles of skew, a minimum interval of 4 units and a
+       time-out of 12. First broadcasts on fresh channels from both ports,
+       then the same port one unit before and after the minimum interval, then
+       a change of port before and after the time-out, each way. LATE is drawn
+       at random and must neither reject nor pass a broadcast. The model's
+       verdict must be the one the test placed
+     - I1
+   * - ``partner_bcast_retry``
+     - 22
+     - Drawn. The partner's SBF corrupted, then lost, then its EBF corrupted.
+       The partner refuses one of the block's broadcast frames, then a block
+       EBF is hit on the wire, then a data word among mixed traffic. Every
+       broadcast arrives once after the resend
+     - I1
+   * - ``partner_bcast_babble``
+     - 23
+     - Four slots of half the VCs each, a tick every 300 cycles, minimum
+       interval 2 units. A local source offers channel 7 in every cycle while
+       four local and four link channels send at a legal rate and every VC
+       carries traffic both ways. Taken at their cycles at ``i_bc_tx``, the
+       channel 7 broadcasts that reach the partner must be between one per
+       three units and one per 1.5 units and never closer than 257 cycles,
+       and every other broadcast and packet must arrive once
+     - C5, R3
+   * - ``partner_bcast_reset``
+     - 24
+     - Four lanes. A block reset among local and link broadcasts, with a local
+       broadcast waiting, which must be taken in the first cycle after reset.
+       Then a partner soft reset among broadcasts, and a broadcast from each
+       side offered as the link comes up, which must arrive
+     - RST
+   * - ``partner_lane_fail``
+     - 31
+     - Four lanes with skew drawn up to 32 cycles and traffic both ways. Each
+       lane, the spare included, breaks toward the partner and then toward the
+       block, by a loss of signal, a loss with valid kept high, or code errors.
+       The sender must see the break (``LANE_PARTNER`` for its transmit
+       direction, ``LANE_STATUS`` and an ALIGN word from the block for its
+       receive direction), both maps must take the spare, and the lane must
+       rejoin once mended
+     - I1
+   * - ``partner_promotion``
+     - 32
+     - Skew drawn up to 32 cycles. For each data lane the partner reports it
+       unhealthy, so the block promotes its spare, then the partner stops
+       using it, so the partner promotes its own. No error may occur, and the
+       row after each join must carry a framer word on the new lane
+     - I1
+   * - ``partner_spare_fail_promotion``
+     - 33
+     - Skew drawn up to 32 cycles. The block promotes its spare for lane 2 and
+       the spare breaks toward the partner, and then toward the block, up to
+       40 symbols before the announcing ALIGN row reaches the partner. Then
+       the partner promotes its spare and it breaks as the announcing row
+       leaves, each way. Each time the map must fall to lanes 0, 1 and 3 and
+       come back
+     - C3, I1
+   * - ``partner_degraded``
+     - 34
+     - Lanes 1 and 4 broken both ways. Both maps must fall to lanes 0, 2 and 3
+       and carry 160 packets each way, then take four lanes again
+     - I1
+   * - ``partner_wake``
+     - 35
+     - One lane, 32 cycles of skew with lane 0, the only awake lane and so the
+       intent lane, late, and a PHY wake time of 100 cycles. The block's lane
+       count goes from one to four. At the block's transmit port the
+       controller's part of each wake (first framer word on the lane less the
+       fall of the transmit standby acknowledge) must be at most 64 cycles.
+       Then the block returns to one lane and the partner wakes one of its own.
+       Known failure, see below
+     - T4, R7, R16
+   * - ``partner_standby_quarter``
+     - 36
+     - The lane-count policy on with its defaults and 25% offered load each
+       way (31 words per 1,000 cycles on each VC, and 256-byte packets from
+       the partner, which keeps two lanes). After three dwell times it counts
+       over 32,768 cycles the lane-cycles with the block's transmit and receive
+       standby acknowledges high, and fails if either is below half. Every
+       packet must arrive, and the NACK episodes of both sides are printed
+     - T4
+   * - ``partner_last_lane``
+     - 37
+     - One lane. The only awake lane breaks toward the partner, then toward
+       the block, then both ways. The link must resume within 60,000 cycles
+       and deliver every packet once, with no restart
+     - R11, I1
+   * - ``partner_join_guard``
+     - 38
+     - One lane, lane 1 dead toward the partner when the block wakes it. It
+       must join and be withdrawn between 128 rows and 128 rows plus a round
+       trip later. Then, at 100 cycles of channel latency each way, a woken
+       lane must stay in the map for three join guards with no error. Known
+       failure, see below
+     - R15
+   * - ``partner_clock_offset``
+     - 41
+     - Four lanes, PHY skew of 24 cycles each way, channel latency 16, eight
+       saturated VCs with 1 KB packets both ways. The PHY model runs at +200
+       and -200 ppm, then the other way round. Over 60,000 cycles each way
+       the goodput must be at least 92%, SKIP words must slip, no elastic
+       buffer may overflow and no frame may be resent
+     - T1, R17
+   * - ``partner_skip_damage``
+     - 42
+     - Four lanes, 24 cycles of skew. One SKIP word is damaged on each data
+       lane each way. The lanes must stay locked and healthy on both sides,
+       the partner must see the block's ALIGN word one row late after its
+       damaged SKIP, and retry must recover
+     - R18, R20
 
 Unit tests
 ----------
@@ -349,48 +718,110 @@ Every unit test runs on seed 1.
    * - Test
      - What it checks
      - Covers
+   * - ``dv/unit/bc``
+     - The broadcast unit against a filter and queue model, with a time unit
+       of 4 cycles and a 10-bit stamp. It tries both limits one unit either
+       side of their value, the minimum interval also exactly at its value,
+       a time-out shorter than the minimum interval, zero limits, port
+       changes and first broadcasts. Link and local broadcasts meet on one
+       channel in the same cycle, in adjacent cycles and two or three cycles
+       apart. Idle channels must be accepted after one, two and three stamp
+       wraps, and accepts are placed in the cycles around their channel's
+       sweep visit. It also checks LATE carried unfiltered, ``TREADY``
+       against the transmit queue's fill in every cycle, receive overflow,
+       sink backpressure, single and double errors in both queues, a restart
+       with two broadcasts granted, a block reset in mid-traffic with a
+       transfer in the first cycle after it, and twelve rounds of random
+       traffic. A second instance at the default 256-cycle unit and 18-bit
+       stamp is checked around limits of 2 and 4 units. Where a unit
+       boundary falls between two broadcasts, the age is uncertain by one
+       unit and the model accepts either outcome, so a fault that miscounts
+       the age by one unit there would pass
+     - Broadcast acceptance and queues, RST
    * - ``dv/unit/framer``
      - The framer and deframer against reference models: CRC units and the
        specification's worked words, INIT only before link-up, clean traffic
        on one to four lanes with embedded control words, heavy control
        traffic, a source running dry inside frames, link loss, flipped,
        errored, dropped and repeated words, and reset in mid-traffic. RETRY
-       must be followed by a start word
+       must be followed by a start word. No SIF may go out from a processed
+       NACK (``i_nack_taken``) until its RETRY, ``o_busy`` is checked on every
+       pull, and broadcast frames, resent ones included, are checked at the
+       deframer's ``o_bc_data`` and ``o_bc_field``
      - C2, R2, R6, RST
    * - ``dv/unit/lane``
      - Alignment at every symbol offset, the NACK fast path within 3 cycles
        and its CRC-8 and code-error checks, ALIGN CRC-4, misplaced commas,
        crossed lanes, the leaky-bucket error counter, loss of signal, partner
        restart, the transmit standby handshake, a far end quiet right after
-       STANDBY, and reset under traffic
-     - RST
+       STANDBY, and reset under traffic. Ten sleeps and wakes with random PHY
+       delays must each ask for the receive wake within 3 cycles of the wake
+       intent and align with no error counted. A mapped lane that loses its
+       health must raise one unhealthy event and an unmapped one none. Twenty
+       SKIP rows must be removed with no error counted, while a SKIP word with
+       a bad CRC-8 (``1_7204B0BC``) and one with a code error must each be
+       passed on as a lane error word and counted
+     - RST, R14, R20
    * - ``dv/unit/link_ctrl``
      - The INIT handshake on two sides: fresh start, resume at up to 200
        cycles of latency, soft and partner resets, credit violations, link
-       enable, stale and live INIT in UP, the protocol model's repeated INIT
-       acknowledge, INIT time-outs, and 30% and 50% INIT loss
+       enable, the protocol model's repeated INIT acknowledge, INIT time-outs,
+       and 30% and 50% INIT loss. In UP a repeated acknowledge must be answered
+       once with the partner's toggle echoed, an acknowledge with a new toggle
+       or of another exchange must be ignored, and a new request must start a
+       new handshake. The two protocol model counterexamples, in which a
+       time-out falls between an answer and the partner's answer, must end
+       with both sides restarted the same number of times. A lost last
+       acknowledge must be recovered by the side that is up, with no time-out
+       at the other side. A time-out must come after 16 intervals and keep the
+       toggle, and a side that enters INIT twice without going up must keep
+       its toggle. It also runs a channel of 400 cycles and a side kept silent
+       for longer than the time-out under random loss
      - R5, RST
    * - ``dv/unit/mac``
      - Grants in the first cycle after reset and after a reset in
        mid-traffic, priority, round-robin fairness, credits and FCT wrap,
        free slots, pacing, the wait time-out, the maximum frame length,
        credit resynchronization, charged resends covered one FCT at a time,
-       an FCT count of zero after a wrap, and random traffic
+       a NACK that restarts the resend of charged frames after a
+       resynchronization, an FCT count of zero after a wrap, and random
+       traffic
      - I3, R4, R12, RST
    * - ``dv/unit/ml``
      - Striping and deskew on one to four lanes at up to 32 cycles of skew,
        throughput and striper latency, lane count changes with an ALIGN row
        held back behind RETRY, a lane silent in one direction, flagged words,
-       spare promotion, degraded three-lane operation and reset under traffic
-     - R6
+       spare promotion, degraded three-lane operation and reset under traffic.
+       The lane-count policy runs at the default window, thresholds and dwell
+       through counts of one, three, four and two lanes, and every window's
+       decision is checked against a model, then fixed mode must hold its
+       count. Six wakes carry their intent on a lane 32 cycles late, and each
+       must wake the lowest sleeping lane and reach its first data word within
+       60 cycles of the modelled PHY acknowledge. A wake given up before its
+       join must leave that lane first for the next wake. The join guard must
+       withdraw a lane that never locks, no earlier than the guard, and keep a
+       lane whose health report is 300 cycles late. When the only mapped lane
+       stops in either direction, the map must move to another lane and the
+       other lanes go back to sleep. SKIP rows run for 60,000 cycles with the
+       PHY model dropping and repeating SKIP words at PHY skews up to 24
+       cycles, and no lane may lose its lock. A damaged SKIP on lane 2 must
+       give exactly one error word and keep the lane locked
+     - R6, R7, R11, R14, R15, R16, R17, R18
    * - ``dv/unit/ram``
      - The flop and macro RAM wrappers against a model, and SECDED single
        and double errors
      - RST
    * - ``dv/unit/regs``
-     - Every register's reset value, read and write, byte strobes, unmapped
-       addresses, status, counters, interrupts, the soft reset pulse, an
-       access in the first cycle after reset and a reset in mid-traffic
+     - Every register's reset value, read and write, byte strobes, status
+       (``LANE_POWER`` and ``SCHEDULE_STATUS`` included), interrupts with
+       every broadcast loss cause, the soft reset pulse, an access in the
+       first cycle after reset and a reset in mid-traffic. Each counter is
+       checked with one event and with the most events it can see in one
+       cycle (two ECC events of one VC count two, six ignored NACKs count
+       six), at saturation, with a write that wins over events in its access
+       phase, and with a read against events. 3,000 cycles of random events
+       on every counter are mixed with reads and clears. Every unmapped word
+       of the 4 KB space must answer with ``PSLVERR``
      - RST
    * - ``dv/unit/retry_rx``
      - ACK by count, timer and SIF, NACK repeat and its stop at the switch,
@@ -404,8 +835,17 @@ Every unit test runs on seed 1.
        overtaking an ACK, a NACK with nothing to resend, sequence wrap with
        16 outstanding, 15 outstanding, resume, a resend held for credit,
        retry buffer ECC, random faults, single upsets of the tripled
-       registers and restart
-     - I1, I2, C4, R1, R4, R12, R13
+       registers and restart. A double-bit error must cut its packet with
+       EEP at the receiver, also when the packet runs on into the next frame
+       of its VC, when the error is in its last word, and in resends after a
+       NACK. A packet whose first word is hit must be dropped whole. Several
+       NACKs in one cycle must be counted one by one in ``o_nack_ignored``.
+       A tick is placed in each cycle from a grant to its SDF, and random
+       ticks fall during resends, with every cancel checked against a model
+       and a stray fill word of a cancelled frame now and then. Each
+       bandwidth word and each broadcast frame's SBF field and length are
+       checked
+     - I1, I2, C4, R1, R3, R4, R12, R13
    * - ``dv/unit/vc``
      - 160 packets per VC through the transmit and receive banks, single and
        double bit errors on both sides, one frame without credit followed by
@@ -443,6 +883,26 @@ does not reach one of them fails.
    * - ``resets``
      - A transfer on VC 0 and an APB read in the first cycle after each block
        reset, and a transfer after the idle soft reset
+   * - ``bcast_accept``
+     - Every step judged by the model with the certain outcome the step was
+       placed for, and both sides rejecting at least one broadcast
+   * - ``bcast_retry``
+     - A damaged EBF, a damaged broadcast data word and a damaged end word in
+       each direction, each followed by a resend, and a broadcast frame resent
+   * - ``bcast_seq_wrap``
+     - 16 frames outstanding in ``STATUS`` and 256 frames
+   * - ``bcast_overflow``
+     - At least one broadcast dropped at B, and eight kept
+   * - ``bcast_resets``
+     - A waiting broadcast taken in the first cycle after each block reset
+   * - ``vc_share``
+     - A full window of 100,000 data words for each set
+   * - ``vc_priority``
+     - A babbling VC in ``VC_STATUS`` and in ``IRQ_STATUS``, and 160 frames of
+       the round-robin group
+   * - ``sched_tick``
+     - At least 200 VC frames checked against the schedule, and VC 1 frames
+       after the tick in the first cycle after reset
    * - ``partner_one_lane``, ``partner_standby_prompt``
      - Packets delivered in both directions
    * - ``partner_stale_nack``
@@ -470,30 +930,71 @@ does not reach one of them fails.
      - A dropped acknowledging INIT and a third partner restart
    * - ``partner_block_standby``
      - The block's transmitters of lanes 1 to 4 in standby
+   * - ``partner_bcast``
+     - Every first broadcast delivered, and each placed broadcast judged as
+       placed (five rejections and four acceptances at the limits)
+   * - ``partner_bcast_retry``
+     - Three damaged partner broadcast frames, one refused and one hit block
+       broadcast frame, at least three NACKs from the block and three
+       episodes of the partner
+   * - ``partner_bcast_babble``
+     - Forty link broadcasts delivered and the babbling channel delivered
+       within its rate limits
+   * - ``partner_bcast_reset``
+     - A local broadcast taken in the first cycle after the block reset, and
+       both broadcasts offered at the partner's link-up delivered
+   * - ``partner_lane_fail``
+     - Every lane broken each way, seen by its sender, left out of both maps
+       and back in them
+   * - ``partner_promotion``
+     - Eight promotions with a framer word checked on the new lane
+   * - ``partner_spare_fail_promotion``
+     - Four spare breaks during a promotion, each ending in three lanes
+   * - ``partner_wake``
+     - Three wakes measured at the block's transmit port and one wake of the
+       partner joined
+   * - ``partner_join_guard``
+     - One join withdrawn and one slow join kept
+   * - ``partner_clock_offset``
+     - At least one dropped or repeated SKIP word
+   * - ``partner_skip_damage``
+     - Eight damaged SKIP words and four late ALIGN words taken by the partner
+   * - ``dv/unit/bc``
+     - Exactly three overflow drops with the sink stalled, and one
+       double-bit drop in each queue
    * - ``dv/unit/framer``
      - INIT before link-up, the worked frames on the wire, an IDLE inside a
        frame, a repeated end word, a waiting ACK moved and a NACK withdrawn,
-       and every corruption that must be detected is detected
+       every corruption that must be detected is detected, a SIF falling due
+       between a processed NACK and its RETRY, and a resent broadcast frame
+       accepted
    * - ``dv/unit/lane``
      - A fast NACK at every offset, the bucket reaching its threshold, a
-       receive standby request after STANDBY and data checked in every run
+       receive standby request after STANDBY, ten wakes, one unhealthy event,
+       two damaged SKIP words passed as errors and data checked in every run
    * - ``dv/unit/link_ctrl``
-     - An INIT time-out and an INIT with the resync bit after each violation
+     - An INIT time-out, one with a side kept silent under random loss, and
+       an INIT with the resync bit after each violation
    * - ``dv/unit/mac``
      - Grants to the top priority, two grants after two releases, 406 grants
        across the FCT wrap and 150 grants in random traffic
    * - ``dv/unit/ml``
      - An ALIGN row held back behind RETRY, the silent lane unlocked and
-       unmapped, lost and flagged words delivered as errors, and the spare
-       promoted
+       unmapped, lost and flagged words delivered as errors, the spare
+       promoted, at least six policy changes, and SKIP words both dropped and
+       repeated by the PHY model
    * - ``dv/unit/retry_rx``
      - 10,000 accepted frames, 100 episodes, a wait in the hold-off, a resume
        and 400 upsets in random traffic
    * - ``dv/unit/retry_tx``
      - Two RETRYs for an error in the first resent frame, a full window in
-       each of 20 rounds, 300 frames through the window, a single and a
-       double ECC error, 96 upsets and RETRY in the cycle after a NACK is
-       accepted
+       each of 20 rounds, 300 frames through the window, a corrected single
+       ECC error, at least six uncorrectable reads in the packet cut cases,
+       96 upsets and RETRY in the cycle after a NACK is accepted. Ticks after
+       a grant must cancel at least one grant and leave at least one frame
+       whose SDF had gone, random ticks must cancel grants and bring a stray
+       fill word, and at least one bandwidth word and one resent broadcast
+       frame must occur
    * - ``dv/unit/vc``
      - A frame started while its fill was streaming, corrected single errors,
        double errors on both sides, exactly one credit violation and the
@@ -533,22 +1034,28 @@ bind file of the formal properties. The back-to-back testbench also binds
    * - ``a_credit``, ``a_window``, ``a_stale_nack``, ``a_frame``
      - The word checker's credit, window, polarity and frame rules on each
        direction
-   * - ``a_scoreboard``
-     - No scoreboard mismatch
+   * - ``a_scoreboard``, ``a_bcast_scoreboard``
+     - No mismatch in the packet scoreboard or in the broadcast scoreboard
+   * - ``a_bc_rx_hold``
+     - A received broadcast is held until it is taken
+   * - ``a_bc_open_after_reset``
+     - The broadcast ``TREADY`` is high and the broadcast receive ``TVALID``
+       low in the first cycle after reset
    * - Bind file, retry receiver
      - ``a_holdoff``, ``a_accept_next``, ``a_last_good``,
        ``a_no_old_accept``, ``a_episode_flips``, ``a_nack_old_polarity``,
        ``a_repeat_stops``, ``a_ack_normal``
    * - Bind file, MAC
-     - ``a_free_range``, ``a_free_balance``, ``a_no_grant_at_zero``,
-       ``a_outstanding``, ``a_credit_model``, ``a_grant_credit``,
-       ``a_grant_paced``, ``a_one_winner``
+     - ``a_free_range``, ``a_free_balance``, ``a_no_grant_on_tick``,
+       ``a_no_grant_at_zero``, ``a_outstanding``, ``a_credit_model``,
+       ``a_grant_credit``, ``a_grant_paced``, ``a_one_winner``
    * - Bind file, VC receive buffer
      - ``a_buffer_bound``, ``a_promise_bound``, ``a_credit_invariant``,
        ``a_frame_in_promise``, ``a_fct_step``
    * - Bind file, retry transmitter
      - ``a_outstanding_max``, ``a_owned_slots``, ``a_no_overwrite``,
-       ``a_flip_cause``, ``a_retry_owed``
+       ``a_flip_cause``, ``a_retry_owed``, ``a_cancel_returns_seq``,
+       ``a_cancel_no_fill``
 
 The partner testbench asserts ``a_partner_protocol`` (no protocol fault),
 ``a_scoreboard``, ``a_tready_in_reset``, ``a_tvalid_in_reset`` and
@@ -574,18 +1081,22 @@ and what the proofs leave out. In short:
        the error state
    * - ``gsl_mac``
      - Unbounded proof
-     - Free-slot count and balance, no grant at zero, at most 16 outstanding,
-       credit model, pacing, one winner
+     - Free-slot count and balance with cancels, no grant at zero or on a
+       tick, at most 16 outstanding, credit model, pacing, one winner, a
+       broadcast grant only while a broadcast waits
    * - ``gsl_vc_rx``
      - Unbounded proof
      - Buffer bound, promises, the credit invariant, FCT steps
    * - ``gsl_retry_tx``
      - Bounded from reset
      - At most 16 outstanding, owned slots, no overwrite, polarity flips only
-       on a NACK, RETRY only when owed
+       on a NACK, RETRY only when owed, a cancel returns the newest sequence
+       number and slot, is never made as a first SDF is taken and lets no
+       fill word of its frame into the buffer
 
-The same properties run in every top-level test through the bind file, and in
-``make -C formal sim``.
+The main properties run in every top-level test through the bind file, and in
+``make -C formal sim``. The formal proofs document lists those that are in
+the proof harnesses only.
 
 Mutants
 -------
@@ -605,42 +1116,52 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - Mutants
      - Control, data
    * - ``lane``
-     - M01 to M03
-     - 2, 1
+     - M01 to M03, M50, M51
+     - 3, 2
    * - ``ml``
-     - M04 to M06
-     - 2, 1
+     - M04 to M06, M46 to M49
+     - 4, 3
    * - ``vc``
-     - M07 to M12
-     - 3, 3
+     - M07 to M12, M58 to M60
+     - 5, 4
    * - ``ram``
      - M13
      - 1, 0
    * - ``framer``
-     - M14 to M17
-     - 2, 2
+     - M14 to M17, M41, M42
+     - 3, 3
    * - ``link_ctrl``
-     - M18, M19
-     - 1, 1
+     - M61 to M63
+     - 2, 1
    * - ``regs``
-     - M20 to M23
-     - 2, 2
+     - M20 to M23, M43 to M45
+     - 4, 3
    * - ``retry_tx``
-     - M24 to M27
-     - 2, 2
+     - M24 to M27, M37 to M40
+     - 4, 4
    * - ``retry_rx``
      - M28
      - 1, 0
    * - ``mac``
-     - M29, M30
-     - 1, 1
+     - M29, M30, M52 to M57
+     - 4, 4
+   * - ``bc``
+     - M31 to M36
+     - 3, 3
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. In the last run every mutant was
-killed except three equivalent ones: M29, a length compare in the MAC that
-eqy proves equivalent, and the waived M22 and M26, each a loop bound raised
-one past the end of an array, where the extra pass changes nothing.
+``make mutants`` fails on any other survivor. Every mutant in the table above
+was killed in its last run except four equivalent ones. eqy proves M29 (a
+length compare in the MAC), M22 (a loop bound one past the last lane
+statistic, which no address selects) and M63 (a reset value in the link
+control) equivalent, and M22 also keeps its waiver. M26, a loop bound one past
+the end of an array where the extra pass changes nothing, is waived. The rows
+of the broadcast unit, the registers, the retry transmitter, the framer, the
+MAC and the VC buffers, and M46 to M51, M61 and M62, were last run unit by
+unit against their own tests, not in one run of the whole table. M18 and M19
+have left the table, because their link control lines were removed when the
+INIT handshake was rewritten.
 
 Results
 -------
@@ -667,15 +1188,63 @@ with the make target given.
      - 8 cycles for the first NACK and 8 cycles for the NACK of the first
        resent frame
      - At most 24 cycles (T3)
+   * - ``make build/partner/partner_wake@35.pass``
+     - Controller's part of the wake of lane 1, 32 cycles of skew with the
+       intent lane late, 63 cycles. Lane 2 is not woken (known failure)
+     - At most 64 cycles (T4)
+   * - ``make build/partner/partner_standby_quarter@36.pass``
+     - 60.0% of lane-cycles in standby each way, two lanes mapped each way,
+       one NACK episode of the block during the run
+     - At least half (T4)
+   * - ``make build/partner/partner_clock_offset@41.pass``
+     - 95.57% each way at +200 ppm toward the partner and -200 ppm toward the
+       block, 92.59% each way the other way round, with no NACK and no resend
+     - At least 92% (T1)
+   * - ``make build/partner/partner_join_guard@38.pass``
+     - Known failure. The block does not join the dead lane, so no withdrawal
+       is measured
+     - After the 512-cycle join guard (R15)
    * - ``make build/top/seq_wrap@10.pass``
      - 16 frames outstanding at most in ``STATUS``, 360 frames, 4 resent
      - At most 16 (C4)
+   * - ``make build/top/vc_share@38.pass``
+     - Worst share error 0.78% over the three reservation sets. The two 2% VCs
+       got 1,984 and 2,016 of 100,000 data words
+     - Within 2% (T2)
+   * - ``make build/top/sched_tick@40.pass``
+     - 753 VC frames checked, 42 of them started within 16 cycles before the
+       tick that ended their slot, none after it
+     - No frame after its slot (R3)
+   * - ``make build/top/standby_quarter@47.pass``
+     - 60.0% of lane-cycles in standby at each end, with 25.1% and 25.5%
+       offered. The policy reached two lanes 36,646 cycles after it was
+       turned on
+     - At least half (T4)
+   * - ``make build/top/wake_latency@48.pass``
+     - Controller's part at most 64 cycles over 19 wakes, PHY wake times up
+       to 240 cycles, wake intent on a lane 32 cycles late
+     - At most 64 cycles (T4)
+   * - ``make build/top/join_guard@51.pass``
+     - A lane that never locks is withdrawn 516 cycles after its join
+     - After 128 rows (R15)
+   * - ``make build/top/load_steps@49.pass``
+     - 94.22% in each direction at full load after the step up from 25%
+     - At least 92% (T1)
+   * - ``make build/top/clock_offset@52.pass``
+     - 94.21% to 94.27% with SKIP words dropped one way and repeated the other
+       as at 200 ppm, three slips per lane per 60,000 cycles, no NACK episode
+       and no RETRY
+     - At least 92% (T1), no retry (R14)
+   * - ``make build/top/degraded_three@46.pass``
+     - 70.60% and 70.49% of 18.4 Gbit/s on three lanes, 94.14% and 93.98% of
+       three quarters of the link
+     - Reported
 
 Known failures
 --------------
 
 In the last run of the top-level and partner suites, every test passed except
-the three below.
+those below.
 
 .. list-table::
    :header-rows: 1
@@ -683,38 +1252,54 @@ the three below.
 
    * - Test
      - Reason
-   * - ``resets``
-     - The broadcast unit is not built, so the broadcast ``TREADY`` is low in
-       the first cycle after each reset. Every other check of the test passes
-   * - ``partner_block_standby``
-     - The lane-count policy and lane sleep are not built, so the block never
-       puts a lane outside its map to standby
+   * - ``partner_wake``
+     - The block wakes lane 1 with its controller's part at 63 cycles, but a
+       write of 0x103 to LANE_COUNT reads back 0x102, so lane 2 is never woken
+   * - ``partner_join_guard``
+     - The block does not join lane 1 when it wakes it while the lane is dead
+       toward the partner
    * - ``single_vc``
      - One VC alone keeps the link full only up to a one-way channel latency
        of 12 cycles at 32 cycles of skew. At the specification's 17 cycles it
        reaches 91.16% of 18.4 Gbit/s, because the design's credit loop is
        about 10 cycles longer than the specification counts
+   * - ``lane_fail_oneway``, ``lane_fail_twoway``, ``spare_promotion``,
+       ``spare_fail_promotion``, ``degraded_three``
+     - The word checker's row merge throws away the words queued on the other
+       lanes while it learns the map again after a lane leaves ACTIVE, so it
+       misses a NACK, ACK or FCT and stops on ``a_stale_nack``, ``a_window``
+       or ``a_credit``. The block itself recovers and the scoreboard sees
+       every packet. Before that change to the checker all five passed
+   * - ``last_lane_break``
+     - The link recovers from the loss of its only lane and every packet
+       arrives, but afterwards some receivers stay awake while the far
+       transmitter of their lane sleeps, for example B's receivers of lanes 2
+       and 3 while A maps lane 4 alone
 
 Not verified yet
 ----------------
 
 No test covers the following.
 
-* Lane failure and spare promotion at the top level. The PHY model can fail a
-  lane, but no top-level test does it. Only ``dv/unit/ml`` checks them. There
-  a data lane silent in one direction leaves the map, and the spare is
-  promoted when a lane fails in both directions. A spare failing in one
-  direction during its promotion (C3) is not tested at any level.
-* Sleep and wake of lanes: the wake intent, the join row, the wake lead, the
-  join grace, recovery when no lane is left and the wake latency (T4, R7,
-  R11, R15, R16). These are not built. The lane unit's standby handshake and
-  a block receiver following the partner's STANDBY are tested.
-* The lane-count policy, which is not built. Every test fixes the lane count.
-* Broadcast, which is not built, with its filter, rate limit and the
-  babbling source during a slot change (C5, R3).
-* The schedule table and the tick, which are not built (R3).
-* The bandwidth credit counters and the VC share target, which are not
-  built (T2, R8), including the 2% share.
+* More than one wake against the partner, because ``partner_wake`` stops after
+  its first wake (see Known failures). Back to back, ``wake_latency`` wakes
+  lane 1 six times on each side and then the other lanes together.
+* A SKIP row falling due during a waking lane's lead rows or right after its
+  join (R19). Every wake in the lane tests runs with the block's SKIP rows,
+  but no test places one there.
+* A damaged SKIP word on the only mapped lane, or on a waking lane right
+  before its join (R18).
+* Two ends on separate clocks. Both testbenches run the two ends from one
+  clock and model a clock offset by dropping and repeating SKIP words in the
+  PHY model.
+* The broadcast receive queue overflow and its drop counter, and the ECC of
+  the broadcast queues, at the partner level.
+* The SECDED of the broadcast queues at the top level.
+* A tick that cancels a granted frame is not seen directly on the wire. The
+  schedule check and the scoreboard show that no frame starts late and none
+  is lost or sent twice, but not how many grants were cancelled. Only the
+  retry transmitter's unit test checks each cancel, against its own model of
+  the MAC.
 * Coverage. No line, branch or cover-point coverage is measured.
 * Gate-level simulation of the synthesized netlist.
 * Layout.
