@@ -48,6 +48,7 @@ module gsl_ml_wake
   logic       [       7:0] guard_r         [NUM_LANES];
   logic       [HOLD_W-1:0] hold_r          [NUM_LANES];
   logic       [HOLD_W-1:0] quiet_r         [NUM_LANES];
+  logic       [HOLD_W-1:0] settle_r;
 
   // Usable lanes, awake and not waiting for their join
   lane_mask_t              guarded;
@@ -107,8 +108,11 @@ module gsl_ml_wake
 
     // Sleep a lane two rows after the ALIGN row that took it out of the map, and 12 rows after its
     // intent bit was last sent, so an intent on a late lane cannot follow the STANDBY word
+    // Also wait 12 rows after the map last held no lane. The partner's receivers stay awake until
+    // they have deskewed a map with a lane in it, and would drop an earlier STANDBY word.
     to_sleep = '0;
-    if (!full_count && i_partner_known && (usable != '0) && (i_map != '0)) begin
+    if (!full_count && i_partner_known && (usable != '0) && (i_map != '0) &&
+        (settle_r == HOLD_W'(HOLD_ROWS))) begin
       to_sleep = i_lane_enable & ~sleep_r & ~waking_r & ~grace_r & ~guarded & ~i_map &
                  ~mapped_before_r & ~i_wanted_map & ~i_sent_intent & i_lane_partner_active;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -124,6 +128,7 @@ module gsl_ml_wake
       grace_r         <= '0;
       withdrawn_r     <= '0;
       mapped_before_r <= '0;
+      settle_r        <= '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lead_r[lane]  <= '0;
         guard_r[lane] <= '0;
@@ -132,6 +137,11 @@ module gsl_ml_wake
       end
     end else if (i_row_end) begin
       mapped_before_r <= i_map;
+
+      // Count rows since the map last held no usable lane
+      if ((i_map == '0) || (usable == '0)) settle_r <= '0;
+      else if (settle_r != HOLD_W'(HOLD_ROWS)) settle_r <= settle_r + 1'b1;
+
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (i_sent_intent[lane]) quiet_r[lane] <= '0;
         else if (quiet_r[lane] != HOLD_W'(HOLD_ROWS)) quiet_r[lane] <= quiet_r[lane] + 1'b1;

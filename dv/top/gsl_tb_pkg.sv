@@ -561,10 +561,11 @@ package gsl_tb_pkg;
 
   // Merge one transmitter's lanes back into its word stream
   //
-  // At a transmit port every lane is in word phase, so a row is one word from each mapped
-  // lane. The map comes from ALIGN rows and applies from the next row. A mapped lane that
-  // sends its own words or sleeps has dropped out of the link, and the words it lost leave
-  // a gap, which is flagged on the next word so the frame checks start again.
+  // At a transmit port every active lane is in word phase, so the words that start in the
+  // same cycle form a row. The map comes from ALIGN rows and applies from the next row. A
+  // mapped lane that sends its own words, sleeps or is missing from a row has dropped out of
+  // the link. The map is kept, and the words it lost leave a gap, which is flagged on the
+  // next word so the frame checks start again.
   class gsl_tb_row_merge;
     gsl_tb_lane_words lanes[TB_LANES];
     tb_word_t         queue[TB_LANES][$];
@@ -593,26 +594,21 @@ package gsl_tb_pkg;
       out_gap.delete();
     endfunction
 
-    // A SKIP row carries no framer word and takes no row position
-    function void drop_skips();
-      for (int lane = 0; lane < TB_LANES; lane++) begin
-        while (queue[lane].size() > 0 && tb_classify(queue[lane][0]) == WK_SKIP) begin
-          void'(queue[lane].pop_front());
-          void'(queue_first[lane].pop_front());
-        end
-      end
-    endfunction
-
     // Take one cycle of symbols from the transmit port
     function void clock(input logic [4:0] awake, input logic [4:0][7:0] symbol,
                         input logic [4:0] k, input longint cycle);
-      tb_word_t   word;
-      bit         error;
-      longint     first;
-      bit         ready;
-      logic [4:0] next_map;
-      bit         align_row;
-      bit         lane_lost;
+      tb_word_t    word;
+      bit          error;
+      longint      first;
+      longint      row_first;
+      logic [4:0]  in_row;
+      logic [4:0]  next_map;
+      logic [4:0]  spare_map;
+      bit          align_row;
+      bit          spare_align;
+      bit          mapped_seen;
+      bit          mapped_live;
+      word_kind_e  kind;
 
       // Collect words per lane
       for (int lane = 0; lane < TB_LANES; lane++) begin
@@ -628,60 +624,52 @@ package gsl_tb_pkg;
         end
       end
 
-      // Learn the map again when a mapped lane sleeps
-      if ((map & ~awake) != '0) begin
-        map = '0;
-        gap = 1;
-      end
+      // Flag a gap while a mapped lane sleeps
+      if ((map & ~awake) != '0) gap = 1;
 
-      // Find the first map
-      if (map == '0) begin
-        next_map = '0;
-        for (int lane = 0; lane < TB_LANES; lane++) begin
-          while (queue[lane].size() > 0) begin
-            word = queue[lane].pop_front();
-            void'(queue_first[lane].pop_front());
-            if (tb_classify(word) == WK_ALIGN) next_map |= tb_align_map(word);
-          end
-        end
-        map = next_map;
-        return;
-      end
-
-      // Drain unmapped lanes
-      for (int lane = 0; lane < TB_LANES; lane++) begin
-        if (!map[lane]) begin
-          queue[lane].delete();
-          queue_first[lane].delete();
-        end
-      end
-
-      // Pop whole rows
+      // Take rows in order of their first cycle
       forever begin
-        drop_skips();
-        ready = 1;
+        in_row = '0;
+        row_first = -1;
         for (int lane = 0; lane < TB_LANES; lane++) begin
-          if (map[lane] && queue[lane].size() == 0) ready = 0;
+          if (queue[lane].size() == 0) continue;
+          if (row_first < 0 || queue_first[lane][0] < row_first) row_first = queue_first[lane][0];
         end
-        if (!ready) break;
-        align_row = 0;
-        lane_lost = 0;
-        next_map = map;
+        if (row_first < 0) break;
         for (int lane = 0; lane < TB_LANES; lane++) begin
-          if (!map[lane]) continue;
+          if (queue[lane].size() > 0 && queue_first[lane][0] == row_first) in_row[lane] = 1;
+        end
+
+        // Sort the row's words
+        align_row = 0;
+        spare_align = 0;
+        mapped_seen = 0;
+        mapped_live = 0;
+        next_map = map;
+        spare_map = '0;
+        for (int lane = 0; lane < TB_LANES; lane++) begin
+          if (!in_row[lane]) continue;
           word = queue[lane].pop_front();
           first = queue_first[lane].pop_front();
-          case (tb_classify(word))
+          kind = tb_classify(word);
+          if (kind == WK_SKIP) continue;
+          if (!map[lane]) begin
+            if (kind == WK_ALIGN) begin
+              spare_align = 1;
+              spare_map = tb_align_map(word);
+            end
+            continue;
+          end
+          mapped_seen = 1;
+          case (kind)
             WK_ALIGN: begin
+              mapped_live = 1;
               align_row = 1;
               next_map = tb_align_map(word);
             end
-            WK_LANE_STATE: begin
-              gap = 1;
-              lane_lost = 1;
-            end
-            WK_STANDBY: gap = 1;
+            WK_LANE_STATE, WK_STANDBY: gap = 1;
             default: begin
+              mapped_live = 1;
               out_words.push_back(word);
               out_first.push_back(first);
               out_gap.push_back(gap);
@@ -690,13 +678,15 @@ package gsl_tb_pkg;
           endcase
         end
 
-        // Learn the map again from the ALIGN words of every awake lane when a mapped lane
-        // has left ACTIVE or an ALIGN row empties the map, because the new map may then
-        // only be announced on lanes outside the old one
-        if (lane_lost || (align_row && next_map == '0)) begin
-          map = '0;
+        // Flag mapped lanes missing from a row that others carry
+        if (mapped_seen && (map & ~in_row) != '0) gap = 1;
+
+        // Take the map from a spare or waking lane when no mapped lane is left to announce it.
+        // Its ALIGN words carry the current map in every row, so only a change is an ALIGN row.
+        if (!mapped_live && spare_align && spare_map != map) begin
+          align_row = 1;
+          next_map = spare_map;
           gap = 1;
-          break;
         end
         if (align_row) map = next_map;
       end
