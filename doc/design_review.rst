@@ -126,8 +126,8 @@ given.
        join. ``top join_guard`` and ``dv/unit/ml``, a woken lane that never
        locks withdrawn after the join guard. ``partner wake`` is a known
        failure, because the block wakes lane 1 within 63 cycles but never a
-       third lane. ``partner join_guard`` is a known failure, because the
-       block does not join a lane that is dead toward the partner
+       third lane. ``partner join_guard``, a woken lane dead toward the partner
+       joined and withdrawn after the join guard
    * - 8
      - With 64-word frames a VC reserved 2% gets 31 or 32 frames in 100,000
        words, 1,984 or 2,048 words, outside 2% of its reservation.
@@ -157,8 +157,8 @@ given.
        states the channel latency up to which one VC fills the link.
      - ``top single_vc``, which measures one VC alone at the least channel
        latency and at the stated limit. It fails at the limit and is a known
-       failure, because the design's credit loop is about 10 cycles longer
-       than the specification counts
+       failure (91.55% at the limit), because the design's credit loop is
+       about 6 cycles longer than the specification counts
    * - 11
      - When the only awake lane breaks, the sleeping lanes can never be woken,
        because the wake intent travels only on awake lanes.
@@ -170,10 +170,10 @@ given.
        toward the block and both ways, with the link resumed within 60,000
        cycles, no restart and every packet delivered once. ``dv/unit/ml``, the
        only mapped lane stopped in each direction, after which the map moves
-       to another lane and the other lanes sleep again. ``top last_lane_break``
-       is a known failure. The link recovers and every packet arrives, but
-       some receivers stay awake afterwards while the far transmitter of their
-       lane sleeps
+       to another lane and the other lanes sleep again. ``top last_lane_break``,
+       the only awake lane broken one way and both ways with the other lanes
+       asleep, after which the link recovers, every packet arrives once and
+       the lanes outside the map sleep again
    * - 12
      - A credit resynchronization promises the same buffer space twice,
        because resent frames were charged to the erased counts.
@@ -216,9 +216,8 @@ given.
        join and be withdrawn 128 to 144 rows later, then a woken lane kept at
        100 cycles of channel latency. ``dv/unit/ml``, a lane that never locks
        withdrawn no earlier than the guard and a lane kept whose health report
-       is 300 cycles late. ``partner join_guard`` is a known failure, because
-       the block does not join lane 1 when it wakes it while the lane is dead
-       toward the partner
+       is 300 cycles late. ``partner join_guard``, lane 1 woken while it is dead
+       toward the partner, joined and withdrawn after the join guard
    * - 16
      - The default wake lead is too short when the lane that carried the wake
        intent is the late one.

@@ -626,6 +626,21 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        Then a partner soft reset among broadcasts, and a broadcast from each
        side offered as the link comes up, which must arrive
      - RST
+   * - ``partner_bcast_overflow``
+     - 25
+     - Four lanes, traffic on every VC both ways. With ``i_bc_rx_tready`` held
+       low the partner sends twelve broadcasts on fresh channels, and four
+       local broadcasts go the other way. The block must keep the first eight,
+       count four in BCAST_DROPPED and none rejected, deliver the eight in
+       order once the sink is released, and deliver four more afterwards
+     - I1
+   * - ``partner_bcast_seq_wrap``
+     - 26
+     - Drawn skew. Local broadcasts among data frames while the partner holds
+       its ACKs until 16 frames are outstanding, over at least 180 frames with
+       windows straddling the wrap. Every broadcast and packet must arrive
+       exactly once and in order
+     - C4, I1
    * - ``partner_lane_fail``
      - 31
      - Four lanes with skew drawn up to 32 cycles and traffic both ways. Each
@@ -705,6 +720,16 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        the partner must see the block's ALIGN word one row late after its
        damaged SKIP, and retry must recover
      - R18, R20
+   * - ``partner_load_steps``
+     - 43
+     - The lane-count policy on with ``lane_window`` 1,024 and ``lane_dwell``
+       4,096. Offered load each way steps through 25%, 50%, 75%, 100%, 50% and
+       25%, with the partner on two lanes except at full load, where it takes
+       four. At full load the block must reach four lanes and its transmit
+       goodput over 16,384 cycles must be at least 92%. Back at 25% the count
+       must fall below four and at least half of the block's transmit
+       lane-cycles must be in standby. Every packet must arrive exactly once
+     - T1, T4
 
 Unit tests
 ----------
@@ -1255,26 +1280,11 @@ those below.
    * - ``partner_wake``
      - The block wakes lane 1 with its controller's part at 63 cycles, but a
        write of 0x103 to LANE_COUNT reads back 0x102, so lane 2 is never woken
-   * - ``partner_join_guard``
-     - The block does not join lane 1 when it wakes it while the lane is dead
-       toward the partner
    * - ``single_vc``
-     - One VC alone keeps the link full only up to a one-way channel latency
-       of 12 cycles at 32 cycles of skew. At the specification's 17 cycles it
-       reaches 91.16% of 18.4 Gbit/s, because the design's credit loop is
-       about 10 cycles longer than the specification counts
-   * - ``lane_fail_oneway``, ``lane_fail_twoway``, ``spare_promotion``,
-       ``spare_fail_promotion``, ``degraded_three``
-     - The word checker's row merge throws away the words queued on the other
-       lanes while it learns the map again after a lane leaves ACTIVE, so it
-       misses a NACK, ACK or FCT and stops on ``a_stale_nack``, ``a_window``
-       or ``a_credit``. The block itself recovers and the scoreboard sees
-       every packet. Before that change to the checker all five passed
-   * - ``last_lane_break``
-     - The link recovers from the loss of its only lane and every packet
-       arrives, but afterwards some receivers stay awake while the far
-       transmitter of their lane sleeps, for example B's receivers of lanes 2
-       and 3 while A maps lane 4 alone
+     - At the specification's 17 cycles of one-way channel latency and 32
+       cycles of skew, one VC alone reaches 91.55% of 18.4 Gbit/s, because
+       the design's credit loop is about 6 cycles longer than the
+       specification counts
 
 Not verified yet
 ----------------

@@ -9,10 +9,10 @@ from lost or corrupted words of any kind.
 
 ```
  AXI4-S x8 --> VC TX buffers --> MAC --> retry TX --> framer --> ML TX --> lane TX x5 --> PHY
- bcast in  --> (not built)          (retry buffer)      ^                    |
-                                                        | ACK, NACK, FCT     | NACK fast path
+ bcast in  --> bcast filter, TX queue -/  (retry buffer)  ^          |  (policy, sleep, SKIP)
+ i_tick    --> schedule table ---/                        | ACK, NACK, FCT    | NACK fast path
  AXI4-S x8 <-- VC RX buffers <-- deframer <-- ML RX (deskew) <-- lane RX x5 <-- PHY
- bcast out <-- (not built)    |--> retry RX
+ bcast out <-- bcast RX queue <-- filter <-/    |--> retry RX
  APB4 <--> registers and statistics
 ```
 
@@ -31,15 +31,26 @@ tests and what each covers.
   a NACK fast path ahead of the deskew.
 - Multi-lane striping over one to four lanes, ALIGN rows every 256 rows and on
   every change, deskew of up to 32 cycles between lanes, each side's receive
-  health reported to the other, and the spare standing in for a lost lane.
-- Data and idle frames with CRC-16, control words with CRC-8, ACK, NACK, FCT,
+  health reported to the other, and the spare promoted at an announced row.
+- A lane-count policy driven by transmit demand, lanes that sleep and wake
+  with the STANDBY word, the wake intent and a join row, a join guard, and
+  recovery when the last awake lane breaks.
+- SKIP rows that a PHY elastic buffer may drop or repeat, for ends whose
+  clocks differ by up to 200 ppm.
+- Data, broadcast and idle frames with CRC-16, control words with CRC-8, ACK, NACK, FCT,
   RETRY and INIT embedded inside frames.
 - NACK-driven retry with a polarity bit, a 1,024-word retry buffer with SECDED
   in 16 slots, repeated NACKs with a 48-cycle hold-off and ACK coalescing.
 - Per-VC flow-control credits in 64-word units with FCT refresh, credit
   violation detection and credit resynchronization.
-- A pipelined MAC with eight priority levels, round-robin within a level,
-  per-VC maximum frame length and one free-slot count for the retry buffer.
+- A pipelined MAC with eight priority levels, bandwidth credit counters,
+  round-robin within a level, a 256-entry schedule table advanced by a tick
+  that cancels a granted frame not yet started, per-VC maximum frame length,
+  and one free-slot count for the retry buffer shared with broadcasts.
+- A broadcast channel with a 4-entry transmit queue and an 8-entry receive
+  queue with SECDED, and one acceptance filter for local and link broadcasts
+  by port of arrival, minimum interval and time-out, with an age that
+  saturates.
 - 256-word TX and RX buffers per VC with SECDED and a 32-bit AXI4-Stream port
   each way.
 - APB4 registers with per-lane, per-VC and link statistics, and a C header in
@@ -92,36 +103,35 @@ committed, from random initial state with assertions on.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.42% | `make test`, top `goodput` |
-| The same with 256-byte packets | reported | 93.35% | `make test`, top `goodput` |
-| ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, 0 and 32 cycles of skew | at most 24 cycles | 17 on one lane, 13 on two, 11 on three and four | `make test`, top `nack_latency` |
-| One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 94.00% at 0 skew, 93.98% at 32 cycles | `make test`, top `single_vc` |
-| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.16%, full only up to 12 cycles | `make test`, top `single_vc` (known failure) |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +286 ps (+756 ps at the fast corner) | `make synth` |
-| Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 110,756 cells, including 40 register-file macros | `make synth` |
-| Each VC's share within 2% of its reservation over 100,000 words | within 2% | not measured | bandwidth counters not built |
-| Lane-cycles in standby at 25% offered load | at least half | not measured | lane-count policy not built |
-| Controller's share of the wake time | at most 64 cycles | not measured | wake not built |
+| Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
+| The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
+| ACK words per frame under saturation | reported | 0.250 | `make test`, top `goodput` |
+| Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% (the two 2% VCs got 1,984 and 2,016 words) | `make test`, top `vc_share` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
+| Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 19 wakes back to back, 49 to 63 cycles against the partner | `make test`, top `wake_latency` and partner `partner_wake` (its later wakes are a known failure) |
+| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
+| Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
+| One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
+| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.55% | `make test`, top `single_vc` (known failure) |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +11 ps (+705 ps at the fast corner) | `make synth` |
+| Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
+| Synthesized size | reported | 231,818 cells, including 40 register-file macros (the broadcast filter table in flops is 41,508 of them) | `make synth` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The broadcast unit is not built. `o_bc_tx_tready` and `o_bc_rx_tvalid` are held low, and broadcast input is ignored. | Not built yet. The top test `resets` fails its broadcast TREADY checks in the first cycle after reset and is listed in `dv/known_failures.txt`. |
-| The lane-count policy, lane sleep and wake with the wake intent and join row, and the join guard are not built. Lanes outside the map are never put to standby. The rules of the second review on waking the only broken direction, the join guard and the wake lead are in the specification only. | Not built yet. The partner test `partner_block_standby` fails and is listed in `dv/known_failures.txt`. The standby and wake targets are not measured. |
-| The bandwidth credit counters, the schedule table's effect on grants and the tick are not built. `i_tick` is ignored, so a tick cancels no grant. | Not built yet. The VC share target is not measured. |
-| One VC alone keeps the link full only up to a one-way channel latency of 12 cycles at 32 cycles of skew, not the 17 cycles the specification states. | The design's credit loop is about 10 cycles longer than the specification's count. The top test `single_vc` fails and is listed in `dv/known_failures.txt`. |
-| Spare promotion and three-lane operation follow from the map taking the lowest usable lanes. They are tested in the multi-lane unit test only, not at the top level. | No top-level test fails a lane yet. |
-| A double-bit error in the retry buffer sends that word as EEP, but the rest of the packet is still sent and arrives as a new packet. | The retry transmitter does not drop the remainder of the packet, as the specification requires. This is a known data corruption on a double upset. |
-| No word may be dropped or repeated to absorb a clock difference between the two ends. | The block assumes a common reference clock, as the specification states. No skip word is defined. |
-| The INIT handshake as specified (each side's own toggle with a filter on the partner's last toggle) is not the scheme the protocol model checked (the acknowledge echoing the requester's toggle). | The specified handshake is checked by the link control unit test and the top-level and partner tests, not by a model. |
+| One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. The top test `single_vc` is listed in `dv/known_failures.txt`. |
+| In the partner test `partner_wake`, a write of 0x103 to LANE_COUNT reads back 0x102, so the block is never asked for a third lane and only its first wake is measured against the partner. | Not found yet. The register unit test stores the same write correctly with the same access pattern. The test is listed in `dv/known_failures.txt`. |
+| `make model` fails. The message model of the fixed INIT handshake finds no error in 29.2 million states at its cut-down setting, but that run takes 373 s, past the five-minute limit, and seven cover statements that need resets or a start from block reset are not hit, so liveness is not checked. | The model needs a further cut that still reaches those covers. The directed unit and partner tests cover those cases (see the protocol model document). |
+| The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, with which a wrap takes about 67 million cycles, so no partner test crosses one. | The broadcast unit test runs idle channels across one, two and three wraps with a 4-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
+| No test measures how long a broadcast waits behind VC frames under saturated traffic on one lane. | The MAC unit test checks that a broadcast is granted ahead of every waiting VC, not the wait at the link. |
+| A SKIP row that falls due during a wake lead, and a damaged SKIP on the only mapped lane or on a waking lane, are not tested. | No test places them yet (design review rows 18 and 19). |
+| No testbench runs the two ends from separate clocks. | The clock offset tests model an elastic buffer that drops or repeats SKIP words on one clock. |
+| The broadcast filter table is held in flops without ECC. An upset in it can change decisions on its channel until the next accepted broadcast rewrites the entry. | Two lookups and two updates per cycle do not fit a 1R1W RAM. The architecture lists it as a RAM. |
 | The retry transmitter's formal check is bounded at depth 16, which reaches three outstanding frames, not a full window. | Deeper runs passed the time limit. |
-| In rare cases the framer can send an SIF with the new polarity in the cycles between a processed NACK and its RETRY, which costs one extra NACK episode. | The framer learns of a processed NACK only from the RETRY request. |
-| After a credit resynchronization, a NACK that restarts the resend of charged frames can stop the send side for good, because the MAC counts charged frames by their starts and a resent frame is counted twice. | Needs a resend-restart signal from the retry transmitter to the MAC. Found by reading, no test shows it. |
-| The MAC's wait time-out runs from the last grant to the VC, not from the arrival of the oldest waiting word. | Approximation in the MAC. |
-| The ignored-NACK counter counts at most one per cycle, and the statistics count one ECC event per cycle when both VC buffers of a direction see one. The lane-unhealthy event is not driven. | Event paths carry one pulse per cycle. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
+| The RTL and the testbenches are not in Verible's output format. | Formatting would rewrite most lines and move every mutant line. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
 | Coverage is not measured, `make pnr` is not set up, and no gate-level simulation has been run. Hold slack is only known before placement. | Not done yet. |
