@@ -637,9 +637,9 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
    * - ``partner_bcast_seq_wrap``
      - 26
      - Drawn skew. Local broadcasts among data frames while the partner holds
-       its ACKs until 16 frames are outstanding, over at least 180 frames with
-       windows straddling the wrap. Every broadcast and packet must arrive
-       exactly once and in order
+       its ACKs until 16 frames are outstanding, until 180 frames are accepted
+       and with windows straddling the wrap. Every broadcast and packet must
+       arrive exactly once and in order
      - C4, I1
    * - ``partner_lane_fail``
      - 31

@@ -1107,6 +1107,144 @@
     finish();
   endtask
 
+  // Receive queue overflow with the broadcast sink stopped
+  task automatic test_bcast_overflow();
+    pt_broadcast sent[$];
+    longint      start;
+    int          value;
+    int          delivered;
+    int          local_before;
+    lane_count = 4;
+    max_skew = int'($urandom % 17);
+    start_link();
+    bc_limits(0, 1024);
+    load_block(8, 1, 400);
+    load_partner(8, 1, 400);
+
+    // Stop the sink before the first broadcast
+    bc_ready_percent = 0;
+    repeat (4) @(posedge clk);
+    delivered = scoreboard.delivered[0] + scoreboard.delivered[1];
+    local_before = bcast_check.arrived[PT_PORT_LOCAL];
+    $display("[%0d] broadcast sink stopped, sending 12 link broadcasts on fresh channels", cycle);
+
+    // Send twelve link broadcasts and four local ones on channels never used
+    for (int i = 0; i < 12; i++) begin
+      sent.push_back(link_bcast(140 + i, i % 2));
+      if (i % 3 == 0) void'(local_bcast(160 + i, i % 2));
+      repeat (20) @(posedge clk);
+    end
+
+    // Wait until every link broadcast has been judged
+    start = cycle;
+    while (partner.bcast_queue.size() > 0 || sent[$].outcome == BC_UNDECIDED) begin
+      @(posedge clk);
+      give_up(start, 20000, "the link broadcasts were not judged");
+    end
+    repeat (500) @(posedge clk);
+    foreach (sent[i]) begin
+      require(sent[i].outcome == BC_ACCEPT,
+              $sformatf("%s on a fresh channel is not accepted by the model", sent[i].describe()));
+      require(sent[i].arrivals == 0,
+              $sformatf("%s delivered with the sink stopped", sent[i].describe()));
+    end
+    require(bc_rx_tvalid, "no broadcast waits at the stopped sink");
+    report_counter("broadcasts dropped", REG_BCAST_DROPPED, value);
+    require(value == 4, $sformatf("the block dropped %0d broadcasts, expected 4", value));
+    report_counter("link broadcasts accepted", REG_BCAST_LINK_ACCEPTED, value);
+    require(value == 12, $sformatf("the block accepted %0d link broadcasts, expected 12", value));
+    require(bcast_check.arrived[PT_PORT_LOCAL] - local_before == 4,
+            "local broadcasts did not reach the partner while the sink was stopped");
+    require(scoreboard.delivered[0] + scoreboard.delivered[1] > delivered,
+            "no packet was delivered while the sink was stopped");
+
+    // Mark the four past the queue depth as lost, then restart the sink
+    for (int i = 8; i < 12; i++) sent[i].at_risk = 1;
+    $display("[%0d] broadcast sink restarted", cycle);
+    bc_ready_percent = 100;
+    bc_settle(20000);
+    foreach (sent[i]) begin
+      require(sent[i].arrivals == (i < 8 ? 1 : 0),
+              $sformatf("%s arrived %0d times, expected %0d", sent[i].describe(),
+                        sent[i].arrivals, i < 8 ? 1 : 0));
+    end
+
+    // Check that the path still works after the overflow
+    for (int i = 0; i < 4; i++) sent.push_back(link_bcast(152 + i, 0));
+    bc_settle(20000);
+    for (int i = 12; i < 16; i++) begin
+      require(sent[i].arrivals == 1, $sformatf("%s not delivered after the overflow",
+                                               sent[i].describe()));
+    end
+    drain(200000);
+    report_counter("broadcasts dropped", REG_BCAST_DROPPED, value);
+    require(value == 4, $sformatf("the block counts %0d broadcasts dropped at the end", value));
+    report_counter("link broadcasts accepted", REG_BCAST_LINK_ACCEPTED, value);
+    require(value == 16, $sformatf("the block accepted %0d link broadcasts, expected 16", value));
+    report_counter("link broadcasts rejected", REG_BCAST_LINK_REJECTED, value);
+    require(value == 0, "the block rejected link broadcasts on fresh channels");
+    require_clean();
+    finish();
+  endtask
+
+  // Local broadcasts among data frames across the sequence wrap, window held full
+  task automatic test_bcast_seq_wrap();
+    int outstanding;
+    int windows;
+    int value;
+    int channel;
+    max_skew = int'($urandom % 33);
+    start_link();
+    bc_limits(0, 1024);
+    load_block(14, 200, 800);
+    partner.hold_acks = 1;
+    windows = 0;
+    channel = 0;
+
+    // Offer broadcasts while every window fills, then release it with one ACK
+    while (partner.frames_accepted < 180 && !sources_idle()) begin
+      for (int i = 0; i < 3; i++) begin
+        void'(local_bcast(channel % 8, channel % 2));
+        channel++;
+      end
+      wait_window_full(40000);
+      repeat (100) @(posedge clk);
+      read_outstanding(outstanding);
+      $display("[%0d] window %0d full: last ACK sent %0d, last good %0d, broadcasts delivered %0d",
+               cycle, windows, partner.acked_sent, partner.last_good,
+               bcast_check.arrived[PT_PORT_LOCAL]);
+      require(outstanding == PT_WINDOW,
+              $sformatf("the block shows %0d frames outstanding with its window full",
+                        outstanding));
+      windows++;
+
+      // Acknowledge all but eight once, so later windows straddle the wrap
+      if (windows == 1) begin
+        value = (partner.last_good + 120) % 128;
+        partner.inject.push_back(pt_control(PT_TYPE_ACK, 12'(value)));
+        while (partner.inject.size() > 0) @(posedge clk);
+        partner.acked_sent = value;
+        continue;
+      end
+      partner.ack_pending = 1;
+      while (partner.ack_pending) @(posedge clk);
+    end
+    $display("[%0d] %0d full windows, %0d frames accepted, %0d broadcasts offered", cycle,
+             windows, partner.frames_accepted, channel);
+    partner.hold_acks = 0;
+    drain(200000);
+    bc_settle(40000);
+    require(partner.frames_accepted >= 140, "the sequence number did not wrap with the window held");
+    require(partner.window_most == PT_WINDOW, "the window never filled");
+    require(bcast_check.accepted[PT_PORT_LOCAL] == channel &&
+            bcast_check.arrived[PT_PORT_LOCAL] == channel,
+            $sformatf("%0d broadcasts offered, %0d accepted, %0d delivered", channel,
+                      bcast_check.accepted[PT_PORT_LOCAL], bcast_check.arrived[PT_PORT_LOCAL]));
+    bc_counters();
+    require_clean();
+    finish();
+  endtask
+
 
   // ------------------------------------------------------------------
   // Lane failures, promotion, sleep and wake
@@ -1746,6 +1884,123 @@
     finish();
   endtask
 
+  // Partner load in words per 1,000 cycles, read by the feeder process
+  int partner_load_permille;
+
+  // Offered load from 25% to 100% and back with the lane-count policy enabled
+  task automatic test_load_steps();
+    int     levels[6] = '{250, 500, 750, 1000, 500, 250};
+    longint tx_before[PT_LANES];
+    longint rx_before[PT_LANES];
+    longint tx_standby;
+    longint rx_standby;
+    longint period;
+    int     credit;
+    int     next_vc;
+    int     peak_count;
+    real    to_partner;
+    real    to_block;
+    real    tx_share;
+    real    rx_share;
+    logic [31:0] power;
+    logic [11:0] lane_power = 12'h09C;
+    max_skew = int'($urandom % 33);
+    start_auto(2);
+    start_link();
+
+    // Shorten the policy window and dwell so that one lane change takes about 6,000 cycles
+    apb_write(REG_LANE_TIMING, (32'd4096 << 16) | 32'd1024);
+    apb_write(REG_LANE_COUNT, 32'h004);
+    $display("[%0d] lane policy on, lane_window 1024, lane_dwell 4096", cycle);
+
+    // Start both sources
+    foreach (source[vc]) begin
+      source[vc].gap_percent = 0;
+      source[vc].error_percent = 0;
+      source[vc].min_length = 64;
+      source[vc].max_length = 1024;
+      source[vc].packets_left = 100000;
+      sink[vc].ready_percent = 100;
+    end
+    partner.sink_ready_percent = 100;
+    partner_load_permille = 0;
+    credit = 0;
+    next_vc = 0;
+    keep_loading = 1;
+    fork
+      while (keep_loading) begin
+        credit += partner_load_permille;
+        if (credit >= 65000) begin
+          if (partner.stream_words() < 4000) void'(partner.send_packet(next_vc, 256, 0));
+          next_vc = (next_vc + 1) % PT_VCS;
+          credit -= 65000;
+        end
+        @(posedge clk);
+      end
+    join_none
+
+    // Step the load both ways
+    peak_count = 0;
+    foreach (levels[step]) begin
+      partner_load_permille = levels[step];
+      partner.lane_target = levels[step] == 1000 ? 4 : 2;
+      foreach (source[vc]) begin
+        source[vc].words_per_kilocycle = levels[step] == 1000 ? 0 : levels[step] / PT_VCS;
+        source[vc].min_length = levels[step] == 1000 ? 1024 : 64;
+      end
+      $display("[%0d] offered load %0d%% each way", cycle, levels[step] / 10);
+
+      // Give the policy two windows and the dwell for each lane it may add or remove
+      if (levels[step] == 1000) begin
+        repeat (3 * (4096 + 2 * 1024)) @(posedge clk);
+        apb_read(lane_power, power);
+        peak_count = int'(power[18:16]);
+        $display("[%0d] block LANE_POWER %08h at full load", cycle, power);
+        measure_goodput(16384, to_partner, to_block);
+        $display("RESULT %s: goodput at full load %.2f%% to the partner, %.2f%% to the block, lane count %0d (target 92%%)",
+                 test_name, to_partner, to_block, peak_count);
+      end else if (step == $size(levels) - 1) begin
+        repeat (3 * (4096 + 2 * 1024)) @(posedge clk);
+      end else begin
+        repeat (8192) @(posedge clk);
+      end
+    end
+
+    // Count standby lane-cycles at 25%
+    period = 16384;
+    foreach (tap[l]) begin
+      tx_before[l] = tap[l].tx_standby_cycles;
+      rx_before[l] = tap[l].rx_standby_cycles;
+    end
+    repeat (period) @(posedge clk);
+    tx_standby = 0;
+    rx_standby = 0;
+    foreach (tap[l]) begin
+      tx_standby += tap[l].tx_standby_cycles - tx_before[l];
+      rx_standby += tap[l].rx_standby_cycles - rx_before[l];
+    end
+    apb_read(lane_power, power);
+    tx_share = real'(tx_standby) / real'(PT_LANES * period);
+    rx_share = real'(rx_standby) / real'(PT_LANES * period);
+    $display("RESULT %s: back at 25%%, lane count %0d, block map %05b, lane-cycles in standby %.1f%% transmitting, %.1f%% receiving (target 50%%)",
+             test_name, int'(power[18:16]), partner.rx_map, 100.0 * tx_share, 100.0 * rx_share);
+
+    // Drain and check
+    keep_loading = 0;
+    foreach (source[vc]) begin
+      source[vc].packets_left = 0;
+      source[vc].words_per_kilocycle = 0;
+    end
+    drain(400000);
+    require(peak_count == 4, "the policy did not reach four lanes at full load");
+    require(to_partner >= 92.0, "goodput of the block's transmit direction below 92% at full load");
+    require(int'(power[18:16]) < 4 && $countones(partner.rx_map) < 4,
+            "the block's map did not shrink after the load fell");
+    require(tx_share >= 0.5, "fewer than half of the transmit lane-cycles in standby at 25%");
+    require(scoreboard.lost[0] == 0 && scoreboard.lost[1] == 0, "packets lost");
+    finish();
+  endtask
+
   task automatic run_test(string name);
     defaults();
     case (name)
@@ -1770,6 +2025,8 @@
       "partner_bcast_retry": test_bcast_retry();
       "partner_bcast_babble": test_bcast_babble();
       "partner_bcast_reset": test_bcast_reset();
+      "partner_bcast_overflow": test_bcast_overflow();
+      "partner_bcast_seq_wrap": test_bcast_seq_wrap();
       "partner_lane_fail": test_lane_fail();
       "partner_promotion": test_promotion();
       "partner_spare_fail_promotion": test_spare_fail_promotion();
@@ -1780,6 +2037,7 @@
       "partner_join_guard": test_join_guard();
       "partner_clock_offset": test_clock_offset();
       "partner_skip_damage": test_skip_damage();
+      "partner_load_steps": test_load_steps();
       default: $fatal(1, "FAIL: unknown test %s", name);
     endcase
   endtask
