@@ -4,7 +4,7 @@ module gsl_bc_filter
   import gsl_pkg::*;
 #(
   parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
-  parameter int unsigned STAMP_W   = 18
+  parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
 ) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,

@@ -41,6 +41,7 @@ package gsl_pkg;
   localparam int unsigned BC_TX_QUEUE_DEPTH = 4;
   localparam int unsigned BC_RX_QUEUE_DEPTH = 8;
   localparam int unsigned BC_TIME_UNIT_DEFAULT = 256;
+  localparam int unsigned BC_STAMP_W_DEFAULT = 18;
 
   // Schedule
   localparam int unsigned SCHED_ENTRIES = 256;

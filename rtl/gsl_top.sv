@@ -4,7 +4,7 @@ module gsl_top
   import gsl_pkg::*;
 #(
   parameter int unsigned BC_TIME_UNIT = BC_TIME_UNIT_DEFAULT,
-  parameter int unsigned BC_STAMP_W   = 18
+  parameter int unsigned BC_STAMP_W   = BC_STAMP_W_DEFAULT
 ) (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
