@@ -17,12 +17,14 @@ test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/nul
 TOP_TESTS   := $(call test_list,dv/top/tests.txt)
 PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-partner formal mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner formal mutants model synth clean
 
 all: lint elab test
 
-# Lint the shipped build
-lint: lint-verilator lint-slang
+# Lint the shipped build and check the format of every SystemVerilog file
+FORMAT_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null || find rtl dv formal -name '*.sv' -o -name '*.svh')
+
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/gsl_lint.vlt -f $(RTL_F) -f rtl/macros.f --top-module $(TOP)
@@ -31,6 +33,13 @@ lint-verilator:
 lint-slang:
 	slang -q --top $(TOP) -f $(RTL_F) -f rtl/macros.f
 	@echo "lint-slang: clean"
+
+lint-format:
+	@status=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=verible-format.flags --verify $$f > /dev/null 2>&1 \
+	    || { echo "lint-format: $$f is not in the project format"; status=1; }; \
+	done; exit $$status
+	@echo "lint-format: clean"
 
 # Elaborate in Yosys and check structure
 elab:

@@ -7,35 +7,35 @@
 module gsl_retry_rx_sva
   import gsl_pkg::*;
 (
-  input logic                   i_clk,
-  input logic                   i_rst_n,
-  input logic                   i_link_up,
-  input logic                   i_restart,
-  input logic                   i_resume,
-  input logic                   i_frame_end,
-  input logic                   i_frame_ok,
-  input logic [SEQ_FIELD_W-1:0] i_frame_seq,
-  input logic                   i_sif_valid,
-  input logic [SEQ_FIELD_W-1:0] i_sif_seq,
-  input logic                   i_retry_valid,
-  input logic                   i_retry_pol,
-  input logic                   i_nack_sent,
-  input logic                   o_frame_accept,
-  input logic                   o_nack_req,
-  input logic [SEQ_FIELD_W-1:0] o_nack_field,
-  input logic                   o_ack_req,
-  input logic [SEQ_FIELD_W-1:0] o_last_good,
-  input logic                   o_polarity,
-  input logic                   o_error_state,
-  input logic                   o_nack_event
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_link_up,
+    input logic                   i_restart,
+    input logic                   i_resume,
+    input logic                   i_frame_end,
+    input logic                   i_frame_ok,
+    input logic [SEQ_FIELD_W-1:0] i_frame_seq,
+    input logic                   i_sif_valid,
+    input logic [SEQ_FIELD_W-1:0] i_sif_seq,
+    input logic                   i_retry_valid,
+    input logic                   i_retry_pol,
+    input logic                   i_nack_sent,
+    input logic                   o_frame_accept,
+    input logic                   o_nack_req,
+    input logic [SEQ_FIELD_W-1:0] o_nack_field,
+    input logic                   o_ack_req,
+    input logic [SEQ_FIELD_W-1:0] o_last_good,
+    input logic                   o_polarity,
+    input logic                   o_error_state,
+    input logic                   o_nack_event
 );
 
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
 
-  logic [1:0][7:0]  since_nack_r;
-  logic [SEQ_W-1:0] accepted_r;
-  logic             switch_seen;
-  logic             quiet_r;
+  logic [      1:0][7:0] since_nack_r;
+  logic [SEQ_W-1:0]      accepted_r;
+  logic                  switch_seen;
+  logic                  quiet_r;
 
   // Count cycles since the last NACK of each polarity went out
   always_ff @(posedge i_clk) begin
@@ -74,32 +74,41 @@ module gsl_retry_rx_sva
   end
 
   // Link control resumes only before the link is up, and never with a restart
-  m_resume_down : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_resume |-> !i_restart && !i_link_up);
+  m_resume_down :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_resume |-> !i_restart && !i_link_up);
 
-  a_holdoff : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_holdoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_nack_req |-> 32'(since_nack_r[!o_nack_field[SEQ_POL_BIT]]) + 1 >= NACK_HOLDOFF_CYCLES);
 
-  a_accept_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_accept_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_accept |-> i_frame_seq == {o_polarity, accepted_r + 1'b1});
 
-  a_last_good : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_last_good == {o_polarity, accepted_r});
+  a_last_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_last_good == {o_polarity, accepted_r});
 
-  a_no_old_accept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_old_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_error_state && o_frame_accept |-> i_frame_seq[SEQ_POL_BIT] == o_polarity);
 
-  a_episode_flips : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_nack_event && !$past(i_restart || i_resume) |-> o_polarity != $past(o_polarity));
+  a_episode_flips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nack_event && !$past(
+      i_restart || i_resume
+  ) |-> o_polarity != $past(
+      o_polarity
+  ));
 
-  a_nack_old_polarity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_nack_old_polarity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_nack_req |-> o_nack_field[SEQ_POL_BIT] != o_polarity);
 
-  a_repeat_stops : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_repeat_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     quiet_r && !o_nack_event |-> !o_nack_req);
 
-  a_ack_normal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack_req |-> !o_error_state);
+  a_ack_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack_req |-> !o_error_state);
 
 endmodule
 
@@ -107,35 +116,35 @@ endmodule
 module gsl_mac_sva
   import gsl_pkg::*;
 (
-  input logic                               i_clk,
-  input logic                               i_rst_n,
-  input logic                               i_link_up,
-  input logic                               i_restart,
-  input logic                               i_resync,
-  input logic [NUM_VC-1:0]                  i_vc_enable,
-  input logic                               i_fct_valid,
-  input logic [VC_W-1:0]                    i_fct_vc,
-  input logic [FCT_COUNT_W-1:0]             i_fct_count,
-  input logic                               i_release_valid,
-  input logic [SLOT_W:0]                    i_release_count,
-  input logic [NUM_VC-1:0][SLOT_W:0]        i_vc_outstanding,
-  input logic                               i_grant_open,
-  input logic                               i_tick,
-  input logic                               i_cancel_valid,
-  input logic [VC_W-1:0]                    i_cancel_vc,
-  input logic                               o_grant_valid,
-  input logic                               o_grant_bcast,
-  input logic [VC_W-1:0]                    o_grant_vc,
-  input logic [NUM_VC-1:0][FCT_COUNT_W-1:0] o_tx_credit,
-  input logic [SLOT_W:0]                    free_r,
-  input logic                               grant_valid_r,
-  input logic                               decide,
-  input logic [NUM_VC-1:0]                  winner
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_link_up,
+    input logic                                    i_restart,
+    input logic                                    i_resync,
+    input logic [     NUM_VC-1:0]                  i_vc_enable,
+    input logic                                    i_fct_valid,
+    input logic [       VC_W-1:0]                  i_fct_vc,
+    input logic [FCT_COUNT_W-1:0]                  i_fct_count,
+    input logic                                    i_release_valid,
+    input logic [       SLOT_W:0]                  i_release_count,
+    input logic [     NUM_VC-1:0][       SLOT_W:0] i_vc_outstanding,
+    input logic                                    i_grant_open,
+    input logic                                    i_tick,
+    input logic                                    i_cancel_valid,
+    input logic [       VC_W-1:0]                  i_cancel_vc,
+    input logic                                    o_grant_valid,
+    input logic                                    o_grant_bcast,
+    input logic [       VC_W-1:0]                  o_grant_vc,
+    input logic [     NUM_VC-1:0][FCT_COUNT_W-1:0] o_tx_credit,
+    input logic [       SLOT_W:0]                  free_r,
+    input logic                                    grant_valid_r,
+    input logic                                    decide,
+    input logic [     NUM_VC-1:0]                  winner
 );
 
   localparam int unsigned OUT_W = SLOT_W + 1;
 
-  logic [OUT_W-1:0]                   outstanding_r;
+  logic [ OUT_W-1:0]                  outstanding_r;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] fct_r;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] charged_r;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] credit_model;
@@ -185,35 +194,39 @@ module gsl_mac_sva
   end
 
   // The retry transmitter releases only granted frames
-  m_release_granted : assume property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+  m_release_granted :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
     i_release_valid |-> i_release_count <= outstanding_r);
 
-  a_free_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(free_r) <= RETRY_SLOTS);
+  a_free_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_r) <= RETRY_SLOTS);
 
-  a_free_balance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_free_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(free_r) + 32'(outstanding_r) + 32'(grant_valid_r) == RETRY_SLOTS);
 
-  a_no_grant_on_tick : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tick |-> !o_grant_valid && !decide);
+  a_no_grant_on_tick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick |-> !o_grant_valid && !decide);
 
-  a_no_grant_at_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> free_r != '0);
+  a_no_grant_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> free_r != '0);
 
-  a_outstanding : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(outstanding_r) + 32'(o_grant_valid) <= RETRY_SLOTS);
 
-  a_credit_model : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_credit == credit_model);
+  a_credit_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_credit == credit_model);
 
-  a_grant_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_grant_valid && !o_grant_bcast |-> credit_ok_r[o_grant_vc]);
 
-  a_grant_paced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> i_grant_open && i_link_up);
+  a_grant_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> i_grant_open && i_link_up);
 
-  a_one_winner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(winner));
+  a_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
 
 endmodule
 
@@ -221,22 +234,22 @@ endmodule
 module gsl_vc_rx_sva
   import gsl_pkg::*;
 (
-  input logic                   i_clk,
-  input logic                   i_rst_n,
-  input logic                   i_restart,
-  input logic                   i_resync,
-  input logic                   i_frame_start,
-  input logic                   i_frame_end,
-  input logic                   i_frame_accept,
-  input logic                   i_frame_abort,
-  input logic                   i_wr_valid,
-  input logic                   o_credit_avail,
-  input logic [FCT_COUNT_W-1:0] o_fct_count,
-  input logic [VC_COUNT_W-1:0]  total_words,
-  input logic [VC_COUNT_W-1:0]  committed_words,
-  input logic [VC_COUNT_W-1:0]  spec_words,
-  input logic                   frame_active_r,
-  input logic                   unpromised_r
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_restart,
+    input logic                   i_resync,
+    input logic                   i_frame_start,
+    input logic                   i_frame_end,
+    input logic                   i_frame_accept,
+    input logic                   i_frame_abort,
+    input logic                   i_wr_valid,
+    input logic                   o_credit_avail,
+    input logic [FCT_COUNT_W-1:0] o_fct_count,
+    input logic [ VC_COUNT_W-1:0] total_words,
+    input logic [ VC_COUNT_W-1:0] committed_words,
+    input logic [ VC_COUNT_W-1:0] spec_words,
+    input logic                   frame_active_r,
+    input logic                   unpromised_r
 );
 
   localparam int unsigned MAX_CREDITS = VC_BUF_DEPTH / CREDIT_WORDS;
@@ -271,32 +284,43 @@ module gsl_vc_rx_sva
   end
 
   // The deframer dispatches one event a cycle and the bank starts a frame only with credit
-  m_one_event : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({i_frame_start, i_frame_end, i_wr_valid}) && !(i_frame_end && i_frame_abort));
+  m_one_event :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_frame_start, i_frame_end, i_wr_valid}
+  ) && !(i_frame_end && i_frame_abort));
 
-  m_start_credit : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_frame_start |-> o_credit_avail);
+  m_start_credit :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> o_credit_avail);
 
   // Credits are resynchronized while the link is down and no frame is open
-  m_resync_quiet : assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  m_resync_quiet :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resync |-> !(open_r || i_frame_start || i_frame_end || i_wr_valid));
 
-  a_buffer_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_buffer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(total_words) <= VC_BUF_DEPTH && committed_words <= total_words);
 
-  a_promise_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(promises) <= MAX_CREDITS);
+  a_promise_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(promises) <= MAX_CREDITS);
 
-  a_credit_invariant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_credit_invariant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(committed_words) + (unpromised_r ? 32'(spec_words) : 0) +
     CREDIT_WORDS * 32'(promises) <= VC_BUF_DEPTH);
 
-  a_frame_in_promise : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_frame_in_promise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_active_r && !unpromised_r |-> promises != '0 && 32'(spec_words) <= MAX_FRAME_WORDS);
 
-  a_fct_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(!i_rst_n || i_restart || i_resync) |->
-      (o_fct_count == $past(o_fct_count)) || (o_fct_count == $past(o_fct_count) + 1'b1));
+  a_fct_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      !i_rst_n || i_restart || i_resync
+  ) |-> (o_fct_count == $past(
+      o_fct_count
+  )) || (o_fct_count == $past(
+      o_fct_count
+  ) + 1'b1));
 
 endmodule
 
@@ -304,25 +328,25 @@ endmodule
 module gsl_retry_tx_sva
   import gsl_pkg::*;
 (
-  input logic                                  i_clk,
-  input logic                                  i_rst_n,
-  input logic                                  i_restart,
-  input logic                                  i_resume_valid,
-  input logic                                  i_grant_valid,
-  input logic                                  i_nack_valid,
-  input logic [SEQ_FIELD_W-1:0]                i_nack_field,
-  input logic [NUM_LANES-1:0]                  i_fast_nack_valid,
-  input logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
-  input logic                                  i_retry_sent,
-  input logic                                  o_retry_req,
-  input logic                                  o_polarity,
-  input logic [SLOT_W:0]                       o_outstanding,
-  input logic [RETRY_SLOTS-1:0]                slot_valid_r,
-  input logic                                  cancel,
-  input logic                                  ram_we,
-  input logic [SEQ_W-1:0]                      fill_seq_r,
-  input logic [SEQ_W-1:0]                      newest_seq,
-  input logic [SEQ_W-1:0]                      next_seq_r
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_restart,
+    input logic                                    i_resume_valid,
+    input logic                                    i_grant_valid,
+    input logic                                    i_nack_valid,
+    input logic [SEQ_FIELD_W-1:0]                  i_nack_field,
+    input logic [  NUM_LANES-1:0]                  i_fast_nack_valid,
+    input logic [  NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
+    input logic                                    i_retry_sent,
+    input logic                                    o_retry_req,
+    input logic                                    o_polarity,
+    input logic [       SLOT_W:0]                  o_outstanding,
+    input logic [RETRY_SLOTS-1:0]                  slot_valid_r,
+    input logic                                    cancel,
+    input logic                                    ram_we,
+    input logic [      SEQ_W-1:0]                  fill_seq_r,
+    input logic [      SEQ_W-1:0]                  newest_seq,
+    input logic [      SEQ_W-1:0]                  next_seq_r
 );
 
   logic matching_nack;
@@ -358,26 +382,34 @@ module gsl_retry_tx_sva
     end
   end
 
-  a_outstanding_max : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(o_outstanding) <= RETRY_SLOTS);
+  a_outstanding_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_outstanding) <= RETRY_SLOTS);
 
-  a_owned_slots : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'($countones(slot_valid_r)) == 32'(o_outstanding));
+  a_owned_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      slot_valid_r
+  )) == 32'(o_outstanding));
 
-  a_no_overwrite : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant_valid |-> !slot_valid_r[next_seq_r[SLOT_W-1:0]]);
 
-  a_flip_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    flip_by_nack |-> matching_nack_r);
+  a_flip_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_by_nack |-> matching_nack_r);
 
-  a_retry_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retry_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retry_req |-> retry_owed_r || flip_by_nack);
 
   // A cancel gives back the newest sequence number and its slot, and no fill word of the
   // cancelled frame is written from the cancel until that number is granted again
-  a_cancel_returns_seq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel && !i_restart |=> (next_seq_r == $past(newest_seq)) &&
-                             !slot_valid_r[$past(newest_seq[SLOT_W-1:0])]);
+  a_cancel_returns_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel && !i_restart |=> (next_seq_r == $past(
+      newest_seq
+  )) && !slot_valid_r[$past(
+      newest_seq[SLOT_W-1:0]
+  )]);
 
   logic             cancelled_r;
   logic [SEQ_W-1:0] cancelled_seq_r;
@@ -393,7 +425,8 @@ module gsl_retry_tx_sva
     end
   end
 
-  a_cancel_no_fill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cancel_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (cancel || cancelled_r) |->
       !(ram_we && (fill_seq_r == (cancel ? newest_seq : cancelled_seq_r))));
 

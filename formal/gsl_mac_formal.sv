@@ -3,101 +3,101 @@
 module gsl_mac_formal
   import gsl_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic                               i_link_up,
-  input  logic                               i_restart,
-  input  logic                               i_resync,
-  input  logic [NUM_VC-1:0]                  i_vc_enable,
-  input  logic [NUM_VC-1:0][2:0]             i_vc_priority,
-  input  logic [NUM_VC-1:0][FRAME_LEN_W-1:0] i_vc_max_frame,
-  input  logic [TIMER_W-1:0]                 i_wait_timeout,
-  input  logic [NUM_VC-1:0][15:0]            i_vc_bandwidth,
-  input  logic [SCHED_SLOT_W:0]              i_sched_slots,
-  input  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] i_sched_table,
-  input  logic [TIMER_W-1:0]                 i_bc_tx_interval,
-  input  logic                               i_tick,
-  input  logic [NUM_VC-1:0][VC_COUNT_W-1:0]  i_vc_words,
-  input  logic [NUM_VC-1:0]                  i_vc_has_end,
-  input  logic [NUM_VC-1:0][TIMER_W-1:0]     i_vc_age,
-  input  logic                               i_bc_pending,
-  input  logic                               i_fct_valid,
-  input  logic [VC_W-1:0]                    i_fct_vc,
-  input  logic [FCT_COUNT_W-1:0]             i_fct_count,
-  input  logic                               i_release_valid,
-  input  logic [SLOT_W:0]                    i_release_count,
-  input  logic [NUM_VC-1:0][SLOT_W:0]        i_vc_outstanding,
-  input  logic                               i_grant_open,
-  input  logic                               i_sdf_sent,
-  input  logic                               i_sdf_first,
-  input  logic                               i_sdf_bcast,
-  input  logic [VC_W-1:0]                    i_sdf_vc,
-  input  logic [FRAME_LEN_W-1:0]             i_sdf_len,
-  input  logic                               i_nack_taken,
-  input  logic                               i_cancel_valid,
-  input  logic [VC_W-1:0]                    i_cancel_vc,
-  input  logic                               i_bw_word_valid,
-  input  logic [VC_W-1:0]                    i_bw_word_vc,
-  input  logic                               i_newest_started
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic                                      i_link_up,
+    input logic                                      i_restart,
+    input logic                                      i_resync,
+    input logic [       NUM_VC-1:0]                  i_vc_enable,
+    input logic [       NUM_VC-1:0][            2:0] i_vc_priority,
+    input logic [       NUM_VC-1:0][FRAME_LEN_W-1:0] i_vc_max_frame,
+    input logic [      TIMER_W-1:0]                  i_wait_timeout,
+    input logic [       NUM_VC-1:0][           15:0] i_vc_bandwidth,
+    input logic [   SCHED_SLOT_W:0]                  i_sched_slots,
+    input logic [SCHED_ENTRIES-1:0][     NUM_VC-1:0] i_sched_table,
+    input logic [      TIMER_W-1:0]                  i_bc_tx_interval,
+    input logic                                      i_tick,
+    input logic [       NUM_VC-1:0][ VC_COUNT_W-1:0] i_vc_words,
+    input logic [       NUM_VC-1:0]                  i_vc_has_end,
+    input logic [       NUM_VC-1:0][    TIMER_W-1:0] i_vc_age,
+    input logic                                      i_bc_pending,
+    input logic                                      i_fct_valid,
+    input logic [         VC_W-1:0]                  i_fct_vc,
+    input logic [  FCT_COUNT_W-1:0]                  i_fct_count,
+    input logic                                      i_release_valid,
+    input logic [         SLOT_W:0]                  i_release_count,
+    input logic [       NUM_VC-1:0][       SLOT_W:0] i_vc_outstanding,
+    input logic                                      i_grant_open,
+    input logic                                      i_sdf_sent,
+    input logic                                      i_sdf_first,
+    input logic                                      i_sdf_bcast,
+    input logic [         VC_W-1:0]                  i_sdf_vc,
+    input logic [  FRAME_LEN_W-1:0]                  i_sdf_len,
+    input logic                                      i_nack_taken,
+    input logic                                      i_cancel_valid,
+    input logic [         VC_W-1:0]                  i_cancel_vc,
+    input logic                                      i_bw_word_valid,
+    input logic [         VC_W-1:0]                  i_bw_word_vc,
+    input logic                                      i_newest_started
 );
 
   localparam int unsigned OUT_W = SLOT_W + 1;
 
-  logic                              grant_valid;
-  logic                              grant_bcast;
-  logic [VC_W-1:0]                   grant_vc;
-  logic [FRAME_LEN_W-1:0]            grant_len;
-  logic [NUM_VC-1:0]                 vc_credit_ok;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0] tx_credit;
-  logic [NUM_VC-1:0]                 next_slot_mask;
-  logic [SCHED_SLOT_W-1:0]           sched_slot;
-  logic [NUM_VC-1:0]                 vc_babbling;
+  logic                                     grant_valid;
+  logic                                     grant_bcast;
+  logic [        VC_W-1:0]                  grant_vc;
+  logic [ FRAME_LEN_W-1:0]                  grant_len;
+  logic [      NUM_VC-1:0]                  vc_credit_ok;
+  logic [      NUM_VC-1:0][FCT_COUNT_W-1:0] tx_credit;
+  logic [      NUM_VC-1:0]                  next_slot_mask;
+  logic [SCHED_SLOT_W-1:0]                  sched_slot;
+  logic [      NUM_VC-1:0]                  vc_babbling;
 
   gsl_mac u_dut (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_link_up        (i_link_up),
-    .i_restart        (i_restart),
-    .i_resync         (i_resync),
-    .i_vc_enable      (i_vc_enable),
-    .i_vc_priority    (i_vc_priority),
-    .i_vc_max_frame   (i_vc_max_frame),
-    .i_wait_timeout   (i_wait_timeout),
-    .i_vc_bandwidth   (i_vc_bandwidth),
-    .i_sched_slots    (i_sched_slots),
-    .i_sched_table    (i_sched_table),
-    .i_bc_tx_interval (i_bc_tx_interval),
-    .i_tick           (i_tick),
-    .o_next_slot_mask (next_slot_mask),
-    .o_sched_slot     (sched_slot),
-    .i_vc_words       (i_vc_words),
-    .i_vc_has_end     (i_vc_has_end),
-    .i_vc_age         (i_vc_age),
-    .i_bc_pending     (i_bc_pending),
-    .i_fct_valid      (i_fct_valid),
-    .i_fct_vc         (i_fct_vc),
-    .i_fct_count      (i_fct_count),
-    .i_release_valid  (i_release_valid),
-    .i_release_count  (i_release_count),
-    .i_vc_outstanding (i_vc_outstanding),
-    .i_grant_open     (i_grant_open),
-    .i_sdf_sent       (i_sdf_sent),
-    .i_sdf_first      (i_sdf_first),
-    .i_sdf_bcast      (i_sdf_bcast),
-    .i_sdf_vc         (i_sdf_vc),
-    .i_sdf_len        (i_sdf_len),
-    .i_nack_taken     (i_nack_taken),
-    .i_cancel_valid   (i_cancel_valid),
-    .i_cancel_vc      (i_cancel_vc),
-    .i_bw_word_valid  (i_bw_word_valid),
-    .i_bw_word_vc     (i_bw_word_vc),
-    .o_grant_valid    (grant_valid),
-    .o_grant_bcast    (grant_bcast),
-    .o_grant_vc       (grant_vc),
-    .o_grant_len      (grant_len),
-    .o_vc_credit_ok   (vc_credit_ok),
-    .o_tx_credit      (tx_credit),
-    .o_vc_babbling    (vc_babbling)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (i_link_up),
+      .i_restart       (i_restart),
+      .i_resync        (i_resync),
+      .i_vc_enable     (i_vc_enable),
+      .i_vc_priority   (i_vc_priority),
+      .i_vc_max_frame  (i_vc_max_frame),
+      .i_wait_timeout  (i_wait_timeout),
+      .i_vc_bandwidth  (i_vc_bandwidth),
+      .i_sched_slots   (i_sched_slots),
+      .i_sched_table   (i_sched_table),
+      .i_bc_tx_interval(i_bc_tx_interval),
+      .i_tick          (i_tick),
+      .o_next_slot_mask(next_slot_mask),
+      .o_sched_slot    (sched_slot),
+      .i_vc_words      (i_vc_words),
+      .i_vc_has_end    (i_vc_has_end),
+      .i_vc_age        (i_vc_age),
+      .i_bc_pending    (i_bc_pending),
+      .i_fct_valid     (i_fct_valid),
+      .i_fct_vc        (i_fct_vc),
+      .i_fct_count     (i_fct_count),
+      .i_release_valid (i_release_valid),
+      .i_release_count (i_release_count),
+      .i_vc_outstanding(i_vc_outstanding),
+      .i_grant_open    (i_grant_open),
+      .i_sdf_sent      (i_sdf_sent),
+      .i_sdf_first     (i_sdf_first),
+      .i_sdf_bcast     (i_sdf_bcast),
+      .i_sdf_vc        (i_sdf_vc),
+      .i_sdf_len       (i_sdf_len),
+      .i_nack_taken    (i_nack_taken),
+      .i_cancel_valid  (i_cancel_valid),
+      .i_cancel_vc     (i_cancel_vc),
+      .i_bw_word_valid (i_bw_word_valid),
+      .i_bw_word_vc    (i_bw_word_vc),
+      .o_grant_valid   (grant_valid),
+      .o_grant_bcast   (grant_bcast),
+      .o_grant_vc      (grant_vc),
+      .o_grant_len     (grant_len),
+      .o_vc_credit_ok  (vc_credit_ok),
+      .o_tx_credit     (tx_credit),
+      .o_vc_babbling   (vc_babbling)
   );
 
   // Start in reset
@@ -203,8 +203,8 @@ module gsl_mac_formal
   always_comb begin
     if (i_rst_n) begin
       a_free_range : assert (32'(u_dut.free_r) <= RETRY_SLOTS);
-      a_free_balance : assert (32'(u_dut.free_r) + 32'(outstanding_r) +
-                               32'(u_dut.grant_valid_r) == RETRY_SLOTS);
+      a_free_balance :
+      assert (32'(u_dut.free_r) + 32'(outstanding_r) + 32'(u_dut.grant_valid_r) == RETRY_SLOTS);
       a_no_grant_on_tick : assert (!i_tick || (!grant_valid && !u_dut.decide));
       a_newest_counted : assert (!newest_open_r || (outstanding_r != '0));
       a_no_grant_at_zero : assert (!u_dut.decide || (u_dut.free_r != '0));

@@ -3,26 +3,26 @@
 module gsl_retry_rx_formal
   import gsl_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_link_up,
-  input  logic                   i_restart,
-  input  logic                   i_resume,
-  input  logic [2:0]             i_ack_frames,
-  input  logic [TIMER_W-1:0]     i_ack_timer,
-  input  logic                   i_ack_on_sif,
-  input  logic [TIMER_W-1:0]     i_nack_repeat,
-  input  logic                   i_frame_end,
-  input  logic                   i_frame_ok,
-  input  logic [SEQ_FIELD_W-1:0] i_frame_seq,
-  input  logic                   i_frame_violation,
-  input  logic                   i_rx_error,
-  input  logic                   i_sif_valid,
-  input  logic [SEQ_FIELD_W-1:0] i_sif_seq,
-  input  logic                   i_retry_valid,
-  input  logic                   i_retry_pol,
-  input  logic                   i_nack_sent,
-  input  logic                   i_ack_sent
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_link_up,
+    input logic                   i_restart,
+    input logic                   i_resume,
+    input logic [            2:0] i_ack_frames,
+    input logic [    TIMER_W-1:0] i_ack_timer,
+    input logic                   i_ack_on_sif,
+    input logic [    TIMER_W-1:0] i_nack_repeat,
+    input logic                   i_frame_end,
+    input logic                   i_frame_ok,
+    input logic [SEQ_FIELD_W-1:0] i_frame_seq,
+    input logic                   i_frame_violation,
+    input logic                   i_rx_error,
+    input logic                   i_sif_valid,
+    input logic [SEQ_FIELD_W-1:0] i_sif_seq,
+    input logic                   i_retry_valid,
+    input logic                   i_retry_pol,
+    input logic                   i_nack_sent,
+    input logic                   i_ack_sent
 );
 
   localparam int unsigned SINCE_W = 6;
@@ -40,35 +40,35 @@ module gsl_retry_rx_formal
   logic                   nack_event;
 
   gsl_retry_rx u_dut (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_link_up         (i_link_up),
-    .i_restart         (i_restart),
-    .i_resume          (i_resume),
-    .i_ack_frames      (i_ack_frames),
-    .i_ack_timer       (i_ack_timer),
-    .i_ack_on_sif      (i_ack_on_sif),
-    .i_nack_repeat     (i_nack_repeat),
-    .i_frame_end       (i_frame_end),
-    .i_frame_ok        (i_frame_ok),
-    .i_frame_seq       (i_frame_seq),
-    .i_frame_violation (i_frame_violation),
-    .i_rx_error        (i_rx_error),
-    .i_sif_valid       (i_sif_valid),
-    .i_sif_seq         (i_sif_seq),
-    .i_retry_valid     (i_retry_valid),
-    .i_retry_pol       (i_retry_pol),
-    .o_frame_accept    (frame_accept),
-    .o_nack_req        (nack_req),
-    .o_nack_field      (nack_field),
-    .i_nack_sent       (i_nack_sent),
-    .o_ack_req         (ack_req),
-    .o_ack_field       (ack_field),
-    .i_ack_sent        (i_ack_sent),
-    .o_last_good       (last_good),
-    .o_polarity        (polarity),
-    .o_error_state     (error_state),
-    .o_nack_event      (nack_event)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (i_link_up),
+      .i_restart        (i_restart),
+      .i_resume         (i_resume),
+      .i_ack_frames     (i_ack_frames),
+      .i_ack_timer      (i_ack_timer),
+      .i_ack_on_sif     (i_ack_on_sif),
+      .i_nack_repeat    (i_nack_repeat),
+      .i_frame_end      (i_frame_end),
+      .i_frame_ok       (i_frame_ok),
+      .i_frame_seq      (i_frame_seq),
+      .i_frame_violation(i_frame_violation),
+      .i_rx_error       (i_rx_error),
+      .i_sif_valid      (i_sif_valid),
+      .i_sif_seq        (i_sif_seq),
+      .i_retry_valid    (i_retry_valid),
+      .i_retry_pol      (i_retry_pol),
+      .o_frame_accept   (frame_accept),
+      .o_nack_req       (nack_req),
+      .o_nack_field     (nack_field),
+      .i_nack_sent      (i_nack_sent),
+      .o_ack_req        (ack_req),
+      .o_ack_field      (ack_field),
+      .i_ack_sent       (i_ack_sent),
+      .o_last_good      (last_good),
+      .o_polarity       (polarity),
+      .o_error_state    (error_state),
+      .o_nack_event     (nack_event)
   );
 
   // Start in reset
@@ -153,15 +153,15 @@ module gsl_retry_rx_formal
   // Check the properties
   always_comb begin
     if (i_rst_n) begin
-      a_holdoff : assert (!nack_req ||
+      a_holdoff :
+      assert (!nack_req ||
                           (32'(since_nack_r[!nack_field[SEQ_POL_BIT]]) + 1 >=
                            NACK_HOLDOFF_CYCLES));
-      a_accept_next : assert (!frame_accept ||
-                              (i_frame_seq[SEQ_W-1:0] == accepted_r + 1'b1));
+      a_accept_next : assert (!frame_accept || (i_frame_seq[SEQ_W-1:0] == accepted_r + 1'b1));
       a_accept_polarity : assert (!frame_accept || (i_frame_seq[SEQ_POL_BIT] == polarity));
       a_last_good : assert (last_good[SEQ_W-1:0] == accepted_r);
-      a_no_old_accept : assert (!(error_state && frame_accept) ||
-                                (i_frame_seq[SEQ_POL_BIT] != old_pol));
+      a_no_old_accept :
+      assert (!(error_state && frame_accept) || (i_frame_seq[SEQ_POL_BIT] != old_pol));
       a_nack_old_polarity : assert (!nack_req || (nack_field[SEQ_POL_BIT] != polarity));
       a_repeat_stops : assert (!(quiet && nack_req));
       a_ack_normal : assert (!(ack_req && error_state));
@@ -171,7 +171,8 @@ module gsl_retry_rx_formal
   // Reach the corners the properties are about
   always_comb begin
     if (i_rst_n) begin
-      c_holdoff_edge : cover (i_nack_sent &&
+      c_holdoff_edge :
+      cover (i_nack_sent &&
                               (32'(since_nack_r[!nack_field[SEQ_POL_BIT]]) + 1 ==
                                NACK_HOLDOFF_CYCLES));
       c_recover : cover (error_state && frame_accept);

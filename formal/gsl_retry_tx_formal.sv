@@ -3,120 +3,120 @@
 module gsl_retry_tx_formal
   import gsl_pkg::*;
 (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_link_up,
-  input  logic                                  i_restart,
-  input  logic                                  i_resume_valid,
-  input  logic [SEQ_FIELD_W-1:0]                i_resume_field,
-  input  logic                                  i_resync,
-  input  logic [NUM_VC-1:0]                     i_vc_credit_ok,
-  input  logic                                  i_grant_valid,
-  input  logic                                  i_grant_bcast,
-  input  logic [VC_W-1:0]                       i_grant_vc,
-  input  logic [FRAME_LEN_W-1:0]                i_grant_len,
-  input  logic [BC_USER_W-1:0]                  i_grant_bc_field,
-  input  logic                                  i_fill_valid,
-  input  gsl_word_t                             i_fill_word,
-  input  logic                                  i_fill_last,
-  input  logic                                  i_ack_valid,
-  input  logic [SEQ_FIELD_W-1:0]                i_ack_seq,
-  input  logic                                  i_nack_valid,
-  input  logic [SEQ_FIELD_W-1:0]                i_nack_field,
-  input  logic [NUM_LANES-1:0]                  i_fast_nack_valid,
-  input  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
-  input  logic                                  i_tick,
-  input  logic [NUM_VC-1:0]                     i_next_slot_mask,
-  input  logic                                  i_frame_ready,
-  input  logic                                  i_retry_sent
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input logic                                         i_link_up,
+    input logic                                         i_restart,
+    input logic                                         i_resume_valid,
+    input logic      [SEQ_FIELD_W-1:0]                  i_resume_field,
+    input logic                                         i_resync,
+    input logic      [     NUM_VC-1:0]                  i_vc_credit_ok,
+    input logic                                         i_grant_valid,
+    input logic                                         i_grant_bcast,
+    input logic      [       VC_W-1:0]                  i_grant_vc,
+    input logic      [FRAME_LEN_W-1:0]                  i_grant_len,
+    input logic      [  BC_USER_W-1:0]                  i_grant_bc_field,
+    input logic                                         i_fill_valid,
+    input gsl_word_t                                    i_fill_word,
+    input logic                                         i_fill_last,
+    input logic                                         i_ack_valid,
+    input logic      [SEQ_FIELD_W-1:0]                  i_ack_seq,
+    input logic                                         i_nack_valid,
+    input logic      [SEQ_FIELD_W-1:0]                  i_nack_field,
+    input logic      [  NUM_LANES-1:0]                  i_fast_nack_valid,
+    input logic      [  NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
+    input logic                                         i_tick,
+    input logic      [     NUM_VC-1:0]                  i_next_slot_mask,
+    input logic                                         i_frame_ready,
+    input logic                                         i_retry_sent
 );
 
   localparam int unsigned OUT_W = SLOT_W + 1;
 
-  logic                        frame_valid;
-  gsl_frame_item_e             frame_kind;
-  gsl_word_t                   frame_word;
-  logic [SEQ_FIELD_W-1:0]      frame_seq;
-  logic                        retry_req;
-  logic                        retry_pol;
-  logic [SEQ_FIELD_W-1:0]      last_sent;
-  logic                        nack_taken;
-  logic                        grant_open;
-  logic                        release_valid;
-  logic [SLOT_W:0]             release_count;
-  logic [NUM_VC-1:0][SLOT_W:0] vc_outstanding;
-  logic                        sdf_sent;
-  logic                        sdf_first;
-  logic                        sdf_bcast;
-  logic [VC_W-1:0]             sdf_vc;
-  logic [FRAME_LEN_W-1:0]      sdf_len;
-  logic                        cancel_valid;
-  logic [VC_W-1:0]             cancel_vc;
-  logic                        bw_word_valid;
-  logic [VC_W-1:0]             bw_word_vc;
-  logic                        polarity;
-  logic [SLOT_W:0]             outstanding;
-  logic                        nack_received;
-  logic [2:0]                  nack_ignored;
-  logic                        frame_resent;
-  logic                        ecc_single;
-  logic                        ecc_double;
+  logic                                        frame_valid;
+  gsl_frame_item_e                             frame_kind;
+  gsl_word_t                                   frame_word;
+  logic            [SEQ_FIELD_W-1:0]           frame_seq;
+  logic                                        retry_req;
+  logic                                        retry_pol;
+  logic            [SEQ_FIELD_W-1:0]           last_sent;
+  logic                                        nack_taken;
+  logic                                        grant_open;
+  logic                                        release_valid;
+  logic            [       SLOT_W:0]           release_count;
+  logic            [     NUM_VC-1:0][SLOT_W:0] vc_outstanding;
+  logic                                        sdf_sent;
+  logic                                        sdf_first;
+  logic                                        sdf_bcast;
+  logic            [       VC_W-1:0]           sdf_vc;
+  logic            [FRAME_LEN_W-1:0]           sdf_len;
+  logic                                        cancel_valid;
+  logic            [       VC_W-1:0]           cancel_vc;
+  logic                                        bw_word_valid;
+  logic            [       VC_W-1:0]           bw_word_vc;
+  logic                                        polarity;
+  logic            [       SLOT_W:0]           outstanding;
+  logic                                        nack_received;
+  logic            [            2:0]           nack_ignored;
+  logic                                        frame_resent;
+  logic                                        ecc_single;
+  logic                                        ecc_double;
 
   gsl_retry_tx u_dut (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_link_up         (i_link_up),
-    .i_restart         (i_restart),
-    .i_resume_valid    (i_resume_valid),
-    .i_resume_field    (i_resume_field),
-    .i_resync          (i_resync),
-    .i_vc_credit_ok    (i_vc_credit_ok),
-    .i_grant_valid     (i_grant_valid),
-    .i_grant_bcast     (i_grant_bcast),
-    .i_grant_vc        (i_grant_vc),
-    .i_grant_len       (i_grant_len),
-    .i_grant_bc_field  (i_grant_bc_field),
-    .i_fill_valid      (i_fill_valid),
-    .i_fill_word       (i_fill_word),
-    .i_fill_last       (i_fill_last),
-    .i_ack_valid       (i_ack_valid),
-    .i_ack_seq         (i_ack_seq),
-    .i_nack_valid      (i_nack_valid),
-    .i_nack_field      (i_nack_field),
-    .i_fast_nack_valid (i_fast_nack_valid),
-    .i_fast_nack_field (i_fast_nack_field),
-    .i_tick            (i_tick),
-    .i_next_slot_mask  (i_next_slot_mask),
-    .o_frame_valid     (frame_valid),
-    .o_frame_kind      (frame_kind),
-    .o_frame_word      (frame_word),
-    .o_frame_seq       (frame_seq),
-    .i_frame_ready     (i_frame_ready),
-    .o_retry_req       (retry_req),
-    .o_retry_pol       (retry_pol),
-    .i_retry_sent      (i_retry_sent),
-    .o_last_sent       (last_sent),
-    .o_nack_taken      (nack_taken),
-    .o_grant_open      (grant_open),
-    .o_release_valid   (release_valid),
-    .o_release_count   (release_count),
-    .o_vc_outstanding  (vc_outstanding),
-    .o_sdf_sent        (sdf_sent),
-    .o_sdf_first       (sdf_first),
-    .o_sdf_bcast       (sdf_bcast),
-    .o_sdf_vc          (sdf_vc),
-    .o_sdf_len         (sdf_len),
-    .o_cancel_valid    (cancel_valid),
-    .o_cancel_vc       (cancel_vc),
-    .o_bw_word_valid   (bw_word_valid),
-    .o_bw_word_vc      (bw_word_vc),
-    .o_polarity        (polarity),
-    .o_outstanding     (outstanding),
-    .o_nack_received   (nack_received),
-    .o_nack_ignored    (nack_ignored),
-    .o_frame_resent    (frame_resent),
-    .o_ecc_single      (ecc_single),
-    .o_ecc_double      (ecc_double)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (i_link_up),
+      .i_restart        (i_restart),
+      .i_resume_valid   (i_resume_valid),
+      .i_resume_field   (i_resume_field),
+      .i_resync         (i_resync),
+      .i_vc_credit_ok   (i_vc_credit_ok),
+      .i_grant_valid    (i_grant_valid),
+      .i_grant_bcast    (i_grant_bcast),
+      .i_grant_vc       (i_grant_vc),
+      .i_grant_len      (i_grant_len),
+      .i_grant_bc_field (i_grant_bc_field),
+      .i_fill_valid     (i_fill_valid),
+      .i_fill_word      (i_fill_word),
+      .i_fill_last      (i_fill_last),
+      .i_ack_valid      (i_ack_valid),
+      .i_ack_seq        (i_ack_seq),
+      .i_nack_valid     (i_nack_valid),
+      .i_nack_field     (i_nack_field),
+      .i_fast_nack_valid(i_fast_nack_valid),
+      .i_fast_nack_field(i_fast_nack_field),
+      .i_tick           (i_tick),
+      .i_next_slot_mask (i_next_slot_mask),
+      .o_frame_valid    (frame_valid),
+      .o_frame_kind     (frame_kind),
+      .o_frame_word     (frame_word),
+      .o_frame_seq      (frame_seq),
+      .i_frame_ready    (i_frame_ready),
+      .o_retry_req      (retry_req),
+      .o_retry_pol      (retry_pol),
+      .i_retry_sent     (i_retry_sent),
+      .o_last_sent      (last_sent),
+      .o_nack_taken     (nack_taken),
+      .o_grant_open     (grant_open),
+      .o_release_valid  (release_valid),
+      .o_release_count  (release_count),
+      .o_vc_outstanding (vc_outstanding),
+      .o_sdf_sent       (sdf_sent),
+      .o_sdf_first      (sdf_first),
+      .o_sdf_bcast      (sdf_bcast),
+      .o_sdf_vc         (sdf_vc),
+      .o_sdf_len        (sdf_len),
+      .o_cancel_valid   (cancel_valid),
+      .o_cancel_vc      (cancel_vc),
+      .o_bw_word_valid  (bw_word_valid),
+      .o_bw_word_vc     (bw_word_vc),
+      .o_polarity       (polarity),
+      .o_outstanding    (outstanding),
+      .o_nack_received  (nack_received),
+      .o_nack_ignored   (nack_ignored),
+      .o_frame_resent   (frame_resent),
+      .o_ecc_single     (ecc_single),
+      .o_ecc_double     (ecc_double)
   );
 
   // Start in reset
@@ -220,16 +220,16 @@ module gsl_retry_tx_formal
     if (i_rst_n) begin
       a_outstanding_max : assert (32'(outstanding) <= RETRY_SLOTS);
       a_owned_slots : assert (owned == outstanding);
-      a_no_overwrite : assert (!i_grant_valid ||
-                               !u_dut.slot_valid_r[u_dut.next_seq_r[SLOT_W-1:0]]);
+      a_no_overwrite : assert (!i_grant_valid || !u_dut.slot_valid_r[u_dut.next_seq_r[SLOT_W-1:0]]);
       a_retry_owed : assert (!retry_req || retry_owed_r || flip_by_nack);
-      a_cancel_returns_seq : assert (!u_dut.cancel ||
+      a_cancel_returns_seq :
+      assert (!u_dut.cancel ||
                                      ((u_dut.next_seq_nxt == u_dut.newest_seq) &&
                                       !u_dut.slot_valid_nxt[u_dut.newest_slot]));
-      a_cancel_no_fill : assert (!(u_dut.cancel && u_dut.ram_we &&
-                                   (u_dut.fill_seq_r == u_dut.newest_seq)));
-      a_cancelled_no_fill : assert (!(cancelled_r && u_dut.ram_we &&
-                                      (u_dut.fill_seq_r == cancelled_seq_r)));
+      a_cancel_no_fill :
+      assert (!(u_dut.cancel && u_dut.ram_we && (u_dut.fill_seq_r == u_dut.newest_seq)));
+      a_cancelled_no_fill :
+      assert (!(cancelled_r && u_dut.ram_we && (u_dut.fill_seq_r == cancelled_seq_r)));
       a_cancel_unstarted : assert (!(u_dut.cancel && u_dut.pop_first_start));
     end
     if (i_rst_n && started_r) begin
@@ -243,8 +243,8 @@ module gsl_retry_tx_formal
       c_retry : cover (retry_req && i_retry_sent);
       c_three_out : cover (32'(outstanding) >= 3);
       c_cancel : cover (cancel_valid && (32'(outstanding) >= 1));
-      c_stale_nack : cover (i_nack_valid && (i_nack_field[SEQ_POL_BIT] != polarity) &&
-                            (32'(outstanding) >= 1));
+      c_stale_nack :
+      cover (i_nack_valid && (i_nack_field[SEQ_POL_BIT] != polarity) && (32'(outstanding) >= 1));
     end
   end
 

@@ -3,26 +3,26 @@
 module gsl_vc_rx_formal
   import gsl_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_restart,
-  input  logic                  i_resync,
-  input  logic                  i_frame_start,
-  input  logic                  i_frame_end,
-  input  logic                  i_frame_accept,
-  input  logic                  i_frame_abort,
-  input  logic                  i_wr_valid,
-  input  gsl_word_t             i_wr_word,
-  input  logic [CODEWORD_W-1:0] i_wr_codeword,
-  input  logic                  i_tready
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_restart,
+    input logic                       i_resync,
+    input logic                       i_frame_start,
+    input logic                       i_frame_end,
+    input logic                       i_frame_accept,
+    input logic                       i_frame_abort,
+    input logic                       i_wr_valid,
+    input gsl_word_t                  i_wr_word,
+    input logic      [CODEWORD_W-1:0] i_wr_codeword,
+    input logic                       i_tready
 );
 
   localparam int unsigned MAX_CREDITS = VC_BUF_DEPTH / CREDIT_WORDS;
 
   logic                      credit_avail;
-  logic [FCT_COUNT_W-1:0]    fct_count;
+  logic [   FCT_COUNT_W-1:0] fct_count;
   logic                      tvalid;
-  logic [DATA_W-1:0]         tdata;
+  logic [        DATA_W-1:0] tdata;
   logic [BYTES_PER_WORD-1:0] tkeep;
   logic                      tlast;
   logic                      tuser;
@@ -32,29 +32,29 @@ module gsl_vc_rx_formal
   logic                      ecc_double;
 
   gsl_vc_rx u_dut (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_restart      (i_restart),
-    .i_resync       (i_resync),
-    .i_frame_start  (i_frame_start),
-    .i_frame_end    (i_frame_end),
-    .i_frame_accept (i_frame_accept),
-    .i_frame_abort  (i_frame_abort),
-    .i_wr_valid     (i_wr_valid),
-    .i_wr_word      (i_wr_word),
-    .i_wr_codeword  (i_wr_codeword),
-    .o_credit_avail (credit_avail),
-    .o_fct_count    (fct_count),
-    .o_tvalid       (tvalid),
-    .i_tready       (i_tready),
-    .o_tdata        (tdata),
-    .o_tkeep        (tkeep),
-    .o_tlast        (tlast),
-    .o_tuser        (tuser),
-    .o_frame        (frame),
-    .o_packet       (packet),
-    .o_ecc_single   (ecc_single),
-    .o_ecc_double   (ecc_double)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
+      .i_resync      (i_resync),
+      .i_frame_start (i_frame_start),
+      .i_frame_end   (i_frame_end),
+      .i_frame_accept(i_frame_accept),
+      .i_frame_abort (i_frame_abort),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr_word     (i_wr_word),
+      .i_wr_codeword (i_wr_codeword),
+      .o_credit_avail(credit_avail),
+      .o_fct_count   (fct_count),
+      .o_tvalid      (tvalid),
+      .i_tready      (i_tready),
+      .o_tdata       (tdata),
+      .o_tkeep       (tkeep),
+      .o_tlast       (tlast),
+      .o_tuser       (tuser),
+      .o_frame       (frame),
+      .o_packet      (packet),
+      .o_ecc_single  (ecc_single),
+      .o_ecc_double  (ecc_double)
   );
 
   // Start in reset
@@ -121,10 +121,12 @@ module gsl_vc_rx_formal
       a_committed_inside : assert (u_dut.committed_words <= u_dut.total_words);
       a_promises : assert (promises == FCT_COUNT_W'(u_dut.credit_r));
       a_promise_bound : assert (32'(promises) <= MAX_CREDITS);
-      a_credit_invariant : assert (32'(u_dut.committed_words) +
+      a_credit_invariant :
+      assert (32'(u_dut.committed_words) +
                                    (u_dut.unpromised_r ? 32'(u_dut.spec_words) : 0) +
                                    CREDIT_WORDS * 32'(promises) <= VC_BUF_DEPTH);
-      a_frame_in_promise : assert (!(u_dut.frame_active_r && !u_dut.unpromised_r) ||
+      a_frame_in_promise :
+      assert (!(u_dut.frame_active_r && !u_dut.unpromised_r) ||
                                    ((promises != '0) &&
                                     (32'(u_dut.spec_words) <= MAX_FRAME_WORDS)));
       a_accept_in_promise : assert (!promised_commit || (promises != '0));
@@ -136,8 +138,7 @@ module gsl_vc_rx_formal
       a_cut_alone : assert (!(u_dut.cut_pending_r && u_dut.frame_active_r));
     end
     if (i_rst_n && counting_r) begin
-      a_fct_step : assert ((fct_count == fct_prev_r) ||
-                           (fct_count == fct_prev_r + 1'b1));
+      a_fct_step : assert ((fct_count == fct_prev_r) || (fct_count == fct_prev_r + 1'b1));
     end
   end
 

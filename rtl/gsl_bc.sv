@@ -3,45 +3,45 @@
 module gsl_bc
   import gsl_pkg::*;
 #(
-  parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
-  parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
+    parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
+    parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
 ) (
-  input logic               i_clk,
-  input logic               i_rst_n,
-  input logic               i_restart,
-  input logic [TIMER_W-1:0] i_bc_min_interval,
-  input logic [TIMER_W-1:0] i_bc_timeout,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_restart,
+    input logic [TIMER_W-1:0] i_bc_min_interval,
+    input logic [TIMER_W-1:0] i_bc_timeout,
 
-  // Local broadcasts
-  input  logic                 i_bc_tx_tvalid,
-  output logic                 o_bc_tx_tready,
-  input  logic [BC_DATA_W-1:0] i_bc_tx_tdata,
-  input  logic [BC_USER_W-1:0] i_bc_tx_tuser,
+    // Local broadcasts
+    input  logic                 i_bc_tx_tvalid,
+    output logic                 o_bc_tx_tready,
+    input  logic [BC_DATA_W-1:0] i_bc_tx_tdata,
+    input  logic [BC_USER_W-1:0] i_bc_tx_tuser,
 
-  // Broadcasts from the link
-  output logic                 o_bc_rx_tvalid,
-  input  logic                 i_bc_rx_tready,
-  output logic [BC_DATA_W-1:0] o_bc_rx_tdata,
-  output logic [BC_USER_W-1:0] o_bc_rx_tuser,
+    // Broadcasts from the link
+    output logic                 o_bc_rx_tvalid,
+    input  logic                 i_bc_rx_tready,
+    output logic [BC_DATA_W-1:0] o_bc_rx_tdata,
+    output logic [BC_USER_W-1:0] o_bc_rx_tuser,
 
-  // MAC and transmit path
-  output logic                 o_tx_pending,
-  output logic [BC_USER_W-1:0] o_tx_field,
-  input  logic                 i_grant,
-  output logic [BC_DATA_W-1:0] o_fill_data,
-  input  logic                 i_fill_taken,
+    // MAC and transmit path
+    output logic                 o_tx_pending,
+    output logic [BC_USER_W-1:0] o_tx_field,
+    input  logic                 i_grant,
+    output logic [BC_DATA_W-1:0] o_fill_data,
+    input  logic                 i_fill_taken,
 
-  // Deframer
-  input logic                 i_rx_valid,
-  input logic [BC_DATA_W-1:0] i_rx_data,
-  input logic [BC_USER_W-1:0] i_rx_field,
+    // Deframer
+    input logic                 i_rx_valid,
+    input logic [BC_DATA_W-1:0] i_rx_data,
+    input logic [BC_USER_W-1:0] i_rx_field,
 
-  // Events
-  output logic o_local_accepted,
-  output logic o_link_accepted,
-  output logic o_local_rejected,
-  output logic o_link_rejected,
-  output logic o_dropped
+    // Events
+    output logic o_local_accepted,
+    output logic o_link_accepted,
+    output logic o_local_rejected,
+    output logic o_link_rejected,
+    output logic o_dropped
 );
 
   localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W;
@@ -120,21 +120,21 @@ module gsl_bc
 
   // Acceptance filter
   gsl_bc_filter #(
-    .TIME_UNIT(TIME_UNIT),
-    .STAMP_W  (STAMP_W)
+      .TIME_UNIT(TIME_UNIT),
+      .STAMP_W  (STAMP_W)
   ) u_filter (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_min_interval (i_bc_min_interval),
-    .i_timeout      (i_bc_timeout),
-    .i_link_valid   (i_rx_valid),
-    .i_link_channel (i_rx_field[BC_CHANNEL_W-1:0]),
-    .i_local_valid  (local_take),
-    .i_local_channel(i_bc_tx_tuser[BC_CHANNEL_W-1:0]),
-    .o_link_done    (link_done),
-    .o_link_accept  (link_accept),
-    .o_local_done   (local_done),
-    .o_local_accept (local_accept)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_min_interval (i_bc_min_interval),
+      .i_timeout      (i_bc_timeout),
+      .i_link_valid   (i_rx_valid),
+      .i_link_channel (i_rx_field[BC_CHANNEL_W-1:0]),
+      .i_local_valid  (local_take),
+      .i_local_channel(i_bc_tx_tuser[BC_CHANNEL_W-1:0]),
+      .o_link_done    (link_done),
+      .o_link_accept  (link_accept),
+      .o_local_done   (local_done),
+      .o_local_accept (local_accept)
   );
 
   assign local_reject = local_done && !local_accept;
@@ -143,17 +143,17 @@ module gsl_bc
   assign tx_push = local_done && local_accept;
 
   gsl_bc_queue #(
-    .DEPTH(BC_TX_QUEUE_DEPTH)
+      .DEPTH(BC_TX_QUEUE_DEPTH)
   ) u_tx_queue (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (tx_push),
-    .i_push_data(local_entry_b),
-    .o_count    (tx_count),
-    .o_valid    (tx_valid),
-    .o_data     (tx_entry),
-    .i_pop      (i_grant),
-    .o_double   (tx_double)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (tx_push),
+      .i_push_data(local_entry_b),
+      .o_count    (tx_count),
+      .o_valid    (tx_valid),
+      .o_data     (tx_entry),
+      .i_pop      (i_grant),
+      .o_double   (tx_double)
   );
 
   assign o_tx_pending = tx_valid;
@@ -184,17 +184,17 @@ module gsl_bc
   assign rx_overflow = link_done && link_accept && rx_full;
 
   gsl_bc_queue #(
-    .DEPTH(BC_RX_QUEUE_DEPTH)
+      .DEPTH(BC_RX_QUEUE_DEPTH)
   ) u_rx_queue (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (rx_push),
-    .i_push_data(link_entry_b),
-    .o_count    (rx_count),
-    .o_valid    (rx_valid),
-    .o_data     (rx_entry),
-    .i_pop      (rx_valid && i_bc_rx_tready),
-    .o_double   (rx_double)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rx_push),
+      .i_push_data(link_entry_b),
+      .o_count    (rx_count),
+      .o_valid    (rx_valid),
+      .o_data     (rx_entry),
+      .i_pop      (rx_valid && i_bc_rx_tready),
+      .o_double   (rx_double)
   );
 
   assign o_bc_rx_tvalid = rx_valid;
@@ -228,7 +228,7 @@ module gsl_bc
   a_field_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_pending && !i_grant |=> o_tx_pending && $stable(
-    o_tx_field
+      o_tx_field
   ));
 
   a_granted_no_overflow :
@@ -250,14 +250,14 @@ module gsl_bc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bc_rx_tvalid && !i_bc_rx_tready
     |=> o_bc_rx_tvalid && $stable(
-    o_bc_rx_tdata
+      o_bc_rx_tdata
   ) && $stable(
-    o_bc_rx_tuser
+      o_bc_rx_tuser
   ));
 
   a_rx_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bc_rx_tvalid |-> !$isunknown(
-    {o_bc_rx_tdata, o_bc_rx_tuser}
+      {o_bc_rx_tdata, o_bc_rx_tuser}
   ));
 `endif
 

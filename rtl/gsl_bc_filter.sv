@@ -3,21 +3,21 @@
 module gsl_bc_filter
   import gsl_pkg::*;
 #(
-  parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
-  parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
+    parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
+    parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic [     TIMER_W-1:0] i_min_interval,
-  input  logic [     TIMER_W-1:0] i_timeout,
-  input  logic                    i_link_valid,
-  input  logic [BC_CHANNEL_W-1:0] i_link_channel,
-  input  logic                    i_local_valid,
-  input  logic [BC_CHANNEL_W-1:0] i_local_channel,
-  output logic                    o_link_done,
-  output logic                    o_link_accept,
-  output logic                    o_local_done,
-  output logic                    o_local_accept
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic [     TIMER_W-1:0] i_min_interval,
+    input  logic [     TIMER_W-1:0] i_timeout,
+    input  logic                    i_link_valid,
+    input  logic [BC_CHANNEL_W-1:0] i_link_channel,
+    input  logic                    i_local_valid,
+    input  logic [BC_CHANNEL_W-1:0] i_local_channel,
+    output logic                    o_link_done,
+    output logic                    o_link_accept,
+    output logic                    o_local_done,
+    output logic                    o_local_accept
 );
 
   localparam int unsigned PORTS = 2;

@@ -3,19 +3,19 @@
 module gsl_bc_queue
   import gsl_pkg::*;
 #(
-  parameter  int unsigned DEPTH   = 4,
-  localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_push,
-  input  logic [ENTRY_W-1:0] i_push_data,
-  output logic [COUNT_W-1:0] o_count,
-  output logic               o_valid,
-  output logic [ENTRY_W-1:0] o_data,
-  input  logic               i_pop,
-  output logic               o_double
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_push,
+    input  logic [ENTRY_W-1:0] i_push_data,
+    output logic [COUNT_W-1:0] o_count,
+    output logic               o_valid,
+    output logic [ENTRY_W-1:0] o_data,
+    input  logic               i_pop,
+    output logic               o_double
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -55,8 +55,8 @@ module gsl_bc_queue
 
   for (genvar code = 0; code < CODES; code++) begin : g_encode
     gsl_secded_enc u_enc (
-      .i_data    (push_words[code]),
-      .o_codeword(push_codes[code])
+        .i_data    (push_words[code]),
+        .o_codeword(push_codes[code])
     );
   end
 
@@ -69,16 +69,16 @@ module gsl_bc_queue
 
   // Storage
   gsl_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(STORE_W)
+      .DEPTH(DEPTH),
+      .WIDTH(STORE_W)
   ) u_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (i_push),
-    .i_wr_addr(wr_ptr_r),
-    .i_wr_data(store_data),
-    .i_rd_en  (read),
-    .i_rd_addr(rd_ptr_r),
-    .o_rd_data(load_data)
+      .i_clk    (i_clk),
+      .i_wr_en  (i_push),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(store_data),
+      .i_rd_en  (read),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(load_data)
   );
 
   // Read the next entry once the output is free
@@ -110,14 +110,14 @@ module gsl_bc_queue
 
   for (genvar code = 0; code < CODES; code++) begin : g_decode
     gsl_secded_dec u_dec (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (read_valid_r),
-      .i_codeword(load_codes[code]),
-      .o_valid   (decoded[code]),
-      .o_data    (decoded_words[code]),
-      .o_single  (decoded_single[code]),
-      .o_double  (decoded_double[code])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (read_valid_r),
+        .i_codeword(load_codes[code]),
+        .o_valid   (decoded[code]),
+        .o_data    (decoded_words[code]),
+        .o_single  (decoded_single[code]),
+        .o_double  (decoded_double[code])
     );
   end
 

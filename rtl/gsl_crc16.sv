@@ -1,11 +1,11 @@
 // Parallel CRC-16
 
 module gsl_crc16 #(
-  parameter int unsigned WIDTH = gsl_pkg::WORD_W
+    parameter int unsigned WIDTH = gsl_pkg::WORD_W
 ) (
-  input  logic [15:0]      i_crc,
-  input  logic [WIDTH-1:0] i_data,
-  output logic [15:0]      o_crc
+    input  logic [     15:0] i_crc,
+    input  logic [WIDTH-1:0] i_data,
+    output logic [     15:0] o_crc
 );
 
   localparam int unsigned CRC_W = 16;
@@ -30,8 +30,8 @@ module gsl_crc16 #(
 
   // Derive the XOR matrix from unit vectors, the CRC being linear
   function automatic state_mask_t state_masks();
-    state_mask_t      masks;
-    logic [CRC_W-1:0] column;
+    state_mask_t             masks;
+    logic        [CRC_W-1:0] column;
     for (int j = 0; j < CRC_W; j++) begin
       column = crc_serial(CRC_W'(1) << j, '0);
       for (int b = 0; b < CRC_W; b++) masks[b][j] = column[b];
@@ -40,8 +40,8 @@ module gsl_crc16 #(
   endfunction
 
   function automatic data_mask_t data_masks();
-    data_mask_t       masks;
-    logic [CRC_W-1:0] column;
+    data_mask_t             masks;
+    logic       [CRC_W-1:0] column;
     for (int j = 0; j < WIDTH; j++) begin
       column = crc_serial('0, WIDTH'(1) << j);
       for (int b = 0; b < CRC_W; b++) masks[b][j] = column[b];

@@ -1,10 +1,10 @@
 // Parallel CRC-8 for control words
 
 module gsl_crc8 #(
-  parameter int unsigned WIDTH = 24
+    parameter int unsigned WIDTH = 24
 ) (
-  input  logic [WIDTH-1:0] i_data,
-  output logic [7:0]       o_crc
+    input  logic [WIDTH-1:0] i_data,
+    output logic [      7:0] o_crc
 );
 
   localparam int unsigned CRC_W = 8;
@@ -27,8 +27,8 @@ module gsl_crc8 #(
 
   // Derive the XOR matrix from unit vectors
   function automatic data_mask_t data_masks();
-    data_mask_t       masks;
-    logic [CRC_W-1:0] column;
+    data_mask_t             masks;
+    logic       [CRC_W-1:0] column;
     for (int j = 0; j < WIDTH; j++) begin
       column = crc_serial(WIDTH'(1) << j);
       for (int b = 0; b < CRC_W; b++) masks[b][j] = column[b];

@@ -3,51 +3,51 @@
 module gsl_deframer
   import gsl_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_link_up,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
 
-  // Merged word stream from the multi-lane receiver
-  input  gsl_word_t               i_word,
-  input  logic                    i_valid,
-  input  logic                    i_error,
+    // Merged word stream from the multi-lane receiver
+    input gsl_word_t i_word,
+    input logic      i_valid,
+    input logic      i_error,
 
-  // Speculative writes to the VC receive buffers
-  output logic                    o_wr_valid,
-  output logic [VC_W-1:0]         o_wr_vc,
-  output gsl_word_t               o_wr_word,
+    // Speculative writes to the VC receive buffers
+    output logic                 o_wr_valid,
+    output logic      [VC_W-1:0] o_wr_vc,
+    output gsl_word_t            o_wr_word,
 
-  // Frame boundaries
-  output logic                    o_frame_start,
-  output logic                    o_frame_end,
-  output logic                    o_frame_ok,
-  output logic                    o_frame_abort,
-  output logic [SEQ_FIELD_W-1:0]  o_frame_seq,
-  output logic [VC_W-1:0]         o_frame_vc,
-  output logic                    o_frame_bcast,
-  output logic [BC_DATA_W-1:0]    o_bc_data,
-  output logic [BC_USER_W-1:0]    o_bc_field,
-  output logic                    o_rx_error,
+    // Frame boundaries
+    output logic                   o_frame_start,
+    output logic                   o_frame_end,
+    output logic                   o_frame_ok,
+    output logic                   o_frame_abort,
+    output logic [SEQ_FIELD_W-1:0] o_frame_seq,
+    output logic [       VC_W-1:0] o_frame_vc,
+    output logic                   o_frame_bcast,
+    output logic [  BC_DATA_W-1:0] o_bc_data,
+    output logic [  BC_USER_W-1:0] o_bc_field,
+    output logic                   o_rx_error,
 
-  // Control word dispatch
-  output logic                    o_sif_valid,
-  output logic [SEQ_FIELD_W-1:0]  o_sif_seq,
-  output logic                    o_retry_valid,
-  output logic                    o_retry_pol,
-  output logic                    o_ack_valid,
-  output logic [SEQ_FIELD_W-1:0]  o_ack_seq,
-  output logic                    o_nack_valid,
-  output logic [SEQ_FIELD_W-1:0]  o_nack_field,
-  output logic                    o_fct_valid,
-  output logic [VC_W-1:0]         o_fct_vc,
-  output logic [FCT_COUNT_W-1:0]  o_fct_count,
-  output logic                    o_init_valid,
-  output logic [CTRL_FIELD_W-1:0] o_init_field,
+    // Control word dispatch
+    output logic                    o_sif_valid,
+    output logic [ SEQ_FIELD_W-1:0] o_sif_seq,
+    output logic                    o_retry_valid,
+    output logic                    o_retry_pol,
+    output logic                    o_ack_valid,
+    output logic [ SEQ_FIELD_W-1:0] o_ack_seq,
+    output logic                    o_nack_valid,
+    output logic [ SEQ_FIELD_W-1:0] o_nack_field,
+    output logic                    o_fct_valid,
+    output logic [        VC_W-1:0] o_fct_vc,
+    output logic [ FCT_COUNT_W-1:0] o_fct_count,
+    output logic                    o_init_valid,
+    output logic [CTRL_FIELD_W-1:0] o_init_field,
 
-  // Statistics events
-  output logic                    o_frame_crc_error,
-  output logic                    o_frame_structure_error,
-  output logic                    o_ctrl_crc_error
+    // Statistics events
+    output logic o_frame_crc_error,
+    output logic o_frame_structure_error,
+    output logic o_ctrl_crc_error
 );
 
   localparam int unsigned COUNT_W = FRAME_LEN_W;
@@ -61,82 +61,82 @@ module gsl_deframer
   } state_e;
 
   // Classification stage
-  logic                      ctrl_comma;
-  logic                      end_comma;
-  logic                      align_comma;
-  logic                      single_k;
-  logic [7:0]                word_crc8;
-  gsl_word_kind_e            kind;
-  logic                      class_valid_r;
-  gsl_word_t                 class_word_r;
-  gsl_word_kind_e            class_kind_r;
-  logic                      class_crc8_ok_r;
-  logic                      class_lane_error_r;
+  logic                           ctrl_comma;
+  logic                           end_comma;
+  logic                           align_comma;
+  logic                           single_k;
+  logic           [          7:0] word_crc8;
+  gsl_word_kind_e                 kind;
+  logic                           class_valid_r;
+  gsl_word_t                      class_word_r;
+  gsl_word_kind_e                 class_kind_r;
+  logic                           class_crc8_ok_r;
+  logic                           class_lane_error_r;
 
   // Frame stage
-  gsl_cw_type_e              ctrl_type;
-  logic [VC_W-1:0]           sdf_vc;
-  logic                      code_error;
-  logic                      crc8_error;
-  logic                      good_ctrl;
-  logic                      unknown_code;
-  logic                      start_word;
-  logic [15:0]               crc_in;
-  gsl_word_t                 crc_data;
-  logic [15:0]               crc_out;
-  logic                      crc_match;
-  logic [COUNT_W-1:0]        frame_limit;
-  logic                      length_ok;
+  gsl_cw_type_e                   ctrl_type;
+  logic           [     VC_W-1:0] sdf_vc;
+  logic                           code_error;
+  logic                           crc8_error;
+  logic                           good_ctrl;
+  logic                           unknown_code;
+  logic                           start_word;
+  logic           [         15:0] crc_in;
+  gsl_word_t                      crc_data;
+  logic           [         15:0] crc_out;
+  logic                           crc_match;
+  logic           [  COUNT_W-1:0] frame_limit;
+  logic                           length_ok;
 
-  state_e                    state_r;
-  state_e                    state_nxt;
-  logic [COUNT_W-1:0]        count_r;
-  logic [COUNT_W-1:0]        count_nxt;
-  logic [VC_W-1:0]           vc_r;
-  logic [VC_W-1:0]           vc_nxt;
-  logic                      bcast_r;
-  logic                      bcast_nxt;
-  logic [15:0]               crc_r;
-  logic                      bc_start;
-  logic                      bc_capture;
-  logic [BC_DATA_W-1:0]      bc_data_r;
-  logic [BC_USER_W-1:0]      bc_field_r;
+  state_e                         state_r;
+  state_e                         state_nxt;
+  logic           [  COUNT_W-1:0] count_r;
+  logic           [  COUNT_W-1:0] count_nxt;
+  logic           [     VC_W-1:0] vc_r;
+  logic           [     VC_W-1:0] vc_nxt;
+  logic                           bcast_r;
+  logic                           bcast_nxt;
+  logic           [         15:0] crc_r;
+  logic                           bc_start;
+  logic                           bc_capture;
+  logic           [BC_DATA_W-1:0] bc_data_r;
+  logic           [BC_USER_W-1:0] bc_field_r;
 
   // Output pulses before their registers
-  logic                      wr_valid;
-  logic                      frame_start;
-  logic                      frame_end;
-  logic                      frame_ok;
-  logic                      frame_abort;
-  logic                      rx_error;
-  logic                      sif_valid;
-  logic                      retry_valid;
-  logic                      ack_valid;
-  logic                      nack_valid;
-  logic                      fct_valid;
-  logic                      init_valid;
-  logic                      frame_crc_error;
-  logic                      frame_structure_error;
-  logic                      ctrl_crc_error;
+  logic                           wr_valid;
+  logic                           frame_start;
+  logic                           frame_end;
+  logic                           frame_ok;
+  logic                           frame_abort;
+  logic                           rx_error;
+  logic                           sif_valid;
+  logic                           retry_valid;
+  logic                           ack_valid;
+  logic                           nack_valid;
+  logic                           fct_valid;
+  logic                           init_valid;
+  logic                           frame_crc_error;
+  logic                           frame_structure_error;
+  logic                           ctrl_crc_error;
 
-  logic                      wr_valid_r;
-  logic                      frame_start_r;
-  logic                      frame_end_r;
-  logic                      frame_ok_r;
-  logic                      frame_abort_r;
-  logic                      rx_error_r;
-  logic                      sif_valid_r;
-  logic                      retry_valid_r;
-  logic                      ack_valid_r;
-  logic                      nack_valid_r;
-  logic                      fct_valid_r;
-  logic                      init_valid_r;
-  logic                      frame_crc_error_r;
-  logic                      frame_structure_error_r;
-  logic                      ctrl_crc_error_r;
-  logic [VC_W-1:0]           frame_vc_r;
-  logic                      frame_bcast_r;
-  gsl_word_t                 out_word_r;
+  logic                           wr_valid_r;
+  logic                           frame_start_r;
+  logic                           frame_end_r;
+  logic                           frame_ok_r;
+  logic                           frame_abort_r;
+  logic                           rx_error_r;
+  logic                           sif_valid_r;
+  logic                           retry_valid_r;
+  logic                           ack_valid_r;
+  logic                           nack_valid_r;
+  logic                           fct_valid_r;
+  logic                           init_valid_r;
+  logic                           frame_crc_error_r;
+  logic                           frame_structure_error_r;
+  logic                           ctrl_crc_error_r;
+  logic           [     VC_W-1:0] frame_vc_r;
+  logic                           frame_bcast_r;
+  gsl_word_t                      out_word_r;
 
   // Classify the incoming word
   assign ctrl_comma  = i_word.k[0] && (i_word.d[7:0] == COMMA_CTRL);
@@ -145,8 +145,8 @@ module gsl_deframer
   assign single_k    = (i_word.k == 4'b0001);
 
   gsl_crc8 u_ctrl_crc (
-    .i_data (i_word.d[23:0]),
-    .o_crc  (word_crc8)
+      .i_data(i_word.d[23:0]),
+      .o_crc (word_crc8)
   );
 
   // The multi-lane receiver removes every ALIGN, so one seen here is a corrupted word
@@ -201,9 +201,9 @@ module gsl_deframer
   end
 
   gsl_crc16 u_frame_crc (
-    .i_crc  (crc_in),
-    .i_data (crc_data),
-    .o_crc  (crc_out)
+      .i_crc (crc_in),
+      .i_data(crc_data),
+      .o_crc (crc_out)
   );
 
   assign crc_match = (crc_out == class_word_r.d[31:16]);
@@ -444,40 +444,56 @@ module gsl_deframer
     end
   end
 
-  a_start_when_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_when_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_start |-> !data_open_r && !o_frame_end && !o_frame_abort)
-    else $error("frame start while a frame is open");
+  else $error("frame start while a frame is open");
 
-  a_write_inside_frame : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_write_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_valid |-> data_open_r && !o_frame_end && !o_frame_abort)
-    else $error("data write outside a data frame");
+  else $error("data write outside a data frame");
 
-  a_close_open_frame : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_close_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_abort || (o_frame_end && !o_frame_bcast) |-> data_open_r)
-    else $error("end or abort of a data frame that was not started");
+  else $error("end or abort of a data frame that was not started");
 
-  a_end_or_abort : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_frame_end && o_frame_abort))
-    else $error("frame both ended and aborted");
+  a_end_or_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_frame_end && o_frame_abort))
+  else $error("frame both ended and aborted");
 
-  a_ok_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ok_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_ok |-> o_frame_end && !o_frame_crc_error && !o_rx_error)
-    else $error("frame reported good with an error");
+  else $error("frame reported good with an error");
 
-  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= DATA_FRAME_MAX)
-    else $error("frame word count out of range");
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= DATA_FRAME_MAX)
+  else $error("frame word count out of range");
 
-  a_one_dispatch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_sif_valid, o_retry_valid, o_ack_valid, o_nack_valid, o_fct_valid, o_init_valid,
-              o_wr_valid, o_frame_start, o_frame_end}))
-    else $error("one word produced two results");
+  a_one_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        o_sif_valid,
+        o_retry_valid,
+        o_ack_valid,
+        o_nack_valid,
+        o_fct_valid,
+        o_init_valid,
+        o_wr_valid,
+        o_frame_start,
+        o_frame_end
+      }
+  ))
+  else $error("one word produced two results");
 
-  a_quiet_before_link_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(i_link_up) |-> !(o_wr_valid || o_frame_start || o_frame_end || o_rx_error ||
-                            o_sif_valid || o_retry_valid || o_ack_valid || o_nack_valid ||
-                            o_fct_valid))
-    else $error("dispatch other than INIT before link up");
+  a_quiet_before_link_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_link_up
+  ) |-> !(o_wr_valid || o_frame_start || o_frame_end || o_rx_error || o_sif_valid ||
+          o_retry_valid || o_ack_valid || o_nack_valid || o_fct_valid))
+  else $error("dispatch other than INIT before link up");
 `endif
 
 endmodule

@@ -3,43 +3,43 @@
 module gsl_framer
   import gsl_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_link_up,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
 
-  // Word stream to the multi-lane transmitter
-  input  logic                    i_pull,
-  output gsl_word_t               o_word,
-  output logic                    o_busy,
+    // Word stream to the multi-lane transmitter
+    input  logic      i_pull,
+    output gsl_word_t o_word,
+    output logic      o_busy,
 
-  // Frame items from the retry transmitter
-  input  logic                    i_frame_valid,
-  input  gsl_frame_item_e         i_frame_kind,
-  input  gsl_word_t               i_frame_word,
-  input  logic [SEQ_FIELD_W-1:0]  i_frame_seq,
-  output logic                    o_frame_ready,
+    // Frame items from the retry transmitter
+    input  logic                              i_frame_valid,
+    input  gsl_frame_item_e                   i_frame_kind,
+    input  gsl_word_t                         i_frame_word,
+    input  logic            [SEQ_FIELD_W-1:0] i_frame_seq,
+    output logic                              o_frame_ready,
 
-  // Control word requests
-  input  logic                    i_nack_taken,
-  input  logic                    i_retry_req,
-  input  logic                    i_retry_pol,
-  output logic                    o_retry_sent,
-  input  logic                    i_nack_req,
-  input  logic [SEQ_FIELD_W-1:0]  i_nack_field,
-  output logic                    o_nack_sent,
-  input  logic                    i_ack_req,
-  input  logic [SEQ_FIELD_W-1:0]  i_ack_field,
-  output logic                    o_ack_sent,
-  input  logic                    i_fct_req,
-  input  logic [VC_W-1:0]         i_fct_vc,
-  input  logic [FCT_COUNT_W-1:0]  i_fct_count,
-  output logic                    o_fct_sent,
-  input  logic                    i_init_req,
-  input  logic [CTRL_FIELD_W-1:0] i_init_field,
-  output logic                    o_init_sent,
+    // Control word requests
+    input  logic                    i_nack_taken,
+    input  logic                    i_retry_req,
+    input  logic                    i_retry_pol,
+    output logic                    o_retry_sent,
+    input  logic                    i_nack_req,
+    input  logic [ SEQ_FIELD_W-1:0] i_nack_field,
+    output logic                    o_nack_sent,
+    input  logic                    i_ack_req,
+    input  logic [ SEQ_FIELD_W-1:0] i_ack_field,
+    output logic                    o_ack_sent,
+    input  logic                    i_fct_req,
+    input  logic [        VC_W-1:0] i_fct_vc,
+    input  logic [ FCT_COUNT_W-1:0] i_fct_count,
+    output logic                    o_fct_sent,
+    input  logic                    i_init_req,
+    input  logic [CTRL_FIELD_W-1:0] i_init_field,
+    output logic                    o_init_sent,
 
-  // Idle frame report
-  input  logic [SEQ_FIELD_W-1:0]  i_last_sent
+    // Idle frame report
+    input logic [SEQ_FIELD_W-1:0] i_last_sent
 );
 
   localparam int unsigned IDLE_COUNT_W = $clog2(SIF_INTERVAL_WORDS + 1);
@@ -56,37 +56,37 @@ module gsl_framer
   } select_e;
 
   // Output word and frame state
-  gsl_word_t                 word_r;
-  gsl_word_t                 word_nxt;
-  logic                      in_frame_r;
-  logic                      in_frame_nxt;
-  logic                      resend_due_r;
-  logic                      resend_due_nxt;
-  logic [15:0]               crc_r;
-  logic [15:0]               crc_nxt;
-  logic                      busy_r;
-  logic                      busy_nxt;
-  logic                      retry_owed_r;
-  logic                      retry_owed_nxt;
+  gsl_word_t                       word_r;
+  gsl_word_t                       word_nxt;
+  logic                            in_frame_r;
+  logic                            in_frame_nxt;
+  logic                            resend_due_r;
+  logic                            resend_due_nxt;
+  logic         [            15:0] crc_r;
+  logic         [            15:0] crc_nxt;
+  logic                            busy_r;
+  logic                            busy_nxt;
+  logic                            retry_owed_r;
+  logic                            retry_owed_nxt;
 
   // Idle frame state
-  logic                      idle_open_r;
-  logic                      idle_open_nxt;
-  logic [IDLE_COUNT_W-1:0]   idle_count_r;
-  logic [IDLE_COUNT_W-1:0]   idle_count_nxt;
+  logic                            idle_open_r;
+  logic                            idle_open_nxt;
+  logic         [IDLE_COUNT_W-1:0] idle_count_r;
+  logic         [IDLE_COUNT_W-1:0] idle_count_nxt;
 
-  select_e                   select;
-  logic                      send_sif;
-  gsl_cw_type_e              ctrl_type;
-  logic [CTRL_FIELD_W-1:0]   ctrl_field;
-  logic [23:0]               ctrl_bytes;
-  logic [7:0]                ctrl_crc;
-  gsl_word_t                 ctrl_word;
-  logic [15:0]               crc_in;
-  gsl_word_t                 crc_data;
-  logic [15:0]               crc_out;
-  gsl_word_t                 end_word;
-  logic                      frame_turn;
+  select_e                         select;
+  logic                            send_sif;
+  gsl_cw_type_e                    ctrl_type;
+  logic         [CTRL_FIELD_W-1:0] ctrl_field;
+  logic         [            23:0] ctrl_bytes;
+  logic         [             7:0] ctrl_crc;
+  gsl_word_t                       ctrl_word;
+  logic         [            15:0] crc_in;
+  gsl_word_t                       crc_data;
+  logic         [            15:0] crc_out;
+  gsl_word_t                       end_word;
+  logic                            frame_turn;
 
   // Pick the next word, control words first
   always_comb begin
@@ -159,8 +159,8 @@ module gsl_framer
   assign ctrl_bytes = {ctrl_field[7:0], ctrl_type, ctrl_field[11:8], COMMA_CTRL};
 
   gsl_crc8 u_ctrl_crc (
-    .i_data (ctrl_bytes),
-    .o_crc  (ctrl_crc)
+      .i_data(ctrl_bytes),
+      .o_crc (ctrl_crc)
   );
 
   assign ctrl_word.k = 4'b0001;
@@ -171,9 +171,9 @@ module gsl_framer
   assign crc_data = (i_frame_kind == FI_END) ? gsl_end_word(i_frame_seq, 16'h0) : i_frame_word;
 
   gsl_crc16 u_frame_crc (
-    .i_crc  (crc_in),
-    .i_data (crc_data),
-    .o_crc  (crc_out)
+      .i_crc (crc_in),
+      .i_data(crc_data),
+      .o_crc (crc_out)
   );
 
   assign end_word = gsl_end_word(i_frame_seq, crc_out);
@@ -277,60 +277,90 @@ module gsl_framer
 
 `ifndef SYNTHESIS
   // Handshakes
-  a_ready_needs_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ready_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_ready |-> i_frame_valid && i_link_up)
-    else $error("frame item taken without valid");
+  else $error("frame item taken without valid");
 
-  a_ready_matches_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ready_matches_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_ready == (i_pull && (select == SEL_FRAME)))
-    else $error("frame ready disagrees with the word select");
+  else $error("frame ready disagrees with the word select");
 
-  a_one_word_per_pull : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_frame_ready, o_retry_sent, o_nack_sent, o_ack_sent, o_fct_sent, o_init_sent}))
-    else $error("two sources served by one pull");
+  a_one_word_per_pull :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_frame_ready, o_retry_sent, o_nack_sent, o_ack_sent, o_fct_sent, o_init_sent}
+  ))
+  else $error("two sources served by one pull");
 
   // The retry receiver withdraws a waiting NACK at the switch, a restart or a resume, and
   // replaces it when a new episode starts, so only the NACK word itself is checked
-  a_nack_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_nack_sent |=> gsl_ctrl_type(o_word) == CW_NACK &&
-                    o_word.d[23:16] == $past(i_nack_field))
-    else $error("NACK word does not carry the requested field");
+  a_nack_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nack_sent |=> gsl_ctrl_type(
+      o_word
+  ) == CW_NACK && o_word.d[23:16] == $past(
+      i_nack_field
+  ))
+  else $error("NACK word does not carry the requested field");
 
   // An ACK waiting for a slot carries the newest good frame and is withdrawn by an error
-  a_ack_forward : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ack_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ack_req && !o_ack_sent && i_link_up |=>
-      !i_ack_req || ((SEQ_W'(i_ack_field) - SEQ_W'($past(i_ack_field))) <= SEQ_W'(RETRY_SLOTS)))
-    else $error("ACK request moved backwards before it was sent");
+      !i_ack_req || ((SEQ_W'(i_ack_field) - SEQ_W'($past(
+      i_ack_field
+  ))) <= SEQ_W'(RETRY_SLOTS)))
+  else $error("ACK request moved backwards before it was sent");
 
   // The VC buffers drop a waiting FCT when the link leaves UP
-  a_fct_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    i_fct_req && !o_fct_sent |=> i_fct_req && $stable(i_fct_vc) && $stable(i_fct_count))
-    else $error("FCT request dropped or changed before it was sent");
+  a_fct_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    i_fct_req && !o_fct_sent |=> i_fct_req && $stable(
+      i_fct_vc
+  ) && $stable(
+      i_fct_count
+  ))
+  else $error("FCT request dropped or changed before it was sent");
 
   // Link control may withdraw an INIT that belongs to an abandoned handshake
-  a_init_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_init_req && !o_init_sent |=> !i_init_req || $stable(i_init_field))
-    else $error("INIT request changed before it was sent");
+  a_init_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init_req && !o_init_sent |=> !i_init_req || $stable(
+      i_init_field
+  ))
+  else $error("INIT request changed before it was sent");
 
-  a_retry_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    i_retry_req && !o_retry_sent |=> i_retry_req && $stable(i_retry_pol))
-    else $error("RETRY request dropped or changed before it was sent");
+  a_retry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    i_retry_req && !o_retry_sent |=> i_retry_req && $stable(
+      i_retry_pol
+  ))
+  else $error("RETRY request dropped or changed before it was sent");
 
   // A processed NACK withdraws every item, and a tick the START of a frame that has not
   // begun
-  a_item_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_item_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_frame_valid && !o_frame_ready && !i_retry_req && !i_nack_taken &&
     (i_frame_kind != FI_START) |=>
-      i_retry_req || (i_frame_valid && $stable(i_frame_kind) && $stable(i_frame_word) &&
-                      $stable(i_frame_seq)))
-    else $error("frame item withdrawn or changed before it was taken");
+      i_retry_req || (i_frame_valid && $stable(
+      i_frame_kind
+  ) && $stable(
+      i_frame_word
+  ) && $stable(
+      i_frame_seq
+  )))
+  else $error("frame item withdrawn or changed before it was taken");
 
-  a_start_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_start_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_frame_valid && !o_frame_ready && !i_retry_req && !i_nack_taken &&
     (i_frame_kind == FI_START) |=>
       i_retry_req || !i_frame_valid ||
-      ((i_frame_kind == FI_START) && $stable(i_frame_word)))
-    else $error("START changed before it was taken");
+      ((i_frame_kind == FI_START) && $stable(
+      i_frame_word
+  )))
+  else $error("START changed before it was taken");
 
   // Frame structure as taken by the multi-lane transmitter
   logic out_is_ctrl;
@@ -363,46 +393,55 @@ module gsl_framer
     end
   end
 
-  a_no_sif_in_frame : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_no_sif_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_pull && out_in_frame_r |-> !out_is_sif)
-    else $error("SIF sent inside a frame");
+  else $error("SIF sent inside a frame");
 
   // With nothing to resend, or a resend held for credit, idle words follow RETRY
-  a_retry_then_start : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_retry_then_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_pull && out_after_retry_r |-> out_is_start || out_is_ctrl)
-    else $error("RETRY followed by a word of an aborted frame");
+  else $error("RETRY followed by a word of an aborted frame");
 
-  c_idle_in_frame : cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  c_idle_in_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_pull && out_in_frame_r && out_is_idle);
 
-  a_start_outside_frame : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_outside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_ready |-> (i_frame_kind == FI_START) == !in_frame_r)
-    else $error("frame item out of order");
+  else $error("frame item out of order");
 
-  a_start_after_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_after_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pull && i_link_up && resend_due_r && i_frame_valid |->
       o_frame_ready && i_frame_kind == FI_START)
-    else $error("RETRY not followed by the resent START");
+  else $error("RETRY not followed by the resent START");
 
-  a_retry_arms_resend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retry_arms_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retry_sent && i_link_up |=> resend_due_r)
-    else $error("RETRY sent without arming the resend");
+  else $error("RETRY sent without arming the resend");
 
-  a_link_down_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_link_down_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_link_up |-> !(o_frame_ready || o_retry_sent || o_nack_sent || o_ack_sent || o_fct_sent))
-    else $error("link word other than INIT or idle sent before link up");
+  else $error("link word other than INIT or idle sent before link up");
 
-  a_idle_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_idle_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     idle_count_r <= IDLE_COUNT_W'(SIF_INTERVAL_WORDS))
-    else $error("idle word count out of range");
+  else $error("idle word count out of range");
 
-  a_no_sif_before_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_sif_before_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pull && (i_nack_taken || retry_owed_r) |=> !out_is_sif)
-    else $error("SIF sent between a processed NACK and its RETRY");
+  else $error("SIF sent between a processed NACK and its RETRY");
 
-  a_busy_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy |-> !(out_is_idle || out_is_sif))
-    else $error("idle word counted as demand");
+  a_busy_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !(out_is_idle || out_is_sif))
+  else $error("idle word counted as demand");
 `endif
 
 endmodule

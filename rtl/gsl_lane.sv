@@ -3,67 +3,67 @@
 module gsl_lane
   import gsl_pkg::*;
 #(
-  parameter int unsigned LANE_INDEX = 0
+    parameter int unsigned LANE_INDEX = 0
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Configuration
-  input logic       i_enable,
-  input logic [7:0] i_error_threshold,
-  input logic [7:0] i_error_leak,
+    // Configuration
+    input logic       i_enable,
+    input logic [7:0] i_error_threshold,
+    input logic [7:0] i_error_leak,
 
-  // PHY
-  output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
-  output logic                o_phy_tx_k,
-  input  logic [SYMBOL_W-1:0] i_phy_rx_symbol,
-  input  logic                i_phy_rx_k,
-  input  logic                i_phy_rx_code_error,
-  input  logic                i_phy_rx_valid,
-  output logic                o_phy_tx_standby_req,
-  input  logic                i_phy_tx_standby_ack,
-  output logic                o_phy_rx_standby_req,
-  input  logic                i_phy_rx_standby_ack,
-  input  logic                i_phy_signal_detect,
+    // PHY
+    output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
+    output logic                o_phy_tx_k,
+    input  logic [SYMBOL_W-1:0] i_phy_rx_symbol,
+    input  logic                i_phy_rx_k,
+    input  logic                i_phy_rx_code_error,
+    input  logic                i_phy_rx_valid,
+    output logic                o_phy_tx_standby_req,
+    input  logic                i_phy_tx_standby_ack,
+    output logic                o_phy_rx_standby_req,
+    input  logic                i_phy_rx_standby_ack,
+    input  logic                i_phy_signal_detect,
 
-  // Power requests from the multi-lane unit
-  input logic i_tx_sleep,
-  input logic i_rx_wake,
+    // Power requests from the multi-lane unit
+    input logic i_tx_sleep,
+    input logic i_rx_wake,
 
-  // Receive map and health from the multi-lane unit
-  input logic i_rx_mapped,
-  input logic i_rx_health,
+    // Receive map and health from the multi-lane unit
+    input logic i_rx_mapped,
+    input logic i_rx_health,
 
-  // Multi-lane transmit
-  input logic      i_row_strobe,
-  input logic      i_skip_row,
-  input gsl_word_t i_tx_word,
-  input logic      i_tx_word_valid,
+    // Multi-lane transmit
+    input logic      i_row_strobe,
+    input logic      i_skip_row,
+    input gsl_word_t i_tx_word,
+    input logic      i_tx_word_valid,
 
-  // Multi-lane receive
-  output gsl_word_t o_rx_word,
-  output logic      o_rx_valid,
-  output logic      o_rx_error,
-  output logic      o_rx_align,
+    // Multi-lane receive
+    output gsl_word_t o_rx_word,
+    output logic      o_rx_valid,
+    output logic      o_rx_error,
+    output logic      o_rx_align,
 
-  // Status
-  output logic       o_active,
-  output logic       o_rx_healthy,
-  output logic [2:0] o_state,
-  output logic       o_tx_awake,
-  output logic       o_partner_active,
-  output logic       o_tx_asleep,
-  output logic       o_rx_asleep,
+    // Status
+    output logic       o_active,
+    output logic       o_rx_healthy,
+    output logic [2:0] o_state,
+    output logic       o_tx_awake,
+    output logic       o_partner_active,
+    output logic       o_tx_asleep,
+    output logic       o_rx_asleep,
 
-  // NACK fast path
-  output logic                   o_nack_valid,
-  output logic [SEQ_FIELD_W-1:0] o_nack_field,
+    // NACK fast path
+    output logic                   o_nack_valid,
+    output logic [SEQ_FIELD_W-1:0] o_nack_field,
 
-  // Events
-  output logic o_code_error,
-  output logic o_align_error,
-  output logic o_word_crc_error,
-  output logic o_unhealthy
+    // Events
+    output logic o_code_error,
+    output logic o_align_error,
+    output logic o_word_crc_error,
+    output logic o_unhealthy
 );
 
   localparam int unsigned BUCKET_W = 8;
@@ -175,33 +175,33 @@ module gsl_lane
   assign pass = (state_r == LS_ACTIVE);
 
   gsl_lane_rx u_rx (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_phy_rx_symbol    (i_phy_rx_symbol),
-    .i_phy_rx_k         (i_phy_rx_k),
-    .i_phy_rx_code_error(i_phy_rx_code_error),
-    .i_phy_rx_valid     (i_phy_rx_valid),
-    .i_phy_signal_detect(i_phy_signal_detect),
-    .i_rx_awake         (rx_awake_r && !rx_asleep),
-    .i_realign          (realign_r),
-    .i_pass             (pass),
-    .o_aligned          (aligned),
-    .o_signal           (signal),
-    .o_word_checked     (rx_checked),
-    .o_code_error       (rx_code_error),
-    .o_align_error      (rx_align_error),
-    .o_crc_error        (rx_crc_error),
-    .o_lane_state_valid (rx_lane_state_valid),
-    .o_lane_state_lane  (rx_lane_state_lane),
-    .o_lane_state       (rx_lane_state),
-    .o_standby_valid    (rx_standby_word),
-    .o_align_valid      (rx_align_valid),
-    .o_rx_word          (o_rx_word),
-    .o_rx_valid         (o_rx_valid),
-    .o_rx_error         (o_rx_error),
-    .o_rx_align         (o_rx_align),
-    .o_nack_valid       (o_nack_valid),
-    .o_nack_field       (o_nack_field)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_phy_rx_symbol    (i_phy_rx_symbol),
+      .i_phy_rx_k         (i_phy_rx_k),
+      .i_phy_rx_code_error(i_phy_rx_code_error),
+      .i_phy_rx_valid     (i_phy_rx_valid),
+      .i_phy_signal_detect(i_phy_signal_detect),
+      .i_rx_awake         (rx_awake_r && !rx_asleep),
+      .i_realign          (realign_r),
+      .i_pass             (pass),
+      .o_aligned          (aligned),
+      .o_signal           (signal),
+      .o_word_checked     (rx_checked),
+      .o_code_error       (rx_code_error),
+      .o_align_error      (rx_align_error),
+      .o_crc_error        (rx_crc_error),
+      .o_lane_state_valid (rx_lane_state_valid),
+      .o_lane_state_lane  (rx_lane_state_lane),
+      .o_lane_state       (rx_lane_state),
+      .o_standby_valid    (rx_standby_word),
+      .o_align_valid      (rx_align_valid),
+      .o_rx_word          (o_rx_word),
+      .o_rx_valid         (o_rx_valid),
+      .o_rx_error         (o_rx_error),
+      .o_rx_align         (o_rx_align),
+      .o_nack_valid       (o_nack_valid),
+      .o_nack_field       (o_nack_field)
   );
 
   // Decode partner lane words
@@ -376,19 +376,19 @@ module gsl_lane
 
   // Transmit path
   gsl_lane_tx u_tx (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_row_strobe   (i_row_strobe),
-    .i_skip_row     (i_skip_row),
-    .i_tx_word      (i_tx_word),
-    .i_tx_word_valid(i_tx_word_valid),
-    .i_tx_on        (tx_on_r),
-    .i_use_row      (o_active),
-    .i_own_word     (own_word_r),
-    .i_standby      (standby_pending_r),
-    .o_standby_done (standby_done),
-    .o_phy_tx_symbol(o_phy_tx_symbol),
-    .o_phy_tx_k     (o_phy_tx_k)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_row_strobe   (i_row_strobe),
+      .i_skip_row     (i_skip_row),
+      .i_tx_word      (i_tx_word),
+      .i_tx_word_valid(i_tx_word_valid),
+      .i_tx_on        (tx_on_r),
+      .i_use_row      (o_active),
+      .i_own_word     (own_word_r),
+      .i_standby      (standby_pending_r),
+      .o_standby_done (standby_done),
+      .o_phy_tx_symbol(o_phy_tx_symbol),
+      .o_phy_tx_k     (o_phy_tx_k)
   );
 
 `ifndef SYNTHESIS

@@ -3,47 +3,47 @@
 module gsl_lane_rx
   import gsl_pkg::*;
 #(
-  parameter int unsigned CHECK_WORDS = 2
+    parameter int unsigned CHECK_WORDS = 2
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // PHY receive
-  input logic [SYMBOL_W-1:0] i_phy_rx_symbol,
-  input logic                i_phy_rx_k,
-  input logic                i_phy_rx_code_error,
-  input logic                i_phy_rx_valid,
-  input logic                i_phy_signal_detect,
+    // PHY receive
+    input logic [SYMBOL_W-1:0] i_phy_rx_symbol,
+    input logic                i_phy_rx_k,
+    input logic                i_phy_rx_code_error,
+    input logic                i_phy_rx_valid,
+    input logic                i_phy_signal_detect,
 
-  // Lane control
-  input logic i_rx_awake,
-  input logic i_realign,
-  input logic i_pass,
+    // Lane control
+    input logic i_rx_awake,
+    input logic i_realign,
+    input logic i_pass,
 
-  // Alignment status
-  output logic o_aligned,
-  output logic o_signal,
+    // Alignment status
+    output logic o_aligned,
+    output logic o_signal,
 
-  // Checked words
-  output logic              o_word_checked,
-  output logic              o_code_error,
-  output logic              o_align_error,
-  output logic              o_crc_error,
-  output logic              o_lane_state_valid,
-  output logic [LANE_W-1:0] o_lane_state_lane,
-  output logic [       2:0] o_lane_state,
-  output logic              o_standby_valid,
-  output logic              o_align_valid,
+    // Checked words
+    output logic              o_word_checked,
+    output logic              o_code_error,
+    output logic              o_align_error,
+    output logic              o_crc_error,
+    output logic              o_lane_state_valid,
+    output logic [LANE_W-1:0] o_lane_state_lane,
+    output logic [       2:0] o_lane_state,
+    output logic              o_standby_valid,
+    output logic              o_align_valid,
 
-  // Words to the multi-lane receiver
-  output gsl_word_t o_rx_word,
-  output logic      o_rx_valid,
-  output logic      o_rx_error,
-  output logic      o_rx_align,
+    // Words to the multi-lane receiver
+    output gsl_word_t o_rx_word,
+    output logic      o_rx_valid,
+    output logic      o_rx_error,
+    output logic      o_rx_align,
 
-  // NACK fast path
-  output logic                   o_nack_valid,
-  output logic [SEQ_FIELD_W-1:0] o_nack_field
+    // NACK fast path
+    output logic                   o_nack_valid,
+    output logic [SEQ_FIELD_W-1:0] o_nack_field
 );
 
   localparam int unsigned CHECK_W = $clog2(CHECK_WORDS + 1);

@@ -3,25 +3,25 @@
 module gsl_lane_tx
   import gsl_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Row from the multi-lane transmitter
-  input logic      i_row_strobe,
-  input logic      i_skip_row,
-  input gsl_word_t i_tx_word,
-  input logic      i_tx_word_valid,
+    // Row from the multi-lane transmitter
+    input logic      i_row_strobe,
+    input logic      i_skip_row,
+    input gsl_word_t i_tx_word,
+    input logic      i_tx_word_valid,
 
-  // Lane control
-  input  logic      i_tx_on,
-  input  logic      i_use_row,
-  input  gsl_word_t i_own_word,
-  input  logic      i_standby,
-  output logic      o_standby_done,
+    // Lane control
+    input  logic      i_tx_on,
+    input  logic      i_use_row,
+    input  gsl_word_t i_own_word,
+    input  logic      i_standby,
+    output logic      o_standby_done,
 
-  // PHY transmit
-  output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
-  output logic                o_phy_tx_k
+    // PHY transmit
+    output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
+    output logic                o_phy_tx_k
 );
 
   localparam gsl_word_t STANDBY_WORD = gsl_ctrl_word(CW_STANDBY, '0);

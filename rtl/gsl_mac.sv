@@ -3,71 +3,71 @@
 module gsl_mac
   import gsl_pkg::*;
 #(
-  parameter int unsigned RESERVE_W = 16
+    parameter int unsigned RESERVE_W = 16
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_link_up,
-  input  logic                                i_restart,
-  input  logic                                i_resync,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+    input logic i_restart,
+    input logic i_resync,
 
-  // Configuration
-  input  logic [NUM_VC-1:0]                   i_vc_enable,
-  input  logic [NUM_VC-1:0][2:0]              i_vc_priority,
-  input  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  i_vc_max_frame,
-  input  logic [TIMER_W-1:0]                  i_wait_timeout,
-  input  logic [NUM_VC-1:0][RESERVE_W-1:0]    i_vc_bandwidth,
-  input  logic [SCHED_SLOT_W:0]               i_sched_slots,
-  input  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] i_sched_table,
-  input  logic [TIMER_W-1:0]                  i_bc_tx_interval,
+    // Configuration
+    input logic [       NUM_VC-1:0]                  i_vc_enable,
+    input logic [       NUM_VC-1:0][            2:0] i_vc_priority,
+    input logic [       NUM_VC-1:0][FRAME_LEN_W-1:0] i_vc_max_frame,
+    input logic [      TIMER_W-1:0]                  i_wait_timeout,
+    input logic [       NUM_VC-1:0][  RESERVE_W-1:0] i_vc_bandwidth,
+    input logic [   SCHED_SLOT_W:0]                  i_sched_slots,
+    input logic [SCHED_ENTRIES-1:0][     NUM_VC-1:0] i_sched_table,
+    input logic [      TIMER_W-1:0]                  i_bc_tx_interval,
 
-  // Schedule tick
-  input  logic                                i_tick,
-  output logic [NUM_VC-1:0]                   o_next_slot_mask,
-  output logic [SCHED_SLOT_W-1:0]             o_sched_slot,
+    // Schedule tick
+    input  logic                    i_tick,
+    output logic [      NUM_VC-1:0] o_next_slot_mask,
+    output logic [SCHED_SLOT_W-1:0] o_sched_slot,
 
-  // VC transmit buffers
-  input  logic [NUM_VC-1:0][VC_COUNT_W-1:0]   i_vc_words,
-  input  logic [NUM_VC-1:0]                   i_vc_has_end,
-  input  logic [NUM_VC-1:0][TIMER_W-1:0]      i_vc_age,
+    // VC transmit buffers
+    input logic [NUM_VC-1:0][VC_COUNT_W-1:0] i_vc_words,
+    input logic [NUM_VC-1:0]                 i_vc_has_end,
+    input logic [NUM_VC-1:0][   TIMER_W-1:0] i_vc_age,
 
-  // Broadcast queue
-  input  logic                                i_bc_pending,
+    // Broadcast queue
+    input logic i_bc_pending,
 
-  // Flow-control credits
-  input  logic                                i_fct_valid,
-  input  logic [VC_W-1:0]                     i_fct_vc,
-  input  logic [FCT_COUNT_W-1:0]              i_fct_count,
+    // Flow-control credits
+    input logic                   i_fct_valid,
+    input logic [       VC_W-1:0] i_fct_vc,
+    input logic [FCT_COUNT_W-1:0] i_fct_count,
 
-  // Retry transmitter
-  input  logic                                i_release_valid,
-  input  logic [SLOT_W:0]                     i_release_count,
-  input  logic [NUM_VC-1:0][SLOT_W:0]         i_vc_outstanding,
-  input  logic                                i_grant_open,
-  input  logic                                i_sdf_sent,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bandwidth words come from the retry transmitter, so the first flag and length are not used.
-  input  logic                                i_sdf_first,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                i_sdf_bcast,
-  input  logic [VC_W-1:0]                     i_sdf_vc,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [FRAME_LEN_W-1:0]              i_sdf_len,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                i_nack_taken,
-  input  logic                                i_cancel_valid,
-  input  logic [VC_W-1:0]                     i_cancel_vc,
-  input  logic                                i_bw_word_valid,
-  input  logic [VC_W-1:0]                     i_bw_word_vc,
+    // Retry transmitter
+    input logic                             i_release_valid,
+    input logic [       SLOT_W:0]           i_release_count,
+    input logic [     NUM_VC-1:0][SLOT_W:0] i_vc_outstanding,
+    input logic                             i_grant_open,
+    input logic                             i_sdf_sent,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bandwidth words come from the retry transmitter, so the first flag and length are not used.
+    input logic                             i_sdf_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             i_sdf_bcast,
+    input logic [       VC_W-1:0]           i_sdf_vc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [FRAME_LEN_W-1:0]           i_sdf_len,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             i_nack_taken,
+    input logic                             i_cancel_valid,
+    input logic [       VC_W-1:0]           i_cancel_vc,
+    input logic                             i_bw_word_valid,
+    input logic [       VC_W-1:0]           i_bw_word_vc,
 
-  // Grants
-  output logic                                o_grant_valid,
-  output logic                                o_grant_bcast,
-  output logic [VC_W-1:0]                     o_grant_vc,
-  output logic [FRAME_LEN_W-1:0]              o_grant_len,
-  output logic [NUM_VC-1:0]                   o_vc_credit_ok,
-  output logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  o_tx_credit,
-  output logic [NUM_VC-1:0]                   o_vc_babbling
+    // Grants
+    output logic                                    o_grant_valid,
+    output logic                                    o_grant_bcast,
+    output logic [       VC_W-1:0]                  o_grant_vc,
+    output logic [FRAME_LEN_W-1:0]                  o_grant_len,
+    output logic [     NUM_VC-1:0]                  o_vc_credit_ok,
+    output logic [     NUM_VC-1:0][FCT_COUNT_W-1:0] o_tx_credit,
+    output logic [     NUM_VC-1:0]                  o_vc_babbling
 );
 
   localparam int unsigned PRIORITY_W = 3;
@@ -95,97 +95,97 @@ module gsl_mac
     logic                       after_last;
   } key_t;
 
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  fct_count_r;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  granted_r;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  credit;
-  logic [NUM_VC-1:0]                   credit_positive;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  fct_count_now;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  credit_now;
-  logic [NUM_VC-1:0]                   credit_ready;
-  logic [NUM_VC-1:0]                   waited_r;
-  logic [NUM_VC-1:0][MASK_W-1:0]       mask_r;
-  logic [PRIORITY_LEVELS-1:0][VC_W-1:0] last_granted_r;
-  logic [PRIORITY_W-1:0]               squash_priority_r;
-  logic [VC_W-1:0]                     squash_last_r;
-  logic [FREE_W-1:0]                   free_r;
-  logic [FREE_W-1:0]                   free_nxt;
-  logic [HOLD_W-1:0]                   hold_r;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] fct_count_r;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] granted_r;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] credit;
+  logic [         NUM_VC-1:0]                      credit_positive;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] fct_count_now;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] credit_now;
+  logic [         NUM_VC-1:0]                      credit_ready;
+  logic [         NUM_VC-1:0]                      waited_r;
+  logic [         NUM_VC-1:0][         MASK_W-1:0] mask_r;
+  logic [PRIORITY_LEVELS-1:0][           VC_W-1:0] last_granted_r;
+  logic [     PRIORITY_W-1:0]                      squash_priority_r;
+  logic [           VC_W-1:0]                      squash_last_r;
+  logic [         FREE_W-1:0]                      free_r;
+  logic [         FREE_W-1:0]                      free_nxt;
+  logic [         HOLD_W-1:0]                      hold_r;
 
-  logic [NUM_VC-1:0]                   slot_mask;
-  logic [NUM_VC-1:0][BANDWIDTH_KEY_W-1:0] bandwidth_whole;
+  logic [         NUM_VC-1:0]                      slot_mask;
+  logic [         NUM_VC-1:0][BANDWIDTH_KEY_W-1:0] bandwidth_whole;
 
-  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  frame_limit;
-  logic [NUM_VC-1:0]                   ready;
-  logic [NUM_VC-1:0]                   eligible_nxt;
-  key_t [NUM_VC-1:0]                   key_nxt;
-  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  len_nxt;
-  logic [NUM_VC-1:0]                   eligible_r;
-  key_t [NUM_VC-1:0]                   key_r;
-  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  len_r;
+  logic [         NUM_VC-1:0][    FRAME_LEN_W-1:0] frame_limit;
+  logic [         NUM_VC-1:0]                      ready;
+  logic [         NUM_VC-1:0]                      eligible_nxt;
+  key_t [         NUM_VC-1:0]                      key_nxt;
+  logic [         NUM_VC-1:0][    FRAME_LEN_W-1:0] len_nxt;
+  logic [         NUM_VC-1:0]                      eligible_r;
+  key_t [         NUM_VC-1:0]                      key_r;
+  logic [         NUM_VC-1:0][    FRAME_LEN_W-1:0] len_r;
 
-  logic [NUM_VC-1:0]                   allow;
-  logic [NUM_VC-1:0]                   winner;
-  logic [FRAME_LEN_W-1:0]              winner_len;
-  logic [VC_W-1:0]                     winner_vc;
-  logic                                slot_free;
-  logic                                decide_open;
-  logic                                decide;
-  logic                                decide_vc;
-  logic                                decide_bcast;
-  logic                                flush;
+  logic [         NUM_VC-1:0]                      allow;
+  logic [         NUM_VC-1:0]                      winner;
+  logic [    FRAME_LEN_W-1:0]                      winner_len;
+  logic [           VC_W-1:0]                      winner_vc;
+  logic                                            slot_free;
+  logic                                            decide_open;
+  logic                                            decide;
+  logic                                            decide_vc;
+  logic                                            decide_bcast;
+  logic                                            flush;
 
-  logic [TIMER_W-1:0]                  bc_age_r;
-  logic                                bc_spaced;
+  logic [        TIMER_W-1:0]                      bc_age_r;
+  logic                                            bc_spaced;
 
-  logic                                grant_valid_r;
-  logic                                grant_squash;
-  logic                                grant_port;
-  logic                                nack_taken_r;
-  logic                                grant_bcast_r;
-  logic [VC_W-1:0]                     grant_vc_r;
-  logic [FRAME_LEN_W-1:0]              grant_len_r;
+  logic                                            grant_valid_r;
+  logic                                            grant_squash;
+  logic                                            grant_port;
+  logic                                            nack_taken_r;
+  logic                                            grant_bcast_r;
+  logic [           VC_W-1:0]                      grant_vc_r;
+  logic [    FRAME_LEN_W-1:0]                      grant_len_r;
 
-  logic [NUM_VC-1:0]                   grant_on_port;
-  logic [NUM_VC-1:0]                   cancel_here;
-  logic [NUM_VC-1:0]                   start_seen;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     unsent_r;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     unsent_nxt;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     charged_r;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     charged_nxt;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     fresh_r;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     fresh_nxt;
-  logic [NUM_VC-1:0][CHARGE_W-1:0]     remaining;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  started_r;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  started_nxt;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  resend_margin;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  rewind_margin;
-  logic [NUM_VC-1:0]                   covered_now;
-  logic [NUM_VC-1:0]                   covered_after;
-  logic [NUM_VC-1:0]                   credit_ok_nxt;
-  logic [NUM_VC-1:0]                   credit_ok_r;
+  logic [         NUM_VC-1:0]                      grant_on_port;
+  logic [         NUM_VC-1:0]                      cancel_here;
+  logic [         NUM_VC-1:0]                      start_seen;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] unsent_r;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] unsent_nxt;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] charged_r;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] charged_nxt;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] fresh_r;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] fresh_nxt;
+  logic [         NUM_VC-1:0][       CHARGE_W-1:0] remaining;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] started_r;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] started_nxt;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] resend_margin;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] rewind_margin;
+  logic [         NUM_VC-1:0]                      covered_now;
+  logic [         NUM_VC-1:0]                      covered_after;
+  logic [         NUM_VC-1:0]                      credit_ok_nxt;
+  logic [         NUM_VC-1:0]                      credit_ok_r;
 
   // Schedule slot and bandwidth counters
   gsl_mac_sched u_sched (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_tick           (i_tick),
-    .i_sched_slots    (i_sched_slots),
-    .i_sched_table    (i_sched_table),
-    .o_slot_mask      (slot_mask),
-    .o_next_slot_mask (o_next_slot_mask),
-    .o_slot           (o_sched_slot)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tick          (i_tick),
+      .i_sched_slots   (i_sched_slots),
+      .i_sched_table   (i_sched_table),
+      .o_slot_mask     (slot_mask),
+      .o_next_slot_mask(o_next_slot_mask),
+      .o_slot          (o_sched_slot)
   );
 
   gsl_mac_bandwidth #(
-    .FRACTION_W(RESERVE_W)
+      .FRACTION_W(RESERVE_W)
   ) u_bandwidth (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_vc_bandwidth (i_vc_bandwidth),
-    .i_word_valid   (i_bw_word_valid),
-    .i_word_vc      (i_bw_word_vc),
-    .o_whole        (bandwidth_whole),
-    .o_babbling     (o_vc_babbling)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_vc_bandwidth(i_vc_bandwidth),
+      .i_word_valid  (i_bw_word_valid),
+      .i_word_vc     (i_bw_word_vc),
+      .o_whole       (bandwidth_whole),
+      .o_babbling    (o_vc_babbling)
   );
 
   // Credit per VC. Eligibility takes an FCT in its own cycle to shorten the credit loop of
@@ -248,19 +248,19 @@ module gsl_mac
   end
 
   gsl_mac_arb #(
-    .REQUESTS (NUM_VC),
-    .KEY_W    (KEY_W),
-    .LEN_W    (FRAME_LEN_W)
+      .REQUESTS(NUM_VC),
+      .KEY_W   (KEY_W),
+      .LEN_W   (FRAME_LEN_W)
   ) u_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_flush   (flush),
-    .i_request (eligible_r),
-    .i_key     (key_r),
-    .i_len     (len_r),
-    .i_allow   (allow),
-    .o_winner  (winner),
-    .o_len     (winner_len)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (flush),
+      .i_request(eligible_r),
+      .i_key    (key_r),
+      .i_len    (len_r),
+      .i_allow  (allow),
+      .o_winner (winner),
+      .o_len    (winner_len)
   );
 
   always_comb begin

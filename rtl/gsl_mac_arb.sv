@@ -1,30 +1,30 @@
 // MAC precedence arbiter
 
 module gsl_mac_arb #(
-  parameter int unsigned REQUESTS = 8,
-  parameter int unsigned KEY_W    = 12,
-  parameter int unsigned LEN_W    = 7
+    parameter int unsigned REQUESTS = 8,
+    parameter int unsigned KEY_W    = 12,
+    parameter int unsigned LEN_W    = 7
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic                               i_flush,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
 
-  // Registered requests
-  input  logic [REQUESTS-1:0]                i_request,
-  input  logic [REQUESTS-1:0][KEY_W-1:0]     i_key,
-  input  logic [REQUESTS-1:0][LEN_W-1:0]     i_len,
+    // Registered requests
+    input logic [REQUESTS-1:0]            i_request,
+    input logic [REQUESTS-1:0][KEY_W-1:0] i_key,
+    input logic [REQUESTS-1:0][LEN_W-1:0] i_len,
 
-  // Decision on the compared requests
-  input  logic [REQUESTS-1:0]                i_allow,
-  output logic [REQUESTS-1:0]                o_winner,
-  output logic [LEN_W-1:0]                   o_len
+    // Decision on the compared requests
+    input  logic [REQUESTS-1:0] i_allow,
+    output logic [REQUESTS-1:0] o_winner,
+    output logic [   LEN_W-1:0] o_len
 );
 
-  logic [REQUESTS-1:0]                       request_r;
-  logic [REQUESTS-1:0][LEN_W-1:0]            len_r;
-  logic [REQUESTS-1:0][REQUESTS-1:0]         beats_nxt;
-  logic [REQUESTS-1:0][REQUESTS-1:0]         beats_r;
-  logic [REQUESTS-1:0]                       candidate;
+  logic [REQUESTS-1:0]               request_r;
+  logic [REQUESTS-1:0][   LEN_W-1:0] len_r;
+  logic [REQUESTS-1:0][REQUESTS-1:0] beats_nxt;
+  logic [REQUESTS-1:0][REQUESTS-1:0] beats_r;
+  logic [REQUESTS-1:0]               candidate;
 
   // Compare every pair, the lower index wins a tie
   always_comb begin

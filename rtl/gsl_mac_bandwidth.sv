@@ -3,22 +3,22 @@
 module gsl_mac_bandwidth
   import gsl_pkg::*;
 #(
-  parameter  int unsigned COUNT_W   = 24,
-  parameter  int unsigned FRACTION_W = 16,
-  localparam int unsigned RESERVE_W = FRACTION_W,
-  localparam int unsigned WHOLE_W   = COUNT_W - FRACTION_W
+    parameter int unsigned COUNT_W = 24,
+    parameter int unsigned FRACTION_W = 16,
+    localparam int unsigned RESERVE_W = FRACTION_W,
+    localparam int unsigned WHOLE_W = COUNT_W - FRACTION_W
 ) (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic [NUM_VC-1:0][RESERVE_W-1:0] i_vc_bandwidth,
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic [NUM_VC-1:0][RESERVE_W-1:0] i_vc_bandwidth,
 
-  // Data words of first transmissions
-  input  logic                             i_word_valid,
-  input  logic [VC_W-1:0]                  i_word_vc,
+    // Data words of first transmissions
+    input logic            i_word_valid,
+    input logic [VC_W-1:0] i_word_vc,
 
-  // Precedence field and status
-  output logic [NUM_VC-1:0][WHOLE_W-1:0]   o_whole,
-  output logic [NUM_VC-1:0]                o_babbling
+    // Precedence field and status
+    output logic [NUM_VC-1:0][WHOLE_W-1:0] o_whole,
+    output logic [NUM_VC-1:0]              o_babbling
 );
 
   localparam int unsigned SUM_W = COUNT_W + 1;
@@ -26,12 +26,12 @@ module gsl_mac_bandwidth
   localparam logic [COUNT_W-1:0] COUNT_MIN = {1'b1, {(COUNT_W - 1) {1'b0}}};
   localparam logic [SUM_W-1:0] ONE_WORD = SUM_W'(1) << FRACTION_W;
 
-  logic                                   word_valid_r;
-  logic [VC_W-1:0]                        word_vc_r;
-  logic [NUM_VC-1:0][COUNT_W-1:0]  count_r;
-  logic [NUM_VC-1:0][COUNT_W-1:0]  count_nxt;
-  logic [NUM_VC-1:0][SUM_W-1:0]    delta;
-  logic [NUM_VC-1:0][SUM_W-1:0]    sum;
+  logic                           word_valid_r;
+  logic [  VC_W-1:0]              word_vc_r;
+  logic [NUM_VC-1:0][COUNT_W-1:0] count_r;
+  logic [NUM_VC-1:0][COUNT_W-1:0] count_nxt;
+  logic [NUM_VC-1:0][  SUM_W-1:0] delta;
+  logic [NUM_VC-1:0][  SUM_W-1:0] sum;
 
   // Register the word pulse
   always_ff @(posedge i_clk) begin
@@ -79,7 +79,7 @@ module gsl_mac_bandwidth
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_checks
     a_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_valid_r |=> $stable(
-      count_r[vc]
+        count_r[vc]
     ));
 
     a_babbling_at_floor :

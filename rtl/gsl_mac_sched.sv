@@ -3,15 +3,15 @@
 module gsl_mac_sched
   import gsl_pkg::*;
 (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_tick,
-  input  logic [SCHED_SLOT_W:0]                 i_sched_slots,
-  input  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0]  i_sched_table,
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic                                 i_tick,
+    input logic [   SCHED_SLOT_W:0]             i_sched_slots,
+    input logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] i_sched_table,
 
-  output logic [NUM_VC-1:0]                     o_slot_mask,
-  output logic [NUM_VC-1:0]                     o_next_slot_mask,
-  output logic [SCHED_SLOT_W-1:0]               o_slot
+    output logic [      NUM_VC-1:0] o_slot_mask,
+    output logic [      NUM_VC-1:0] o_next_slot_mask,
+    output logic [SCHED_SLOT_W-1:0] o_slot
 );
 
   logic [SCHED_SLOT_W-1:0] slot_r;
@@ -19,9 +19,9 @@ module gsl_mac_sched
   logic [SCHED_SLOT_W-1:0] after_r;
   logic [SCHED_SLOT_W-1:0] after_nxt;
   logic [SCHED_SLOT_W-1:0] after_base;
-  logic [SCHED_SLOT_W:0]   slots_in_use;
-  logic [NUM_VC-1:0]       mask_r;
-  logic [NUM_VC-1:0]       next_mask_r;
+  logic [  SCHED_SLOT_W:0] slots_in_use;
+  logic [      NUM_VC-1:0] mask_r;
+  logic [      NUM_VC-1:0] next_mask_r;
 
   // Slot that follows, zero past the last slot in use
   function automatic logic [SCHED_SLOT_W-1:0] following(input logic [SCHED_SLOT_W-1:0] slot,
@@ -60,9 +60,9 @@ module gsl_mac_sched
 `ifndef SYNTHESIS
   a_tick_takes_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick |=> (slot_r == $past(
-    after_r
+      after_r
   )) && (mask_r == $past(
-    next_mask_r
+      next_mask_r
   )));
 
   a_slot_still :

@@ -1,24 +1,24 @@
 // Deskew FIFO of one lane
 
 module gsl_ml_deskew #(
-  parameter  int unsigned DEPTH   = 16,
-  parameter  int unsigned WIDTH   = 38,
-  localparam int unsigned PTR_W   = $clog2(DEPTH),
-  localparam int unsigned COUNT_W = PTR_W + 1
+    parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned WIDTH   = 38,
+    localparam int unsigned PTR_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = PTR_W + 1
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Drop every entry, a write in the same cycle lands in the empty FIFO
-  input logic i_flush,
+    // Drop every entry, a write in the same cycle lands in the empty FIFO
+    input logic i_flush,
 
-  input  logic               i_write,
-  input  logic [  WIDTH-1:0] i_data,
-  input  logic               i_read,
-  output logic [  WIDTH-1:0] o_data,
-  output logic [COUNT_W-1:0] o_count,
-  output logic               o_empty,
-  output logic               o_full
+    input  logic               i_write,
+    input  logic [  WIDTH-1:0] i_data,
+    input  logic               i_read,
+    output logic [  WIDTH-1:0] o_data,
+    output logic [COUNT_W-1:0] o_count,
+    output logic               o_empty,
+    output logic               o_full
 );
 
   logic [  DEPTH-1:0][WIDTH-1:0] mem_r;

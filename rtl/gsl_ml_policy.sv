@@ -3,21 +3,21 @@
 module gsl_ml_policy
   import gsl_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Demand, one frame word pulled
-  input logic i_busy,
+    // Demand, one frame word pulled
+    input logic i_busy,
 
-  // Configuration
-  input logic [        2:0] i_lane_count,
-  input logic               i_lane_count_fixed,
-  input logic [        7:0] i_up_threshold,
-  input logic [        7:0] i_down_threshold,
-  input logic [TIMER_W-1:0] i_window,
-  input logic [TIMER_W-1:0] i_dwell,
+    // Configuration
+    input logic [        2:0] i_lane_count,
+    input logic               i_lane_count_fixed,
+    input logic [        7:0] i_up_threshold,
+    input logic [        7:0] i_down_threshold,
+    input logic [TIMER_W-1:0] i_window,
+    input logic [TIMER_W-1:0] i_dwell,
 
-  output logic [2:0] o_lane_count
+    output logic [2:0] o_lane_count
 );
 
   localparam int unsigned COUNT_W = 3;

@@ -3,32 +3,32 @@
 module gsl_ml_rx
   import gsl_pkg::*;
 #(
-  parameter int unsigned STUCK_LEVEL    = 13,
-  parameter int unsigned SILENCE_CYCLES = 32
+    parameter int unsigned STUCK_LEVEL    = 13,
+    parameter int unsigned SILENCE_CYCLES = 32
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Lanes
-  input gsl_word_t [NUM_LANES-1:0] i_lane_word,
-  input logic      [NUM_LANES-1:0] i_lane_valid,
-  input logic      [NUM_LANES-1:0] i_lane_error,
-  input logic      [NUM_LANES-1:0] i_lane_align,
-  input logic      [NUM_LANES-1:0] i_lane_active,
-  input logic      [NUM_LANES-1:0] i_lane_healthy,
+    // Lanes
+    input gsl_word_t [NUM_LANES-1:0] i_lane_word,
+    input logic      [NUM_LANES-1:0] i_lane_valid,
+    input logic      [NUM_LANES-1:0] i_lane_error,
+    input logic      [NUM_LANES-1:0] i_lane_align,
+    input logic      [NUM_LANES-1:0] i_lane_active,
+    input logic      [NUM_LANES-1:0] i_lane_healthy,
 
-  // Merged stream
-  output gsl_word_t o_word,
-  output logic      o_valid,
-  output logic      o_error,
+    // Merged stream
+    output gsl_word_t o_word,
+    output logic      o_valid,
+    output logic      o_error,
 
-  // Status
-  output logic [NUM_LANES-1:0] o_rx_map,
-  output logic [NUM_LANES-1:0] o_partner_health,
-  output logic [NUM_LANES-1:0] o_lane_locked,
-  output logic [NUM_LANES-1:0] o_lane_rx_wake,
-  output logic                 o_partner_known,
-  output logic                 o_rx_up
+    // Status
+    output logic [NUM_LANES-1:0] o_rx_map,
+    output logic [NUM_LANES-1:0] o_partner_health,
+    output logic [NUM_LANES-1:0] o_lane_locked,
+    output logic [NUM_LANES-1:0] o_lane_rx_wake,
+    output logic                 o_partner_known,
+    output logic                 o_rx_up
 );
 
   localparam int unsigned COUNT_W = $clog2(DESKEW_DEPTH) + 1;
@@ -119,19 +119,19 @@ module gsl_ml_rx
     assign in_entry.word = i_lane_word[lane];
 
     gsl_ml_deskew #(
-      .DEPTH(DESKEW_DEPTH),
-      .WIDTH($bits(entry_t))
+        .DEPTH(DESKEW_DEPTH),
+        .WIDTH($bits(entry_t))
     ) u_deskew (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(flush[lane]),
-      .i_write(write[lane]),
-      .i_data (in_entry),
-      .i_read (pop[lane]),
-      .o_data (head[lane]),
-      .o_count(count[lane]),
-      .o_empty(empty[lane]),
-      .o_full (full[lane])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(flush[lane]),
+        .i_write(write[lane]),
+        .i_data (in_entry),
+        .i_read (pop[lane]),
+        .o_data (head[lane]),
+        .o_count(count[lane]),
+        .o_empty(empty[lane]),
+        .o_full (full[lane])
     );
 
     // Track row tags of the next write and of the oldest entry

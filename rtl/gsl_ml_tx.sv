@@ -3,44 +3,44 @@
 module gsl_ml_tx
   import gsl_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Configuration
-  input logic [          2:0] i_lane_count,
-  input logic                 i_lane_count_fixed,
-  input logic [          7:0] i_up_threshold,
-  input logic [          7:0] i_down_threshold,
-  input logic [  TIMER_W-1:0] i_lane_window,
-  input logic [  TIMER_W-1:0] i_lane_dwell,
-  input logic [          7:0] i_wake_lead,
-  input logic [          7:0] i_join_guard,
-  input logic [NUM_LANES-1:0] i_lane_enable,
+    // Configuration
+    input logic [          2:0] i_lane_count,
+    input logic                 i_lane_count_fixed,
+    input logic [          7:0] i_up_threshold,
+    input logic [          7:0] i_down_threshold,
+    input logic [  TIMER_W-1:0] i_lane_window,
+    input logic [  TIMER_W-1:0] i_lane_dwell,
+    input logic [          7:0] i_wake_lead,
+    input logic [          7:0] i_join_guard,
+    input logic [NUM_LANES-1:0] i_lane_enable,
 
-  // Lane status
-  input logic [NUM_LANES-1:0] i_lane_active,
-  input logic [NUM_LANES-1:0] i_lane_tx_awake,
-  input logic [NUM_LANES-1:0] i_lane_partner_active,
-  input logic [NUM_LANES-1:0] i_partner_health,
-  input logic                 i_partner_known,
-  input logic [NUM_LANES-1:0] i_rx_health,
+    // Lane status
+    input logic [NUM_LANES-1:0] i_lane_active,
+    input logic [NUM_LANES-1:0] i_lane_tx_awake,
+    input logic [NUM_LANES-1:0] i_lane_partner_active,
+    input logic [NUM_LANES-1:0] i_partner_health,
+    input logic                 i_partner_known,
+    input logic [NUM_LANES-1:0] i_rx_health,
 
-  // Lanes
-  output logic                      o_row_strobe,
-  output gsl_word_t [NUM_LANES-1:0] o_lane_word,
-  output logic      [NUM_LANES-1:0] o_lane_word_valid,
-  output logic      [NUM_LANES-1:0] o_lane_tx_sleep,
-  output logic                      o_skip_row,
+    // Lanes
+    output logic                      o_row_strobe,
+    output gsl_word_t [NUM_LANES-1:0] o_lane_word,
+    output logic      [NUM_LANES-1:0] o_lane_word_valid,
+    output logic      [NUM_LANES-1:0] o_lane_tx_sleep,
+    output logic                      o_skip_row,
 
-  // Framer
-  output logic      o_pull,
-  input  gsl_word_t i_word,
-  input  logic      i_busy,
+    // Framer
+    output logic      o_pull,
+    input  gsl_word_t i_word,
+    input  logic      i_busy,
 
-  // Status
-  output logic [NUM_LANES-1:0] o_tx_map,
-  output logic [          2:0] o_lane_count_now,
-  output logic                 o_tx_up
+    // Status
+    output logic [NUM_LANES-1:0] o_tx_map,
+    output logic [          2:0] o_lane_count_now,
+    output logic                 o_tx_up
 );
 
   localparam int unsigned PHASE_W = $clog2(BYTES_PER_WORD);
@@ -71,16 +71,16 @@ module gsl_ml_tx
   logic [2:0] policy_count;
 
   gsl_ml_policy u_policy (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_busy            (i_busy),
-    .i_lane_count      (i_lane_count),
-    .i_lane_count_fixed(i_lane_count_fixed),
-    .i_up_threshold    (i_up_threshold),
-    .i_down_threshold  (i_down_threshold),
-    .i_window          (i_lane_window),
-    .i_dwell           (i_lane_dwell),
-    .o_lane_count      (policy_count)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_busy            (i_busy),
+      .i_lane_count      (i_lane_count),
+      .i_lane_count_fixed(i_lane_count_fixed),
+      .i_up_threshold    (i_up_threshold),
+      .i_down_threshold  (i_down_threshold),
+      .i_window          (i_lane_window),
+      .i_dwell           (i_lane_dwell),
+      .o_lane_count      (policy_count)
   );
 
   // Sleep and wake of the lane transmitters
@@ -93,26 +93,26 @@ module gsl_ml_tx
   logic       align_row;
 
   gsl_ml_wake u_wake (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_row_end            (last_phase),
-    .i_align_row          (align_row),
-    .i_map                (map_r),
-    .i_wanted_map         (wanted_map),
-    .i_sent_intent        (sent_intent_r),
-    .i_lane_count         (policy_count),
-    .i_wake_lead          (i_wake_lead),
-    .i_join_guard         (i_join_guard),
-    .i_lane_enable        (i_lane_enable),
-    .i_lane_active        (i_lane_active),
-    .i_lane_tx_awake      (i_lane_tx_awake),
-    .i_lane_partner_active(i_lane_partner_active),
-    .i_partner_health     (i_partner_health),
-    .i_partner_known      (i_partner_known),
-    .o_usable             (usable),
-    .o_intent             (intent),
-    .o_waking             (waking),
-    .o_sleep              (o_lane_tx_sleep)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_row_end            (last_phase),
+      .i_align_row          (align_row),
+      .i_map                (map_r),
+      .i_wanted_map         (wanted_map),
+      .i_sent_intent        (sent_intent_r),
+      .i_lane_count         (policy_count),
+      .i_wake_lead          (i_wake_lead),
+      .i_join_guard         (i_join_guard),
+      .i_lane_enable        (i_lane_enable),
+      .i_lane_active        (i_lane_active),
+      .i_lane_tx_awake      (i_lane_tx_awake),
+      .i_lane_partner_active(i_lane_partner_active),
+      .i_partner_health     (i_partner_health),
+      .i_partner_known      (i_partner_known),
+      .o_usable             (usable),
+      .o_intent             (intent),
+      .o_waking             (waking),
+      .o_sleep              (o_lane_tx_sleep)
   );
 
   // Register lane status

@@ -3,35 +3,35 @@
 module gsl_ml_wake
   import gsl_pkg::*;
 #(
-  parameter int unsigned HOLD_ROWS = 12
+    parameter int unsigned HOLD_ROWS = 12
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Row timing and the map being sent
-  input logic                 i_row_end,
-  input logic                 i_align_row,
-  input logic [NUM_LANES-1:0] i_map,
-  input logic [NUM_LANES-1:0] i_wanted_map,
-  input logic [NUM_LANES-1:0] i_sent_intent,
+    // Row timing and the map being sent
+    input logic                 i_row_end,
+    input logic                 i_align_row,
+    input logic [NUM_LANES-1:0] i_map,
+    input logic [NUM_LANES-1:0] i_wanted_map,
+    input logic [NUM_LANES-1:0] i_sent_intent,
 
-  // Lane count and configuration
-  input logic [          2:0] i_lane_count,
-  input logic [          7:0] i_wake_lead,
-  input logic [          7:0] i_join_guard,
-  input logic [NUM_LANES-1:0] i_lane_enable,
+    // Lane count and configuration
+    input logic [          2:0] i_lane_count,
+    input logic [          7:0] i_wake_lead,
+    input logic [          7:0] i_join_guard,
+    input logic [NUM_LANES-1:0] i_lane_enable,
 
-  // Lane status
-  input logic [NUM_LANES-1:0] i_lane_active,
-  input logic [NUM_LANES-1:0] i_lane_tx_awake,
-  input logic [NUM_LANES-1:0] i_lane_partner_active,
-  input logic [NUM_LANES-1:0] i_partner_health,
-  input logic                 i_partner_known,
+    // Lane status
+    input logic [NUM_LANES-1:0] i_lane_active,
+    input logic [NUM_LANES-1:0] i_lane_tx_awake,
+    input logic [NUM_LANES-1:0] i_lane_partner_active,
+    input logic [NUM_LANES-1:0] i_partner_health,
+    input logic                 i_partner_known,
 
-  output logic [NUM_LANES-1:0] o_usable,
-  output logic [NUM_LANES-1:0] o_intent,
-  output logic [NUM_LANES-1:0] o_waking,
-  output logic [NUM_LANES-1:0] o_sleep
+    output logic [NUM_LANES-1:0] o_usable,
+    output logic [NUM_LANES-1:0] o_intent,
+    output logic [NUM_LANES-1:0] o_waking,
+    output logic [NUM_LANES-1:0] o_sleep
 );
 
   localparam int unsigned HOLD_W = $clog2(HOLD_ROWS + 1);

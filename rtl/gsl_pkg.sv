@@ -178,7 +178,7 @@ package gsl_pkg;
 
   // CRC-16 step over one 36-bit word, x^16+x^12+x^5+1, bit 35 of {k, d} first
   function automatic logic [15:0] gsl_crc16_word(input logic [15:0] crc_in, input gsl_word_t word);
-    logic [15:0]       crc;
+    logic [      15:0] crc;
     logic [WORD_W-1:0] bits;
     logic              feedback;
     crc  = crc_in;
@@ -196,7 +196,7 @@ package gsl_pkg;
   // Build a control word
   function automatic gsl_word_t gsl_ctrl_word(input gsl_cw_type_e kind,
                                               input logic [CTRL_FIELD_W-1:0] field);
-    gsl_word_t  word;
+    gsl_word_t word;
     logic [7:0] byte1;
     logic [7:0] byte2;
     byte1  = {kind, field[11:8]};
@@ -248,13 +248,13 @@ package gsl_pkg;
   // Control word with a good comma, K flags and CRC-8
   function automatic logic gsl_ctrl_ok(input gsl_word_t word);
     return (word.k == 4'b0001) && (word.d[7:0] == COMMA_CTRL) &&
-           (word.d[31:24] == gsl_crc8(word.d[23:0]));
+        (word.d[31:24] == gsl_crc8(word.d[23:0]));
   endfunction
 
   // ALIGN word with a good comma, K flags and CRC-4
   function automatic logic gsl_align_ok(input gsl_word_t word);
     return (word.k == 4'b0001) && (word.d[7:0] == COMMA_ALIGN) &&
-           (word.d[31:28] == gsl_crc4(word.d[27:8]));
+        (word.d[31:28] == gsl_crc4(word.d[27:8]));
   endfunction
 
   // Data-word K code check, each K byte must be EOP, EEP or FILL
@@ -279,56 +279,56 @@ package gsl_pkg;
 
   // Configuration from the register block
   typedef struct packed {
-    logic                                 link_enable;
-    logic                                 link_soft_reset;
-    logic [NUM_LANES-1:0]                 lane_enable;
-    logic [2:0]                           lane_count;
-    logic [NUM_VC-1:0]                    vc_enable;
-    logic [NUM_VC-1:0][2:0]               vc_priority;
-    logic [NUM_VC-1:0][FRAME_LEN_W-1:0]   vc_max_frame;
-    logic [TIMER_W-1:0]                   wait_timeout;
-    logic [2:0]                           ack_frames;
-    logic [TIMER_W-1:0]                   ack_timer;
-    logic                                 ack_on_sif;
-    logic [TIMER_W-1:0]                   nack_repeat;
-    logic [TIMER_W-1:0]                   init_interval;
-    logic [7:0]                           error_threshold;
-    logic [7:0]                           error_leak;
-    logic                                 lane_count_fixed;
-    logic [7:0]                           lane_up_threshold;
-    logic [7:0]                           lane_down_threshold;
-    logic [TIMER_W-1:0]                   lane_window;
-    logic [TIMER_W-1:0]                   lane_dwell;
-    logic [7:0]                           wake_lead;
-    logic [7:0]                           join_guard;
-    logic [NUM_VC-1:0][15:0]              vc_bandwidth;
-    logic [8:0]                           sched_slots;
-    logic [255:0][NUM_VC-1:0]             sched_table;
-    logic [TIMER_W-1:0]                   bc_min_interval;
-    logic [TIMER_W-1:0]                   bc_timeout;
-    logic [TIMER_W-1:0]                   bc_tx_interval;
+    logic                               link_enable;
+    logic                               link_soft_reset;
+    logic [NUM_LANES-1:0]               lane_enable;
+    logic [2:0]                         lane_count;
+    logic [NUM_VC-1:0]                  vc_enable;
+    logic [NUM_VC-1:0][2:0]             vc_priority;
+    logic [NUM_VC-1:0][FRAME_LEN_W-1:0] vc_max_frame;
+    logic [TIMER_W-1:0]                 wait_timeout;
+    logic [2:0]                         ack_frames;
+    logic [TIMER_W-1:0]                 ack_timer;
+    logic                               ack_on_sif;
+    logic [TIMER_W-1:0]                 nack_repeat;
+    logic [TIMER_W-1:0]                 init_interval;
+    logic [7:0]                         error_threshold;
+    logic [7:0]                         error_leak;
+    logic                               lane_count_fixed;
+    logic [7:0]                         lane_up_threshold;
+    logic [7:0]                         lane_down_threshold;
+    logic [TIMER_W-1:0]                 lane_window;
+    logic [TIMER_W-1:0]                 lane_dwell;
+    logic [7:0]                         wake_lead;
+    logic [7:0]                         join_guard;
+    logic [NUM_VC-1:0][15:0]            vc_bandwidth;
+    logic [8:0]                         sched_slots;
+    logic [255:0][NUM_VC-1:0]           sched_table;
+    logic [TIMER_W-1:0]                 bc_min_interval;
+    logic [TIMER_W-1:0]                 bc_timeout;
+    logic [TIMER_W-1:0]                 bc_tx_interval;
   } gsl_cfg_t;
 
   // Status towards the register block
   typedef struct packed {
-    logic                                 link_up;
-    logic                                 link_fresh;
-    logic [NUM_LANES-1:0]                 lane_rx_healthy;
-    logic [NUM_LANES-1:0]                 lane_active;
-    logic [NUM_LANES-1:0]                 tx_map;
-    logic [NUM_LANES-1:0]                 rx_map;
-    logic [NUM_LANES-1:0]                 partner_health;
-    logic [NUM_LANES-1:0][2:0]            lane_state;
-    logic                                 tx_polarity;
-    logic                                 rx_polarity;
-    logic                                 rx_error_state;
-    logic [4:0]                           outstanding;
-    logic [NUM_VC-1:0][FCT_COUNT_W-1:0]   tx_credit;
-    logic [NUM_VC-1:0]                    vc_babbling;
-    logic [NUM_LANES-1:0]                 lane_tx_asleep;
-    logic [NUM_LANES-1:0]                 lane_rx_asleep;
-    logic [2:0]                           lane_count_now;
-    logic [SCHED_SLOT_W-1:0]              sched_slot;
+    logic                               link_up;
+    logic                               link_fresh;
+    logic [NUM_LANES-1:0]               lane_rx_healthy;
+    logic [NUM_LANES-1:0]               lane_active;
+    logic [NUM_LANES-1:0]               tx_map;
+    logic [NUM_LANES-1:0]               rx_map;
+    logic [NUM_LANES-1:0]               partner_health;
+    logic [NUM_LANES-1:0][2:0]          lane_state;
+    logic                               tx_polarity;
+    logic                               rx_polarity;
+    logic                               rx_error_state;
+    logic [4:0]                         outstanding;
+    logic [NUM_VC-1:0][FCT_COUNT_W-1:0] tx_credit;
+    logic [NUM_VC-1:0]                  vc_babbling;
+    logic [NUM_LANES-1:0]               lane_tx_asleep;
+    logic [NUM_LANES-1:0]               lane_rx_asleep;
+    logic [2:0]                         lane_count_now;
+    logic [SCHED_SLOT_W-1:0]            sched_slot;
   } gsl_status_t;
 
   // Events counted by the statistics block. A field wider than one bit

@@ -1,17 +1,17 @@
 // One-read one-write RAM wrapper
 
 module gsl_ram_1r1w #(
-  parameter  int unsigned DEPTH  = 256,
-  parameter  int unsigned WIDTH  = 43,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 43,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]  i_wr_data,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]  o_rd_data
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
@@ -38,11 +38,11 @@ module gsl_ram_1r1w #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_W = COLS * TILE_WIDTH;
 
-    logic [WIDE_W-1:0]            wr_data_wide;
-    logic [ROW_W-1:0]             wr_row;
-    logic [ROW_W-1:0]             rd_row;
-    logic [ROW_W-1:0]             rd_row_r;
-    logic [ROWS-1:0][WIDE_W-1:0]  rd_data_row;
+    logic [WIDE_W-1:0]             wr_data_wide;
+    logic [ ROW_W-1:0]             wr_row;
+    logic [ ROW_W-1:0]             rd_row;
+    logic [ ROW_W-1:0]             rd_row_r;
+    logic [  ROWS-1:0][WIDE_W-1:0] rd_data_row;
 
     assign wr_data_wide = WIDE_W'(i_wr_data);
     assign wr_row       = ROW_W'(i_wr_addr >> TILE_ADDR_W);
@@ -52,15 +52,15 @@ module gsl_ram_1r1w #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeregfile_128x64 u_macro (
-          .rclk      (i_clk),
-          .wclk      (i_clk),
-          .ren_in    (i_rd_en && (rd_row == ROW_W'(row))),
-          .wen_in    (i_wr_en && (wr_row == ROW_W'(row))),
-          .raddr_in  (i_rd_addr[TILE_ADDR_W-1:0]),
-          .waddr_in  (i_wr_addr[TILE_ADDR_W-1:0]),
-          .wdata_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-          .wmask_in  ({TILE_WIDTH{1'b1}}),
-          .rdata_out (rd_data_row[row][col*TILE_WIDTH+:TILE_WIDTH])
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
+            .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
+            .raddr_in (i_rd_addr[TILE_ADDR_W-1:0]),
+            .waddr_in (i_wr_addr[TILE_ADDR_W-1:0]),
+            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}}),
+            .rdata_out(rd_data_row[row][col*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end

@@ -4,29 +4,29 @@ module gsl_regs
   import gsl_pkg::*;
   import gsl_regs_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4
-  input  logic                  i_apb_psel,
-  input  logic                  i_apb_penable,
-  input  logic                  i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [REG_W-1:0]      i_apb_pwdata,
-  input  logic [STROBE_W-1:0]   i_apb_pstrb,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Every access is granted whatever its protection type, so PPROT is not decoded.
-  input  logic [2:0]            i_apb_pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                  o_apb_pready,
-  output logic [REG_W-1:0]      o_apb_prdata,
-  output logic                  o_apb_pslverr,
+    // APB4
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [     REG_W-1:0] i_apb_pwdata,
+    input  logic [  STROBE_W-1:0] i_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every access is granted whatever its protection type, so PPROT is not decoded.
+    input  logic [           2:0] i_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  o_apb_pready,
+    output logic [     REG_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
 
-  // Block side
-  output gsl_cfg_t              o_cfg,
-  input  gsl_status_t           i_status,
-  input  gsl_events_t           i_events,
-  output logic                  o_irq
+    // Block side
+    output gsl_cfg_t    o_cfg,
+    input  gsl_status_t i_status,
+    input  gsl_events_t i_events,
+    output logic        o_irq
 );
 
   // Reset configuration
@@ -78,96 +78,96 @@ module gsl_regs
     return result;
   endfunction
 
-  logic [APB_ADDR_W-1:0]                   addr;
-  logic                                    ready_r;
-  logic                                    access;
-  logic                                    write;
-  logic                                    capture;
-  logic [REG_W-1:0]                        read_data;
-  logic                                    read_hit;
-  logic [REG_W-1:0]                        read_data_r;
-  logic                                    error_r;
-  logic [REG_W-1:0]                        strobe_mask;
+  logic              [            APB_ADDR_W-1:0] addr;
+  logic                                           ready_r;
+  logic                                           access;
+  logic                                           write;
+  logic                                           capture;
+  logic              [                 REG_W-1:0] read_data;
+  logic                                           read_hit;
+  logic              [                 REG_W-1:0] read_data_r;
+  logic                                           error_r;
+  logic              [                 REG_W-1:0] strobe_mask;
 
-  gsl_cfg_t                                cfg_r;
-  gsl_cfg_t                                cfg_nxt;
-  logic [IRQ_W-1:0]                        irq_status_r;
-  logic [IRQ_W-1:0]                        irq_status_nxt;
-  logic [IRQ_W-1:0]                        irq_enable_r;
-  logic [IRQ_W-1:0]                        irq_enable_nxt;
-  logic [IRQ_W-1:0]                        irq_set;
-  logic [IRQ_W-1:0]                        irq_clear;
-  logic                                    irq_r;
-  logic                                    link_up_r;
-  logic [NUM_LANES-1:0]                    lane_healthy_r;
-  logic [NUM_LANES-1:0]                    rx_map_r;
-  logic [NUM_VC-1:0]                       babbling_r;
+  gsl_cfg_t                                       cfg_r;
+  gsl_cfg_t                                       cfg_nxt;
+  logic              [                 IRQ_W-1:0] irq_status_r;
+  logic              [                 IRQ_W-1:0] irq_status_nxt;
+  logic              [                 IRQ_W-1:0] irq_enable_r;
+  logic              [                 IRQ_W-1:0] irq_enable_nxt;
+  logic              [                 IRQ_W-1:0] irq_set;
+  logic              [                 IRQ_W-1:0] irq_clear;
+  logic                                           irq_r;
+  logic                                           link_up_r;
+  logic              [             NUM_LANES-1:0] lane_healthy_r;
+  logic              [             NUM_LANES-1:0] rx_map_r;
+  logic              [                NUM_VC-1:0] babbling_r;
 
-  logic                                    vc_config_sel;
-  logic                                    vc_bandwidth_sel;
-  logic                                    schedule_sel;
-  logic [VC_W-1:0]                         vc_index;
-  logic [$clog2(SCHEDULE_WORDS)-1:0]       schedule_index;
-  logic                                    stats_hit;
-  logic [STAT_W-1:0]                       stats_data;
+  logic                                           vc_config_sel;
+  logic                                           vc_bandwidth_sel;
+  logic                                           schedule_sel;
+  logic              [                  VC_W-1:0] vc_index;
+  logic              [$clog2(SCHEDULE_WORDS)-1:0] schedule_index;
+  logic                                           stats_hit;
+  logic              [                STAT_W-1:0] stats_data;
 
-  logic [REG_W-1:0]                        version_value;
-  logic [REG_W-1:0]                        ctrl_value;
-  logic [REG_W-1:0]                        lane_enable_value;
-  logic [REG_W-1:0]                        lane_count_value;
-  logic [REG_W-1:0]                        lane_policy_value;
-  logic [REG_W-1:0]                        lane_timing_value;
-  logic [REG_W-1:0]                        lane_error_value;
-  logic [REG_W-1:0]                        wake_value;
-  logic [REG_W-1:0]                        vc_enable_value;
-  logic [REG_W-1:0]                        wait_timeout_value;
-  logic [REG_W-1:0]                        ack_value;
-  logic [REG_W-1:0]                        nack_repeat_value;
-  logic [REG_W-1:0]                        init_interval_value;
-  logic [REG_W-1:0]                        schedule_slots_value;
-  logic [REG_W-1:0]                        bcast_accept_value;
-  logic [REG_W-1:0]                        bcast_rate_value;
-  logic [REG_W-1:0]                        status_value;
-  logic [REG_W-1:0]                        lane_status_value;
-  logic [REG_W-1:0]                        lane_partner_value;
-  logic [REG_W-1:0]                        lane_state_value;
-  logic [REG_W-1:0]                        vc_credit0_value;
-  logic [REG_W-1:0]                        vc_credit1_value;
-  logic [REG_W-1:0]                        vc_status_value;
-  logic [REG_W-1:0]                        lane_power_value;
-  logic [REG_W-1:0]                        sched_status_value;
-  logic [REG_W-1:0]                        irq_status_value;
-  logic [REG_W-1:0]                        irq_enable_value;
-  logic [REG_W-1:0]                        vc_config_value;
-  logic [REG_W-1:0]                        vc_bandwidth_value;
-  logic [REG_W-1:0]                        schedule_value;
+  logic              [                 REG_W-1:0] version_value;
+  logic              [                 REG_W-1:0] ctrl_value;
+  logic              [                 REG_W-1:0] lane_enable_value;
+  logic              [                 REG_W-1:0] lane_count_value;
+  logic              [                 REG_W-1:0] lane_policy_value;
+  logic              [                 REG_W-1:0] lane_timing_value;
+  logic              [                 REG_W-1:0] lane_error_value;
+  logic              [                 REG_W-1:0] wake_value;
+  logic              [                 REG_W-1:0] vc_enable_value;
+  logic              [                 REG_W-1:0] wait_timeout_value;
+  logic              [                 REG_W-1:0] ack_value;
+  logic              [                 REG_W-1:0] nack_repeat_value;
+  logic              [                 REG_W-1:0] init_interval_value;
+  logic              [                 REG_W-1:0] schedule_slots_value;
+  logic              [                 REG_W-1:0] bcast_accept_value;
+  logic              [                 REG_W-1:0] bcast_rate_value;
+  logic              [                 REG_W-1:0] status_value;
+  logic              [                 REG_W-1:0] lane_status_value;
+  logic              [                 REG_W-1:0] lane_partner_value;
+  logic              [                 REG_W-1:0] lane_state_value;
+  logic              [                 REG_W-1:0] vc_credit0_value;
+  logic              [                 REG_W-1:0] vc_credit1_value;
+  logic              [                 REG_W-1:0] vc_status_value;
+  logic              [                 REG_W-1:0] lane_power_value;
+  logic              [                 REG_W-1:0] sched_status_value;
+  logic              [                 REG_W-1:0] irq_status_value;
+  logic              [                 REG_W-1:0] irq_enable_value;
+  logic              [                 REG_W-1:0] vc_config_value;
+  logic              [                 REG_W-1:0] vc_bandwidth_value;
+  logic              [                 REG_W-1:0] schedule_value;
 
-  reg_version_t                            version_fields;
-  reg_ctrl_t                               ctrl_fields;
-  reg_lane_count_t                         lane_count_fields;
-  reg_lane_policy_t                        lane_policy_fields;
-  reg_lane_timing_t                        lane_timing_fields;
-  reg_lane_error_t                         lane_error_fields;
-  reg_wake_t                               wake_fields;
-  reg_ack_t                                ack_fields;
-  reg_bcast_accept_t                       bcast_accept_fields;
-  reg_status_t                             status_fields;
-  reg_lane_status_t                        lane_status_fields;
-  reg_lane_power_t                         lane_power_fields;
-  reg_vc_config_t                          vc_config_fields;
+  reg_version_t                                   version_fields;
+  reg_ctrl_t                                      ctrl_fields;
+  reg_lane_count_t                                lane_count_fields;
+  reg_lane_policy_t                               lane_policy_fields;
+  reg_lane_timing_t                               lane_timing_fields;
+  reg_lane_error_t                                lane_error_fields;
+  reg_wake_t                                      wake_fields;
+  reg_ack_t                                       ack_fields;
+  reg_bcast_accept_t                              bcast_accept_fields;
+  reg_status_t                                    status_fields;
+  reg_lane_status_t                               lane_status_fields;
+  reg_lane_power_t                                lane_power_fields;
+  reg_vc_config_t                                 vc_config_fields;
 
-  logic [REG_W-1:0]                        write_value;
+  logic              [                 REG_W-1:0] write_value;
   /* verilator lint_off UNUSEDSIGNAL */
   // Reserved bits of a written value are dropped, so these views leave them unread.
-  reg_ctrl_t                               write_ctrl;
-  reg_lane_count_t                         write_lane_count;
-  reg_lane_policy_t                        write_lane_policy;
-  reg_lane_timing_t                        write_lane_timing;
-  reg_lane_error_t                         write_lane_error;
-  reg_wake_t                               write_wake;
-  reg_ack_t                                write_ack;
-  reg_bcast_accept_t                       write_bcast_accept;
-  reg_vc_config_t                          write_vc_config;
+  reg_ctrl_t                                      write_ctrl;
+  reg_lane_count_t                                write_lane_count;
+  reg_lane_policy_t                               write_lane_policy;
+  reg_lane_timing_t                               write_lane_timing;
+  reg_lane_error_t                                write_lane_error;
+  reg_wake_t                                      write_wake;
+  reg_ack_t                                       write_ack;
+  reg_bcast_accept_t                              write_bcast_accept;
+  reg_vc_config_t                                 write_vc_config;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Transfer phases
@@ -524,13 +524,13 @@ module gsl_regs
 
   // Statistics
   gsl_stats u_stats (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_events    (i_events),
-    .i_addr      (addr),
-    .i_clear     (write),
-    .o_hit       (stats_hit),
-    .o_read_data (stats_data)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_events   (i_events),
+      .i_addr     (addr),
+      .i_clear    (write),
+      .o_hit      (stats_hit),
+      .o_read_data(stats_data)
   );
 
 `ifndef SYNTHESIS
@@ -540,14 +540,19 @@ module gsl_regs
 
   // APB setup precedes access
   a_setup_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_apb_psel && i_apb_penable) |-> $past(i_apb_psel));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_apb_psel && i_apb_penable) |-> $past(
+      i_apb_psel
+  ));
 
   // Address and direction held through the transfer
   a_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_apb_psel && i_apb_penable) |->
-                   ($stable(i_apb_paddr) && $stable(i_apb_pwrite)));
+                   ($stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  )));
 
   // Soft reset is a single-cycle pulse
   a_soft_reset_pulse :
@@ -556,8 +561,7 @@ module gsl_regs
 
   // Clamped fields stay in range
   a_lane_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(cfg_r.lane_count) <= NUM_DATA_LANES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cfg_r.lane_count) <= NUM_DATA_LANES);
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_max_frame_range
     a_max_frame_range :
@@ -572,8 +576,7 @@ module gsl_regs
 
   // Interrupt output follows enabled status
   a_irq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_irq == |(irq_status_r & irq_enable_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 `endif
 
 endmodule

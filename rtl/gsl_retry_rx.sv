@@ -3,43 +3,43 @@
 module gsl_retry_rx
   import gsl_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_link_up,
-  input  logic                   i_restart,
-  input  logic                   i_resume,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+    input logic i_restart,
+    input logic i_resume,
 
-  // Configuration
-  input  logic [2:0]             i_ack_frames,
-  input  logic [TIMER_W-1:0]     i_ack_timer,
-  input  logic                   i_ack_on_sif,
-  input  logic [TIMER_W-1:0]     i_nack_repeat,
+    // Configuration
+    input logic [        2:0] i_ack_frames,
+    input logic [TIMER_W-1:0] i_ack_timer,
+    input logic               i_ack_on_sif,
+    input logic [TIMER_W-1:0] i_nack_repeat,
 
-  // Deframer events
-  input  logic                   i_frame_end,
-  input  logic                   i_frame_ok,
-  input  logic [SEQ_FIELD_W-1:0] i_frame_seq,
-  input  logic                   i_frame_violation,
-  input  logic                   i_rx_error,
-  input  logic                   i_sif_valid,
-  input  logic [SEQ_FIELD_W-1:0] i_sif_seq,
-  input  logic                   i_retry_valid,
-  input  logic                   i_retry_pol,
+    // Deframer events
+    input logic                   i_frame_end,
+    input logic                   i_frame_ok,
+    input logic [SEQ_FIELD_W-1:0] i_frame_seq,
+    input logic                   i_frame_violation,
+    input logic                   i_rx_error,
+    input logic                   i_sif_valid,
+    input logic [SEQ_FIELD_W-1:0] i_sif_seq,
+    input logic                   i_retry_valid,
+    input logic                   i_retry_pol,
 
-  // Frame verdict and requests to the framer
-  output logic                   o_frame_accept,
-  output logic                   o_nack_req,
-  output logic [SEQ_FIELD_W-1:0] o_nack_field,
-  input  logic                   i_nack_sent,
-  output logic                   o_ack_req,
-  output logic [SEQ_FIELD_W-1:0] o_ack_field,
-  input  logic                   i_ack_sent,
+    // Frame verdict and requests to the framer
+    output logic                   o_frame_accept,
+    output logic                   o_nack_req,
+    output logic [SEQ_FIELD_W-1:0] o_nack_field,
+    input  logic                   i_nack_sent,
+    output logic                   o_ack_req,
+    output logic [SEQ_FIELD_W-1:0] o_ack_field,
+    input  logic                   i_ack_sent,
 
-  // Status
-  output logic [SEQ_FIELD_W-1:0] o_last_good,
-  output logic                   o_polarity,
-  output logic                   o_error_state,
-  output logic                   o_nack_event
+    // Status
+    output logic [SEQ_FIELD_W-1:0] o_last_good,
+    output logic                   o_polarity,
+    output logic                   o_error_state,
+    output logic                   o_nack_event
 );
 
   typedef enum logic [1:0] {
@@ -55,46 +55,46 @@ module gsl_retry_rx
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
 
   // Polarity state machine
-  logic [STATE_W-1:0]       state_q;
+  logic   [    STATE_W-1:0] state_q;
   state_e                   state_r;
   state_e                   state_nxt;
   logic                     q_r;
   logic                     q_nxt;
-  logic [SEQ_W-1:0]         last_good_r;
-  logic [SEQ_W-1:0]         last_good_nxt;
+  logic   [      SEQ_W-1:0] last_good_r;
+  logic   [      SEQ_W-1:0] last_good_nxt;
 
   // NACK requests
   logic                     nack_pending_r;
   logic                     nack_pending_nxt;
-  logic [SEQ_FIELD_W-1:0]   nack_field_r;
-  logic [SEQ_FIELD_W-1:0]   nack_field_nxt;
+  logic   [SEQ_FIELD_W-1:0] nack_field_r;
+  logic   [SEQ_FIELD_W-1:0] nack_field_nxt;
   logic                     sent_pol_r;
   logic                     sent_pol_nxt;
-  logic [HOLDOFF_W-1:0]     holdoff_r;
-  logic [HOLDOFF_W-1:0]     holdoff_nxt;
-  logic [TIMER_W-1:0]       repeat_r;
-  logic [TIMER_W-1:0]       repeat_nxt;
+  logic   [  HOLDOFF_W-1:0] holdoff_r;
+  logic   [  HOLDOFF_W-1:0] holdoff_nxt;
+  logic   [    TIMER_W-1:0] repeat_r;
+  logic   [    TIMER_W-1:0] repeat_nxt;
   logic                     nack_event_r;
   logic                     held_off;
-  logic [TIMER_W-1:0]       repeat_load;
+  logic   [    TIMER_W-1:0] repeat_load;
 
   // ACK coalescing
   logic                     ack_req_r;
   logic                     ack_req_nxt;
-  logic [UNACKED_W-1:0]     unacked_r;
-  logic [UNACKED_W-1:0]     unacked_nxt;
+  logic   [  UNACKED_W-1:0] unacked_r;
+  logic   [  UNACKED_W-1:0] unacked_nxt;
   logic                     ack_timing_r;
   logic                     ack_timing_nxt;
-  logic [TIMER_W-1:0]       ack_timer_r;
-  logic [TIMER_W-1:0]       ack_timer_nxt;
+  logic   [    TIMER_W-1:0] ack_timer_r;
+  logic   [    TIMER_W-1:0] ack_timer_nxt;
   logic                     ack_due;
 
   // Classified events
-  logic [SEQ_W-1:0]         expected;
+  logic   [      SEQ_W-1:0] expected;
   logic                     frame_pol;
-  logic [SEQ_W-1:0]         frame_num;
+  logic   [      SEQ_W-1:0] frame_num;
   logic                     sif_pol;
-  logic [SEQ_W-1:0]         sif_num;
+  logic   [      SEQ_W-1:0] sif_num;
   logic                     accept;
   logic                     sif_reports_good;
   logic                     error;
@@ -248,45 +248,45 @@ module gsl_retry_rx
   // looks to the protocol like a lost frame or an out-of-window NACK, so one flipped bit
   // would lose a frame without an error or hang the link.
   gsl_tmr_reg #(
-    .WIDTH       (STATE_W),
-    .RESET_VALUE (STATE_W'(ST_NORMAL))
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(STATE_W'(ST_NORMAL))
   ) u_state (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (state_nxt),
-    .o_q     (state_q)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (state_nxt),
+      .o_q    (state_q)
   );
 
   assign state_r = state_e'(state_q);
 
   gsl_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_q (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (q_nxt),
-    .o_q     (q_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (q_nxt),
+      .o_q    (q_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE (SEQ_LAST)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_LAST)
   ) u_last_good (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (last_good_nxt),
-    .o_q     (last_good_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (last_good_nxt),
+      .o_q    (last_good_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_FIELD_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (SEQ_FIELD_W),
+      .RESET_VALUE('0)
   ) u_nack_field (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (nack_field_nxt),
-    .o_q     (nack_field_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (nack_field_nxt),
+      .o_q    (nack_field_r)
   );
 
   // Other registers
@@ -343,35 +343,47 @@ module gsl_retry_rx
     end
   end
 
-  a_nack_holdoff : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_nack_holdoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_nack_sent |->
       32'(since_nack_r[!o_nack_field[SEQ_POL_BIT]]) + 1 >= NACK_HOLDOFF_CYCLES);
 
-  a_nack_sent_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_nack_sent |-> o_nack_req);
+  a_nack_sent_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_nack_sent |-> o_nack_req);
 
-  a_ack_sent_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ack_sent |-> o_ack_req);
+  a_ack_sent_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_sent |-> o_ack_req);
 
-  a_ack_normal_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack_req |-> state_r == ST_NORMAL);
+  a_ack_normal_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack_req |-> state_r == ST_NORMAL);
 
-  a_nack_field_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_nack_req && !i_nack_sent && !error |=> $stable(o_nack_field));
+  a_nack_field_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_nack_req && !i_nack_sent && !error |=> $stable(
+      o_nack_field
+  ));
 
-  a_nack_polarity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_nack_polarity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nack_pending_r |-> nack_field_r[SEQ_POL_BIT] != q_r);
 
-  a_accept_in_sequence : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_accept_in_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_accept |-> (i_frame_seq == {q_r, last_good_r + 1'b1}));
 
-  a_resume_normal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_resume_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resume && !i_restart |=>
-      (state_r == ST_NORMAL) && !nack_pending_r && (q_r == $past(q_r)) &&
-      (last_good_r == $past(last_good_r)));
+      (state_r == ST_NORMAL) && !nack_pending_r && (q_r == $past(
+      q_r
+  )) && (last_good_r == $past(
+      last_good_r
+  )));
 
-  a_one_event : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({i_frame_end, i_sif_valid, i_retry_valid}));
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_frame_end, i_sif_valid, i_retry_valid}
+  ));
 `endif
 
 endmodule

@@ -3,77 +3,77 @@
 module gsl_retry_tx
   import gsl_pkg::*;
 (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Link control
-  input  logic                                  i_link_up,
-  input  logic                                  i_restart,
-  input  logic                                  i_resume_valid,
-  input  logic [SEQ_FIELD_W-1:0]                i_resume_field,
-  input  logic                                  i_resync,
-  input  logic [NUM_VC-1:0]                     i_vc_credit_ok,
+    // Link control
+    input logic                   i_link_up,
+    input logic                   i_restart,
+    input logic                   i_resume_valid,
+    input logic [SEQ_FIELD_W-1:0] i_resume_field,
+    input logic                   i_resync,
+    input logic [     NUM_VC-1:0] i_vc_credit_ok,
 
-  // Grants and fill words
-  input  logic                                  i_grant_valid,
-  input  logic                                  i_grant_bcast,
-  input  logic [VC_W-1:0]                       i_grant_vc,
-  input  logic [FRAME_LEN_W-1:0]                i_grant_len,
-  input  logic [BC_USER_W-1:0]                  i_grant_bc_field,
-  input  logic                                  i_fill_valid,
-  input  gsl_word_t                             i_fill_word,
-  input  logic                                  i_fill_last,
+    // Grants and fill words
+    input logic                        i_grant_valid,
+    input logic                        i_grant_bcast,
+    input logic      [       VC_W-1:0] i_grant_vc,
+    input logic      [FRAME_LEN_W-1:0] i_grant_len,
+    input logic      [  BC_USER_W-1:0] i_grant_bc_field,
+    input logic                        i_fill_valid,
+    input gsl_word_t                   i_fill_word,
+    input logic                        i_fill_last,
 
-  // ACK and NACK from the deframer and the lane fast path
-  input  logic                                  i_ack_valid,
-  // Bit 7 of the ACK field is always zero and is ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [SEQ_FIELD_W-1:0]                i_ack_seq,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                  i_nack_valid,
-  input  logic [SEQ_FIELD_W-1:0]                i_nack_field,
-  input  logic [NUM_LANES-1:0]                  i_fast_nack_valid,
-  input  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
+    // ACK and NACK from the deframer and the lane fast path
+    input logic                                    i_ack_valid,
+    // Bit 7 of the ACK field is always zero and is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SEQ_FIELD_W-1:0]                  i_ack_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    i_nack_valid,
+    input logic [SEQ_FIELD_W-1:0]                  i_nack_field,
+    input logic [  NUM_LANES-1:0]                  i_fast_nack_valid,
+    input logic [  NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
 
-  // Schedule tick
-  input  logic                                  i_tick,
-  input  logic [NUM_VC-1:0]                     i_next_slot_mask,
+    // Schedule tick
+    input logic              i_tick,
+    input logic [NUM_VC-1:0] i_next_slot_mask,
 
-  // Frame items and RETRY to the framer
-  output logic                                  o_frame_valid,
-  output gsl_frame_item_e                       o_frame_kind,
-  output gsl_word_t                             o_frame_word,
-  output logic [SEQ_FIELD_W-1:0]                o_frame_seq,
-  input  logic                                  i_frame_ready,
-  output logic                                  o_retry_req,
-  output logic                                  o_retry_pol,
-  input  logic                                  i_retry_sent,
-  output logic [SEQ_FIELD_W-1:0]                o_last_sent,
-  output logic                                  o_nack_taken,
+    // Frame items and RETRY to the framer
+    output logic                              o_frame_valid,
+    output gsl_frame_item_e                   o_frame_kind,
+    output gsl_word_t                         o_frame_word,
+    output logic            [SEQ_FIELD_W-1:0] o_frame_seq,
+    input  logic                              i_frame_ready,
+    output logic                              o_retry_req,
+    output logic                              o_retry_pol,
+    input  logic                              i_retry_sent,
+    output logic            [SEQ_FIELD_W-1:0] o_last_sent,
+    output logic                              o_nack_taken,
 
-  // MAC side
-  output logic                                  o_grant_open,
-  output logic                                  o_release_valid,
-  output logic [SLOT_W:0]                       o_release_count,
-  output logic [NUM_VC-1:0][SLOT_W:0]           o_vc_outstanding,
-  output logic                                  o_sdf_sent,
-  output logic                                  o_sdf_first,
-  output logic                                  o_sdf_bcast,
-  output logic [VC_W-1:0]                       o_sdf_vc,
-  output logic [FRAME_LEN_W-1:0]                o_sdf_len,
-  output logic                                  o_cancel_valid,
-  output logic [VC_W-1:0]                       o_cancel_vc,
-  output logic                                  o_bw_word_valid,
-  output logic [VC_W-1:0]                       o_bw_word_vc,
+    // MAC side
+    output logic                             o_grant_open,
+    output logic                             o_release_valid,
+    output logic [       SLOT_W:0]           o_release_count,
+    output logic [     NUM_VC-1:0][SLOT_W:0] o_vc_outstanding,
+    output logic                             o_sdf_sent,
+    output logic                             o_sdf_first,
+    output logic                             o_sdf_bcast,
+    output logic [       VC_W-1:0]           o_sdf_vc,
+    output logic [FRAME_LEN_W-1:0]           o_sdf_len,
+    output logic                             o_cancel_valid,
+    output logic [       VC_W-1:0]           o_cancel_vc,
+    output logic                             o_bw_word_valid,
+    output logic [       VC_W-1:0]           o_bw_word_vc,
 
-  // Status and events
-  output logic                                  o_polarity,
-  output logic [SLOT_W:0]                       o_outstanding,
-  output logic                                  o_nack_received,
-  output logic [2:0]                            o_nack_ignored,
-  output logic                                  o_frame_resent,
-  output logic                                  o_ecc_single,
-  output logic                                  o_ecc_double
+    // Status and events
+    output logic            o_polarity,
+    output logic [SLOT_W:0] o_outstanding,
+    output logic            o_nack_received,
+    output logic [     2:0] o_nack_ignored,
+    output logic            o_frame_resent,
+    output logic            o_ecc_single,
+    output logic            o_ecc_double
 );
 
   localparam int unsigned NACK_SOURCES = NUM_LANES + 1;
@@ -84,146 +84,146 @@ module gsl_retry_tx
   localparam logic [FRAME_LEN_W-1:0] LOOKAHEAD = FRAME_LEN_W'(GRANT_LOOKAHEAD_WORDS);
 
   // Sequence state
-  logic                                 pol_r;
-  logic                                 pol_nxt;
-  logic [SEQ_W-1:0]                     acked_r;
-  logic [SEQ_W-1:0]                     acked_nxt;
-  logic [SEQ_W-1:0]                     high_r;
-  logic [SEQ_W-1:0]                     high_nxt;
-  logic [SEQ_W-1:0]                     next_seq_r;
-  logic [SEQ_W-1:0]                     next_seq_nxt;
-  logic [SEQ_W-1:0]                     last_sent_r;
-  logic [SEQ_W-1:0]                     last_sent_nxt;
-  logic [SEQ_W-1:0]                     done_r;
-  logic [SEQ_W-1:0]                     done_nxt;
-  logic [FRAME_LEN_W:0]                 words_left_r;
-  logic [FRAME_LEN_W:0]                 words_left_nxt;
-  logic [NUM_VC-1:0]                    hold_r;
-  logic [NUM_VC-1:0]                    hold_nxt;
+  logic                                                 pol_r;
+  logic                                                 pol_nxt;
+  logic            [       SEQ_W-1:0]                   acked_r;
+  logic            [       SEQ_W-1:0]                   acked_nxt;
+  logic            [       SEQ_W-1:0]                   high_r;
+  logic            [       SEQ_W-1:0]                   high_nxt;
+  logic            [       SEQ_W-1:0]                   next_seq_r;
+  logic            [       SEQ_W-1:0]                   next_seq_nxt;
+  logic            [       SEQ_W-1:0]                   last_sent_r;
+  logic            [       SEQ_W-1:0]                   last_sent_nxt;
+  logic            [       SEQ_W-1:0]                   done_r;
+  logic            [       SEQ_W-1:0]                   done_nxt;
+  logic            [   FRAME_LEN_W:0]                   words_left_r;
+  logic            [   FRAME_LEN_W:0]                   words_left_nxt;
+  logic            [      NUM_VC-1:0]                   hold_r;
+  logic            [      NUM_VC-1:0]                   hold_nxt;
 
   // Slot table
-  logic [RETRY_SLOTS-1:0]                     slot_valid_r;
-  logic [RETRY_SLOTS-1:0]                     slot_valid_nxt;
-  logic [RETRY_SLOTS-1:0]                     slot_bcast_r;
-  logic [RETRY_SLOTS-1:0]                     slot_bcast_nxt;
-  logic [RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0]   slot_field_r;
-  logic [RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0]   slot_field_nxt;
-  logic [RETRY_SLOTS-1:0][7:0]                slot_crc_r;
-  logic [RETRY_SLOTS-1:0][7:0]                slot_crc_nxt;
-  logic [RETRY_SLOTS-1:0][FRAME_LEN_W-1:0]    slot_len_r;
-  logic [RETRY_SLOTS-1:0][FRAME_LEN_W-1:0]    slot_len_nxt;
+  logic            [ RETRY_SLOTS-1:0]                   slot_valid_r;
+  logic            [ RETRY_SLOTS-1:0]                   slot_valid_nxt;
+  logic            [ RETRY_SLOTS-1:0]                   slot_bcast_r;
+  logic            [ RETRY_SLOTS-1:0]                   slot_bcast_nxt;
+  logic            [ RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0] slot_field_r;
+  logic            [ RETRY_SLOTS-1:0][CTRL_FIELD_W-1:0] slot_field_nxt;
+  logic            [ RETRY_SLOTS-1:0][             7:0] slot_crc_r;
+  logic            [ RETRY_SLOTS-1:0][             7:0] slot_crc_nxt;
+  logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_r;
+  logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_nxt;
 
   // Fill side
-  logic [SEQ_W-1:0]                     fill_seq_r;
-  logic [SEQ_W-1:0]                     fill_seq_nxt;
-  logic [FRAME_LEN_W-1:0]               fill_count_r;
-  logic [FRAME_LEN_W-1:0]               fill_count_nxt;
-  logic                                 fill_pending;
-  logic [SLOT_W-1:0]                    fill_slot;
-  logic                                 fill_take;
-  logic                                 fill_end;
-  logic                                 ram_we;
-  logic [RETRY_ADDR_W-1:0]              ram_waddr;
-  logic [CODEWORD_W-1:0]                fill_codeword;
-  logic [RAM_W-1:0]                     ram_wdata;
-  logic                                 ram_re;
-  logic [RETRY_ADDR_W-1:0]              ram_raddr;
-  logic [RAM_W-1:0]                     ram_rdata;
+  logic            [       SEQ_W-1:0]                   fill_seq_r;
+  logic            [       SEQ_W-1:0]                   fill_seq_nxt;
+  logic            [ FRAME_LEN_W-1:0]                   fill_count_r;
+  logic            [ FRAME_LEN_W-1:0]                   fill_count_nxt;
+  logic                                                 fill_pending;
+  logic            [      SLOT_W-1:0]                   fill_slot;
+  logic                                                 fill_take;
+  logic                                                 fill_end;
+  logic                                                 ram_we;
+  logic            [RETRY_ADDR_W-1:0]                   ram_waddr;
+  logic            [  CODEWORD_W-1:0]                   fill_codeword;
+  logic            [       RAM_W-1:0]                   ram_wdata;
+  logic                                                 ram_re;
+  logic            [RETRY_ADDR_W-1:0]                   ram_raddr;
+  logic            [       RAM_W-1:0]                   ram_rdata;
 
   // Tick cancel of the newest grant
-  logic [SEQ_W-1:0]                     newest_seq;
-  logic [SLOT_W-1:0]                    newest_slot;
-  logic                                 newest_waiting;
-  logic                                 cancel;
-  logic                                 fill_drop;
-  logic                                 cancel_valid_r;
-  logic [VC_W-1:0]                      cancel_vc_r;
+  logic            [       SEQ_W-1:0]                   newest_seq;
+  logic            [      SLOT_W-1:0]                   newest_slot;
+  logic                                                 newest_waiting;
+  logic                                                 cancel;
+  logic                                                 fill_drop;
+  logic                                                 cancel_valid_r;
+  logic            [        VC_W-1:0]                   cancel_vc_r;
 
   // Bandwidth words
-  logic                                 wire_first_r;
-  logic                                 bw_word_valid_r;
-  logic [VC_W-1:0]                      bw_word_vc_r;
+  logic                                                 wire_first_r;
+  logic                                                 bw_word_valid_r;
+  logic            [        VC_W-1:0]                   bw_word_vc_r;
 
   // Event outputs
-  logic                                 release_valid_r;
-  logic [SLOT_W:0]                      release_count_r;
-  logic                                 sdf_sent_r;
-  logic                                 sdf_first_r;
-  logic                                 sdf_bcast_r;
-  logic [VC_W-1:0]                      sdf_vc_r;
-  logic [FRAME_LEN_W-1:0]               sdf_len_r;
-  logic                                 nack_received_r;
-  logic [2:0]                           nack_ignored_r;
-  logic [2:0]                           nack_ignored_count;
-  logic                                 frame_resent_r;
-  logic                                 ecc_single_r;
-  logic                                 ecc_double_r;
+  logic                                                 release_valid_r;
+  logic            [        SLOT_W:0]                   release_count_r;
+  logic                                                 sdf_sent_r;
+  logic                                                 sdf_first_r;
+  logic                                                 sdf_bcast_r;
+  logic            [        VC_W-1:0]                   sdf_vc_r;
+  logic            [ FRAME_LEN_W-1:0]                   sdf_len_r;
+  logic                                                 nack_received_r;
+  logic            [             2:0]                   nack_ignored_r;
+  logic            [             2:0]                   nack_ignored_count;
+  logic                                                 frame_resent_r;
+  logic                                                 ecc_single_r;
+  logic                                                 ecc_double_r;
 
   // NACK selection
-  logic [NACK_SOURCES-1:0]                  nack_in_valid;
-  logic [NACK_SOURCES-1:0][SEQ_FIELD_W-1:0] nack_in_field;
-  logic [NACK_SOURCES-1:0]                  nack_match;
-  logic [NACK_SOURCES-1:0]                  nack_pick;
-  logic                                     nack_take;
-  logic [SEQ_FIELD_W-1:0]                   nack_field;
-  logic [SEQ_W-1:0]                         nack_seq;
-  logic [SEQ_W-1:0]                         sent_span;
-  logic [NACK_SOURCES-1:0]                  early_match;
-  logic [NACK_SOURCES-1:0]                  early_pick;
-  logic [SEQ_W-1:0]                         early_field;
-  logic [SEQ_W-1:0]                         early_seq;
-  logic [SLOT_W-1:0]                        early_slot;
-  logic                                     early_collides;
-  logic                                     early_en;
-  logic                                     early_hit;
+  logic            [NACK_SOURCES-1:0]                   nack_in_valid;
+  logic            [NACK_SOURCES-1:0][ SEQ_FIELD_W-1:0] nack_in_field;
+  logic            [NACK_SOURCES-1:0]                   nack_match;
+  logic            [NACK_SOURCES-1:0]                   nack_pick;
+  logic                                                 nack_take;
+  logic            [ SEQ_FIELD_W-1:0]                   nack_field;
+  logic            [       SEQ_W-1:0]                   nack_seq;
+  logic            [       SEQ_W-1:0]                   sent_span;
+  logic            [NACK_SOURCES-1:0]                   early_match;
+  logic            [NACK_SOURCES-1:0]                   early_pick;
+  logic            [       SEQ_W-1:0]                   early_field;
+  logic            [       SEQ_W-1:0]                   early_seq;
+  logic            [      SLOT_W-1:0]                   early_slot;
+  logic                                                 early_collides;
+  logic                                                 early_en;
+  logic                                                 early_hit;
 
   // ACK, resume and release
-  logic [SEQ_W-1:0]                     ack_seq;
-  logic                                 ack_take;
-  logic [SEQ_W-1:0]                     resume_seq;
-  logic                                 resume_in_window;
-  logic [SEQ_W-1:0]                     resume_base;
-  logic                                 release_take;
-  logic [SEQ_W-1:0]                     release_to;
-  logic [SLOT_W:0]                      release_count;
-  logic [RETRY_SLOTS-1:0]               release_mask;
+  logic            [       SEQ_W-1:0]                   ack_seq;
+  logic                                                 ack_take;
+  logic            [       SEQ_W-1:0]                   resume_seq;
+  logic                                                 resume_in_window;
+  logic            [       SEQ_W-1:0]                   resume_base;
+  logic                                                 release_take;
+  logic            [       SEQ_W-1:0]                   release_to;
+  logic            [        SLOT_W:0]                   release_count;
+  logic            [ RETRY_SLOTS-1:0]                   release_mask;
 
   // Send side
-  logic                                 flush;
-  logic [SEQ_W-1:0]                     flush_seq;
-  logic                                 load_start;
-  gsl_word_t                            load_word;
-  logic                                 load_first;
-  logic                                 load_word0;
-  logic [SEQ_W-1:0]                     load_seq;
-  logic                                 load_exists;
-  logic                                 load_filled;
-  logic [SEQ_W-1:0]                     high_after_pop;
-  logic [SEQ_W-1:0]                     resend_base;
-  logic                                 resend;
-  logic                                 retry_pending_r;
-  logic                                 retry_pending_nxt;
-  logic                                 retry_only_r;
-  logic                                 retry_only_nxt;
-  logic                                 head_start;
-  logic [SEQ_W-1:0]                     gen_seq;
-  logic [NUM_VC-1:0]                    vc_hold_r;
-  logic [NUM_VC-1:0]                    vc_hold_nxt;
-  logic                                 pop_first_start;
-  logic [SLOT_W-1:0]                    gen_slot;
-  logic                                 gen_exists;
-  logic [FRAME_LEN_W-1:0]               gen_avail;
-  logic                                 gen_first;
-  gsl_word_t                            gen_start_word;
-  logic [SEQ_W-1:0]                     frame_seq;
-  logic                                 pop;
-  gsl_frame_item_e                      pop_kind;
-  logic [SEQ_W-1:0]                     pop_seq;
-  logic                                 pop_first;
-  logic [SLOT_W-1:0]                    pop_slot;
-  logic                                 pop_ecc_single;
-  logic                                 pop_ecc_double;
-  logic [NUM_VC-1:0][SLOT_W:0]          vc_count;
+  logic                                                 flush;
+  logic            [       SEQ_W-1:0]                   flush_seq;
+  logic                                                 load_start;
+  gsl_word_t                                            load_word;
+  logic                                                 load_first;
+  logic                                                 load_word0;
+  logic            [       SEQ_W-1:0]                   load_seq;
+  logic                                                 load_exists;
+  logic                                                 load_filled;
+  logic            [       SEQ_W-1:0]                   high_after_pop;
+  logic            [       SEQ_W-1:0]                   resend_base;
+  logic                                                 resend;
+  logic                                                 retry_pending_r;
+  logic                                                 retry_pending_nxt;
+  logic                                                 retry_only_r;
+  logic                                                 retry_only_nxt;
+  logic                                                 head_start;
+  logic            [       SEQ_W-1:0]                   gen_seq;
+  logic            [      NUM_VC-1:0]                   vc_hold_r;
+  logic            [      NUM_VC-1:0]                   vc_hold_nxt;
+  logic                                                 pop_first_start;
+  logic            [      SLOT_W-1:0]                   gen_slot;
+  logic                                                 gen_exists;
+  logic            [ FRAME_LEN_W-1:0]                   gen_avail;
+  logic                                                 gen_first;
+  gsl_word_t                                            gen_start_word;
+  logic            [       SEQ_W-1:0]                   frame_seq;
+  logic                                                 pop;
+  gsl_frame_item_e                                      pop_kind;
+  logic            [       SEQ_W-1:0]                   pop_seq;
+  logic                                                 pop_first;
+  logic            [      SLOT_W-1:0]                   pop_slot;
+  logic                                                 pop_ecc_single;
+  logic                                                 pop_ecc_double;
+  logic            [      NUM_VC-1:0][        SLOT_W:0] vc_count;
 
   // Build the START word of a slot
   function automatic gsl_word_t start_word(input logic bcast, input logic [CTRL_FIELD_W-1:0] field,
@@ -434,7 +434,7 @@ module gsl_retry_tx
   // Allocate at grant, free at release or cancel. A broadcast keeps its SBF field in
   // the slot flops and only its two data words in the RAM.
   always_comb begin
-    logic [SLOT_W-1:0]       grant_slot;
+    logic [      SLOT_W-1:0] grant_slot;
     logic [CTRL_FIELD_W-1:0] grant_field;
     grant_slot     = next_seq_r[SLOT_W-1:0];
     grant_field    = i_grant_bcast ? CTRL_FIELD_W'(i_grant_bc_field) : CTRL_FIELD_W'(i_grant_vc);
@@ -534,93 +534,93 @@ module gsl_retry_tx
   // cannot tell an upset in them from a lost frame, so one flipped bit would lose a frame
   // or hang the link.
   gsl_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_pol (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (pol_nxt),
-    .o_q     (pol_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (pol_nxt),
+      .o_q    (pol_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE (SEQ_LAST)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_LAST)
   ) u_acked (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (acked_nxt),
-    .o_q     (acked_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (acked_nxt),
+      .o_q    (acked_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE (SEQ_LAST)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_LAST)
   ) u_high (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (high_nxt),
-    .o_q     (high_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (high_nxt),
+      .o_q    (high_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE('0)
   ) u_next_seq (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (next_seq_nxt),
-    .o_q     (next_seq_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (next_seq_nxt),
+      .o_q    (next_seq_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE (SEQ_LAST)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_LAST)
   ) u_last_sent (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (last_sent_nxt),
-    .o_q     (last_sent_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (last_sent_nxt),
+      .o_q    (last_sent_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE (SEQ_LAST)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE(SEQ_LAST)
   ) u_done (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (done_nxt),
-    .o_q     (done_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (done_nxt),
+      .o_q    (done_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_retry_only (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (retry_only_nxt),
-    .o_q     (retry_only_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (retry_only_nxt),
+      .o_q    (retry_only_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE('0)
   ) u_fill_seq (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (fill_seq_nxt),
-    .o_q     (fill_seq_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (fill_seq_nxt),
+      .o_q    (fill_seq_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (FRAME_LEN_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (FRAME_LEN_W),
+      .RESET_VALUE('0)
   ) u_fill_count (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (fill_count_nxt),
-    .o_q     (fill_count_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (fill_count_nxt),
+      .o_q    (fill_count_r)
   );
 
   // Other sequence and slot registers
@@ -700,71 +700,71 @@ module gsl_retry_tx
 
   // Retry buffer with SECDED
   gsl_secded_enc u_enc (
-    .i_data     (i_fill_word),
-    .o_codeword (fill_codeword)
+      .i_data    (i_fill_word),
+      .o_codeword(fill_codeword)
   );
 
   gsl_ram_1r1w #(
-    .DEPTH (RETRY_DEPTH),
-    .WIDTH (RAM_W)
+      .DEPTH(RETRY_DEPTH),
+      .WIDTH(RAM_W)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_wr_en   (ram_we),
-    .i_wr_addr (ram_waddr),
-    .i_wr_data (ram_wdata),
-    .i_rd_en   (ram_re),
-    .i_rd_addr (ram_raddr),
-    .o_rd_data (ram_rdata)
+      .i_clk   (i_clk),
+      .i_wr_en   (ram_we),
+      .i_wr_addr (ram_waddr),
+      .i_wr_data (ram_wdata),
+      .i_rd_en   (ram_re),
+      .i_rd_addr (ram_raddr),
+      .o_rd_data (ram_rdata)
   );
 
   // Send side
   gsl_retry_tx_send #(
-    .DEPTH      (FIFO_DEPTH),
-    .END_COPIES (END_COPIES)
+      .DEPTH     (FIFO_DEPTH),
+      .END_COPIES(END_COPIES)
   ) u_send (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_restart        (i_restart),
-    .i_flush          (flush),
-    .i_flush_seq      (flush_seq),
-    .i_load_start     (load_start),
-    .i_load_word      (load_word),
-    .i_load_first     (load_first),
-    .i_load_holdable  (!slot_bcast_r[early_slot]),
-    .i_load_vc        (slot_field_r[early_slot][VC_W-1:0]),
-    .i_load_word0     (load_word0),
-    .i_load_len       (slot_len_r[early_slot]),
-    .i_early_en       (early_en),
-    .i_early_slot     (early_slot),
-    .o_gen_seq        (gen_seq),
-    .i_gen_exists     (gen_exists),
-    .i_gen_len        (slot_len_r[gen_slot]),
-    .i_gen_avail      (gen_avail),
-    .i_gen_start_word (gen_start_word),
-    .i_gen_first      (gen_first),
-    .i_gen_holdable   (!slot_bcast_r[gen_slot]),
-    .i_gen_vc         (slot_field_r[gen_slot][VC_W-1:0]),
-    .i_grant_valid    (i_grant_valid && !i_restart),
-    .i_grant_slot     (next_seq_r[SLOT_W-1:0]),
-    .i_cancel         (cancel),
-    .i_cancel_seq     (newest_seq),
-    .i_cancel_vc      (slot_field_r[newest_slot][VC_W-1:0]),
-    .o_rd_en          (ram_re),
-    .o_rd_addr        (ram_raddr),
-    .i_rd_data        (ram_rdata),
-    .i_vc_hold        (vc_hold_r),
-    .o_frame_valid    (o_frame_valid),
-    .o_frame_kind     (o_frame_kind),
-    .o_frame_word     (o_frame_word),
-    .o_frame_seq      (frame_seq),
-    .i_frame_ready    (i_frame_ready),
-    .o_head_start     (head_start),
-    .o_pop            (pop),
-    .o_pop_kind       (pop_kind),
-    .o_pop_seq        (pop_seq),
-    .o_pop_first      (pop_first),
-    .o_ecc_single     (pop_ecc_single),
-    .o_ecc_double     (pop_ecc_double)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (i_restart),
+      .i_flush         (flush),
+      .i_flush_seq     (flush_seq),
+      .i_load_start    (load_start),
+      .i_load_word     (load_word),
+      .i_load_first    (load_first),
+      .i_load_holdable (!slot_bcast_r[early_slot]),
+      .i_load_vc       (slot_field_r[early_slot][VC_W-1:0]),
+      .i_load_word0    (load_word0),
+      .i_load_len      (slot_len_r[early_slot]),
+      .i_early_en      (early_en),
+      .i_early_slot    (early_slot),
+      .o_gen_seq       (gen_seq),
+      .i_gen_exists    (gen_exists),
+      .i_gen_len       (slot_len_r[gen_slot]),
+      .i_gen_avail     (gen_avail),
+      .i_gen_start_word(gen_start_word),
+      .i_gen_first     (gen_first),
+      .i_gen_holdable  (!slot_bcast_r[gen_slot]),
+      .i_gen_vc        (slot_field_r[gen_slot][VC_W-1:0]),
+      .i_grant_valid   (i_grant_valid && !i_restart),
+      .i_grant_slot    (next_seq_r[SLOT_W-1:0]),
+      .i_cancel        (cancel),
+      .i_cancel_seq    (newest_seq),
+      .i_cancel_vc     (slot_field_r[newest_slot][VC_W-1:0]),
+      .o_rd_en         (ram_re),
+      .o_rd_addr       (ram_raddr),
+      .i_rd_data       (ram_rdata),
+      .i_vc_hold       (vc_hold_r),
+      .o_frame_valid   (o_frame_valid),
+      .o_frame_kind    (o_frame_kind),
+      .o_frame_word    (o_frame_word),
+      .o_frame_seq     (frame_seq),
+      .i_frame_ready   (i_frame_ready),
+      .o_head_start    (head_start),
+      .o_pop           (pop),
+      .o_pop_kind      (pop_kind),
+      .o_pop_seq       (pop_seq),
+      .o_pop_first     (pop_first),
+      .o_ecc_single    (pop_ecc_single),
+      .o_ecc_double    (pop_ecc_double)
   );
 
   // Outputs
@@ -800,70 +800,98 @@ module gsl_retry_tx
 
 `ifndef SYNTHESIS
   // Window and slot ownership
-  a_outstanding_max : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_outstanding_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (next_seq_r - acked_r - 1'b1) <= SEQ_W'(RETRY_SLOTS));
 
-  a_grant_free_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant_valid && !i_restart |-> !slot_valid_r[next_seq_r[SLOT_W-1:0]]);
 
-  a_fill_owned_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fill_owned_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_take |-> slot_valid_r[fill_slot] && !release_mask[fill_slot]);
 
-  a_fill_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fill_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_we |-> i_fill_last == (fill_count_r + 1'b1 >= slot_len_r[fill_slot]));
 
-  a_grant_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant_valid |-> (i_grant_len != '0) && (i_grant_len <= FRAME_LEN_W'(MAX_FRAME_WORDS)));
 
   // An early read may name a freed slot, and its word is then dropped
-  a_read_owned_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_read_owned_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_re && !early_en |-> slot_valid_r[ram_raddr[RETRY_ADDR_W-1:SLOT_WORD_W]]);
 
-  a_early_read_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_early_read_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_word0 |-> slot_valid_r[early_slot] && (early_seq == load_seq));
 
   // Frame item and RETRY handshakes
-  a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_frame_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_valid && !i_frame_ready && !flush && !i_resync && !i_resume_valid && !cancel |=>
-      o_frame_valid && $stable(o_frame_kind) && $stable(o_frame_word) && $stable(o_frame_seq));
+      o_frame_valid && $stable(
+      o_frame_kind
+  ) && $stable(
+      o_frame_word
+  ) && $stable(
+      o_frame_seq
+  ));
 
-  a_retry_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retry_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retry_req && !i_retry_sent && !flush && !nack_take && !i_resume_valid |=>
-      o_retry_req && $stable(o_retry_pol));
+      o_retry_req && $stable(
+      o_retry_pol
+  ));
 
-  a_retry_only_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retry_only_r |-> retry_pending_r);
+  a_retry_only_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_only_r |-> retry_pending_r);
 
-  a_resume_no_retry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_resume_no_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resume_valid && !i_restart |=> !retry_pending_r);
 
-  a_retry_sent_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retry_sent |-> o_retry_req);
+  a_retry_sent_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry_sent |-> o_retry_req);
 
   // Polarity changes only on a matching NACK, a resume or a restart
-  a_nack_polarity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_nack_polarity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nack_take |-> nack_field[SEQ_POL_BIT] == pol_r);
 
-  a_polarity_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_polarity_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pol_nxt != pol_r |-> nack_take || i_resume_valid || i_restart);
 
-  a_flush_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_flush_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flush && !i_restart && !i_resume_valid |-> nack_take && (nack_field[SEQ_POL_BIT] == pol_r));
 
-  a_retry_before_resend : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retry_before_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_valid && i_frame_ready |-> !retry_pending_r);
 
   // Tick cancel
-  a_tick_no_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel |-> !i_grant_valid);
+  a_tick_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |-> !i_grant_valid);
 
-  a_cancel_returns_seq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel |=> (next_seq_r == $past(newest_seq)) && !slot_valid_r[$past(newest_slot)]);
+  a_cancel_returns_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> (next_seq_r == $past(
+      newest_seq
+  )) && !slot_valid_r[$past(
+      newest_slot
+  )]);
 
-  a_cancel_no_fill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cancel_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> !(fill_take && (fill_seq_r == newest_seq)));
 
-  a_cancel_never_started : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cancel_never_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> (newest_seq - acked_r) > (high_r - acked_r));
 `endif
 

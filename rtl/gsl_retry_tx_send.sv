@@ -3,66 +3,66 @@
 module gsl_retry_tx_send
   import gsl_pkg::*;
 #(
-  parameter int unsigned DEPTH      = 4,
-  parameter int unsigned END_COPIES = 3
+    parameter int unsigned DEPTH      = 4,
+    parameter int unsigned END_COPIES = 3
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_restart,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restart,
 
-  // Restart point
-  input  logic                    i_flush,
-  input  logic [SEQ_W-1:0]        i_flush_seq,
-  input  logic                    i_load_start,
-  input  gsl_word_t               i_load_word,
-  input  logic                    i_load_first,
-  input  logic                    i_load_holdable,
-  input  logic [VC_W-1:0]         i_load_vc,
-  input  logic                    i_load_word0,
-  input  logic [FRAME_LEN_W-1:0]  i_load_len,
+    // Restart point
+    input logic                        i_flush,
+    input logic      [      SEQ_W-1:0] i_flush_seq,
+    input logic                        i_load_start,
+    input gsl_word_t                   i_load_word,
+    input logic                        i_load_first,
+    input logic                        i_load_holdable,
+    input logic      [       VC_W-1:0] i_load_vc,
+    input logic                        i_load_word0,
+    input logic      [FRAME_LEN_W-1:0] i_load_len,
 
-  // Early read of word 0 of a NACK's first resent frame
-  input  logic                    i_early_en,
-  input  logic [SLOT_W-1:0]       i_early_slot,
+    // Early read of word 0 of a NACK's first resent frame
+    input logic              i_early_en,
+    input logic [SLOT_W-1:0] i_early_slot,
 
-  // Frame being generated
-  output logic [SEQ_W-1:0]        o_gen_seq,
-  input  logic                    i_gen_exists,
-  input  logic [FRAME_LEN_W-1:0]  i_gen_len,
-  input  logic [FRAME_LEN_W-1:0]  i_gen_avail,
-  input  gsl_word_t               i_gen_start_word,
-  input  logic                    i_gen_first,
-  input  logic                    i_gen_holdable,
-  input  logic [VC_W-1:0]         i_gen_vc,
+    // Frame being generated
+    output logic      [      SEQ_W-1:0] o_gen_seq,
+    input  logic                        i_gen_exists,
+    input  logic      [FRAME_LEN_W-1:0] i_gen_len,
+    input  logic      [FRAME_LEN_W-1:0] i_gen_avail,
+    input  gsl_word_t                   i_gen_start_word,
+    input  logic                        i_gen_first,
+    input  logic                        i_gen_holdable,
+    input  logic      [       VC_W-1:0] i_gen_vc,
 
-  // Slot of a new grant, and cancel of the newest grant
-  input  logic                    i_grant_valid,
-  input  logic [SLOT_W-1:0]       i_grant_slot,
-  input  logic                    i_cancel,
-  input  logic [SEQ_W-1:0]        i_cancel_seq,
-  input  logic [VC_W-1:0]         i_cancel_vc,
+    // Slot of a new grant, and cancel of the newest grant
+    input logic              i_grant_valid,
+    input logic [SLOT_W-1:0] i_grant_slot,
+    input logic              i_cancel,
+    input logic [ SEQ_W-1:0] i_cancel_seq,
+    input logic [  VC_W-1:0] i_cancel_vc,
 
-  // Retry buffer read port
-  output logic                                 o_rd_en,
-  output logic [RETRY_ADDR_W-1:0]              o_rd_addr,
-  input  logic [CODEWORD_W+END_COPIES-1:0]     i_rd_data,
+    // Retry buffer read port
+    output logic                             o_rd_en,
+    output logic [         RETRY_ADDR_W-1:0] o_rd_addr,
+    input  logic [CODEWORD_W+END_COPIES-1:0] i_rd_data,
 
-  // Frame items
-  input  logic [NUM_VC-1:0]       i_vc_hold,
-  output logic                    o_frame_valid,
-  output gsl_frame_item_e         o_frame_kind,
-  output gsl_word_t               o_frame_word,
-  output logic [SEQ_W-1:0]        o_frame_seq,
-  input  logic                    i_frame_ready,
-  output logic                    o_head_start,
+    // Frame items
+    input  logic            [NUM_VC-1:0] i_vc_hold,
+    output logic                         o_frame_valid,
+    output gsl_frame_item_e              o_frame_kind,
+    output gsl_word_t                    o_frame_word,
+    output logic            [ SEQ_W-1:0] o_frame_seq,
+    input  logic                         i_frame_ready,
+    output logic                         o_head_start,
 
-  // Consumed item
-  output logic                    o_pop,
-  output gsl_frame_item_e         o_pop_kind,
-  output logic [SEQ_W-1:0]        o_pop_seq,
-  output logic                    o_pop_first,
-  output logic                    o_ecc_single,
-  output logic                    o_ecc_double
+    // Consumed item
+    output logic                        o_pop,
+    output gsl_frame_item_e             o_pop_kind,
+    output logic            [SEQ_W-1:0] o_pop_seq,
+    output logic                        o_pop_first,
+    output logic                        o_ecc_single,
+    output logic                        o_ecc_double
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -71,84 +71,84 @@ module gsl_retry_tx_send
   localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
 
   // Generator, tripled because it points into the retry buffer
-  logic [SEQ_W-1:0]         gen_seq_r;
-  logic [SEQ_W-1:0]         gen_seq_nxt;
-  logic [KIND_W-1:0]        gen_kind_q;
-  gsl_frame_item_e          gen_kind_r;
-  gsl_frame_item_e          gen_kind_nxt;
-  logic [SLOT_WORD_W-1:0]   gen_index_r;
-  logic [SLOT_WORD_W-1:0]   gen_index_nxt;
-  logic                     space;
-  logic                     issue;
-  logic                     gen_last_word;
+  logic            [      SEQ_W-1:0]             gen_seq_r;
+  logic            [      SEQ_W-1:0]             gen_seq_nxt;
+  logic            [     KIND_W-1:0]             gen_kind_q;
+  gsl_frame_item_e                               gen_kind_r;
+  gsl_frame_item_e                               gen_kind_nxt;
+  logic            [SLOT_WORD_W-1:0]             gen_index_r;
+  logic            [SLOT_WORD_W-1:0]             gen_index_nxt;
+  logic                                          space;
+  logic                                          issue;
+  logic                                          gen_last_word;
 
   // Read stage and decode stage
-  logic                     read_valid_r;
-  logic                     read_valid_nxt;
-  gsl_frame_item_e          read_kind_r;
-  logic [SEQ_W-1:0]         read_seq_r;
-  logic                     read_first_r;
-  gsl_word_t                read_word_r;
-  logic                     read_holdable_r;
-  logic [VC_W-1:0]          read_vc_r;
-  logic                     decode_valid_r;
-  gsl_frame_item_e          decode_kind_r;
-  logic [SEQ_W-1:0]         decode_seq_r;
-  logic                     decode_first_r;
-  gsl_word_t                decode_word_r;
-  logic                     decode_holdable_r;
-  logic [VC_W-1:0]          decode_vc_r;
-  gsl_word_t                decode_item_word;
-  gsl_word_t                decoded;
-  logic                     decoder_valid;
-  logic                     decode_single;
-  logic                     decode_double;
-  logic [END_COPIES-1:0]    decode_end_copies_r;
-  logic                     decode_end_voted;
-  logic                     decoded_end;
-  logic                     data_end;
-  logic                     push_start_cut;
+  logic                                          read_valid_r;
+  logic                                          read_valid_nxt;
+  gsl_frame_item_e                               read_kind_r;
+  logic            [      SEQ_W-1:0]             read_seq_r;
+  logic                                          read_first_r;
+  gsl_word_t                                     read_word_r;
+  logic                                          read_holdable_r;
+  logic            [       VC_W-1:0]             read_vc_r;
+  logic                                          decode_valid_r;
+  gsl_frame_item_e                               decode_kind_r;
+  logic            [      SEQ_W-1:0]             decode_seq_r;
+  logic                                          decode_first_r;
+  gsl_word_t                                     decode_word_r;
+  logic                                          decode_holdable_r;
+  logic            [       VC_W-1:0]             decode_vc_r;
+  gsl_word_t                                     decode_item_word;
+  gsl_word_t                                     decoded;
+  logic                                          decoder_valid;
+  logic                                          decode_single;
+  logic                                          decode_double;
+  logic            [ END_COPIES-1:0]             decode_end_copies_r;
+  logic                                          decode_end_voted;
+  logic                                          decoded_end;
+  logic                                          data_end;
+  logic                                          push_start_cut;
 
   // Packet cut state. A VC stays cut from an uncorrectable word up to the word that
   // holds the packet's real end, and each slot records the state its frame starts in.
-  logic                     ctx_bcast_r;
-  logic                     ctx_bcast_nxt;
-  logic [VC_W-1:0]          ctx_vc_r;
-  logic [VC_W-1:0]          ctx_vc_nxt;
-  logic                     ctx_cut_r;
-  logic                     ctx_cut_nxt;
-  logic [NUM_VC-1:0]        vc_cut_r;
-  logic [NUM_VC-1:0]        vc_cut_nxt;
-  logic [RETRY_SLOTS-1:0]   slot_known_r;
-  logic [RETRY_SLOTS-1:0]   slot_known_nxt;
-  logic [RETRY_SLOTS-1:0]   slot_cut_r;
-  logic [RETRY_SLOTS-1:0]   slot_cut_nxt;
+  logic                                          ctx_bcast_r;
+  logic                                          ctx_bcast_nxt;
+  logic            [       VC_W-1:0]             ctx_vc_r;
+  logic            [       VC_W-1:0]             ctx_vc_nxt;
+  logic                                          ctx_cut_r;
+  logic                                          ctx_cut_nxt;
+  logic            [     NUM_VC-1:0]             vc_cut_r;
+  logic            [     NUM_VC-1:0]             vc_cut_nxt;
+  logic            [RETRY_SLOTS-1:0]             slot_known_r;
+  logic            [RETRY_SLOTS-1:0]             slot_known_nxt;
+  logic            [RETRY_SLOTS-1:0]             slot_cut_r;
+  logic            [RETRY_SLOTS-1:0]             slot_cut_nxt;
 
   // Cancel of the newest grant
-  logic                     cancel_gen;
-  logic                     cancel_read;
-  logic                     cancel_decode;
-  logic [COUNT_W-1:0]       count_kept;
+  logic                                          cancel_gen;
+  logic                                          cancel_read;
+  logic                                          cancel_decode;
+  logic            [    COUNT_W-1:0]             count_kept;
 
   // Item FIFO, entry 0 is the head and drives the framer
-  logic [COUNT_W-1:0]                     count_r;
-  logic [COUNT_W-1:0]                     count_nxt;
-  gsl_frame_item_e [DEPTH-1:0]            fifo_kind_r;
-  gsl_frame_item_e [DEPTH-1:0]            fifo_kind_nxt;
-  logic [DEPTH-1:0][SEQ_W-1:0]            fifo_seq_r;
-  logic [DEPTH-1:0][SEQ_W-1:0]            fifo_seq_nxt;
-  logic [DEPTH-1:0]                       fifo_first_r;
-  logic [DEPTH-1:0]                       fifo_first_nxt;
-  gsl_word_t [DEPTH-1:0]                  fifo_word_r;
-  gsl_word_t [DEPTH-1:0]                  fifo_word_nxt;
-  logic [DEPTH-1:0][NUM_VC-1:0]           fifo_hold_vcs_r;
-  logic [DEPTH-1:0][NUM_VC-1:0]           fifo_hold_vcs_nxt;
-  logic [NUM_VC-1:0]                      decode_hold_vcs;
-  logic [NUM_VC-1:0]                      load_hold_vcs;
-  logic                                   head_valid;
-  logic                                   pop;
-  logic                                   push;
-  logic [COUNT_W-1:0]                     count_after_pop;
+  logic            [    COUNT_W-1:0]             count_r;
+  logic            [    COUNT_W-1:0]             count_nxt;
+  gsl_frame_item_e [      DEPTH-1:0]             fifo_kind_r;
+  gsl_frame_item_e [      DEPTH-1:0]             fifo_kind_nxt;
+  logic            [      DEPTH-1:0][ SEQ_W-1:0] fifo_seq_r;
+  logic            [      DEPTH-1:0][ SEQ_W-1:0] fifo_seq_nxt;
+  logic            [      DEPTH-1:0]             fifo_first_r;
+  logic            [      DEPTH-1:0]             fifo_first_nxt;
+  gsl_word_t       [      DEPTH-1:0]             fifo_word_r;
+  gsl_word_t       [      DEPTH-1:0]             fifo_word_nxt;
+  logic            [      DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_r;
+  logic            [      DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_nxt;
+  logic            [     NUM_VC-1:0]             decode_hold_vcs;
+  logic            [     NUM_VC-1:0]             load_hold_vcs;
+  logic                                          head_valid;
+  logic                                          pop;
+  logic                                          push;
+  logic            [    COUNT_W-1:0]             count_after_pop;
 
   // Issue from the registered occupancy, counting the items in the read and decode stages.
   // A frame item pops only the FIFO, so the read port never waits on the framer.
@@ -215,48 +215,48 @@ module gsl_retry_tx_send
   end
 
   gsl_tmr_reg #(
-    .WIDTH       (SEQ_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (SEQ_W),
+      .RESET_VALUE('0)
   ) u_gen_seq (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (gen_seq_nxt),
-    .o_q     (gen_seq_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (gen_seq_nxt),
+      .o_q    (gen_seq_r)
   );
 
   gsl_tmr_reg #(
-    .WIDTH       (KIND_W),
-    .RESET_VALUE (KIND_W'(FI_START))
+      .WIDTH      (KIND_W),
+      .RESET_VALUE(KIND_W'(FI_START))
   ) u_gen_kind (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (gen_kind_nxt),
-    .o_q     (gen_kind_q)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (gen_kind_nxt),
+      .o_q    (gen_kind_q)
   );
 
   assign gen_kind_r = gsl_frame_item_e'(gen_kind_q);
 
   gsl_tmr_reg #(
-    .WIDTH       (SLOT_WORD_W),
-    .RESET_VALUE ('0)
+      .WIDTH      (SLOT_WORD_W),
+      .RESET_VALUE('0)
   ) u_gen_index (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (gen_index_nxt),
-    .o_q     (gen_index_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (gen_index_nxt),
+      .o_q    (gen_index_r)
   );
 
   // Correct a data word. An uncorrectable word goes out as an EEP word, so the receiver
   // ends the packet with an error instead of delivering bad data.
   gsl_secded_dec u_dec (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (read_valid_r && (read_kind_r == FI_DATA)),
-    .i_codeword (i_rd_data[CODEWORD_W-1:0]),
-    .o_valid    (decoder_valid),
-    .o_data     (decoded),
-    .o_single   (decode_single),
-    .o_double   (decode_double)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (read_valid_r && (read_kind_r == FI_DATA)),
+      .i_codeword(i_rd_data[CODEWORD_W-1:0]),
+      .o_valid   (decoder_valid),
+      .o_data    (decoded),
+      .o_single  (decode_single),
+      .o_double  (decode_double)
   );
 
   // Find the packet end of a data word, from the stored copies when it is uncorrectable
@@ -466,40 +466,59 @@ module gsl_retry_tx_send
   assign o_ecc_double = decode_valid_r && (decode_kind_r == FI_DATA) && decode_double;
 
 `ifndef SYNTHESIS
-  a_fifo_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= COUNT_W'(DEPTH));
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 
-  a_push_has_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push && !i_flush |-> count_after_pop < COUNT_W'(DEPTH));
 
-  a_hold_mask_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid |-> $onehot0(fifo_hold_vcs_r[0]));
+  a_hold_mask_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> $onehot0(
+      fifo_hold_vcs_r[0]
+  ));
 
-  a_decoder_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_decoder_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decode_valid_r && (decode_kind_r == FI_DATA) |-> decoder_valid);
 
-  a_head_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_head_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && !pop && !i_flush && !i_cancel |=>
-      head_valid && $stable(fifo_kind_r[0]) && $stable(fifo_word_r[0]) && $stable(fifo_seq_r[0]));
+      head_valid && $stable(
+      fifo_kind_r[0]
+  ) && $stable(
+      fifo_word_r[0]
+  ) && $stable(
+      fifo_seq_r[0]
+  ));
 
-  a_early_word_loaded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_early_word_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_word0 |-> i_flush && i_load_start && i_early_en);
 
   // A cancelled frame has never been taken, and none of its items is left behind
-  a_cancel_not_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cancel_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cancel |-> !(pop && (fifo_seq_r[0] == i_cancel_seq)));
 
-  a_cancel_leaves_nothing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cancel_leaves_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cancel && !i_flush && !i_restart |=>
-      !(head_valid && (fifo_seq_r[0] == $past(i_cancel_seq))) &&
-      !(read_valid_r && (read_seq_r == $past(i_cancel_seq))) &&
-      !(decode_valid_r && (decode_seq_r == $past(i_cancel_seq))));
+      !(head_valid && (fifo_seq_r[0] == $past(
+      i_cancel_seq
+  ))) && !(read_valid_r && (read_seq_r == $past(
+      i_cancel_seq
+  ))) && !(decode_valid_r && (decode_seq_r == $past(
+      i_cancel_seq
+  ))));
 
-  a_cut_only_data_frames : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctx_bcast_r |-> !ctx_cut_r);
+  a_cut_only_data_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_bcast_r |-> !ctx_cut_r);
 
   // A resent START loaded at a flush always belongs to a frame whose START has been decoded
-  a_load_cut_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_load_cut_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush && i_load_start && !i_restart |-> slot_known_r[i_flush_seq[SLOT_W-1:0]]);
 `endif
 

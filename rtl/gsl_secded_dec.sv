@@ -3,14 +3,14 @@
 module gsl_secded_dec
   import gsl_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_valid,
-  input  logic [CODEWORD_W-1:0] i_codeword,
-  output logic                  o_valid,
-  output logic [WORD_W-1:0]     o_data,
-  output logic                  o_single,
-  output logic                  o_double
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  logic [CODEWORD_W-1:0] i_codeword,
+    output logic                  o_valid,
+    output logic [    WORD_W-1:0] o_data,
+    output logic                  o_single,
+    output logic                  o_double
 );
 
   localparam int unsigned HAMMING_W = ECC_W - 1;
@@ -41,10 +41,10 @@ module gsl_secded_dec
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CODEWORD_W-1:0] recoded;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HAMMING_W-1:0]  syndrome;
+  logic [ HAMMING_W-1:0] syndrome;
   logic                  parity_error;
   logic                  correctable;
-  logic [WORD_W-1:0]     flip;
+  logic [    WORD_W-1:0] flip;
 
   // Input register
   always_ff @(posedge i_clk) begin
@@ -61,8 +61,8 @@ module gsl_secded_dec
 
   // Recompute check bits
   gsl_secded_enc u_check (
-    .i_data     (codeword_r[WORD_W-1:0]),
-    .o_codeword (recoded)
+      .i_data    (codeword_r[WORD_W-1:0]),
+      .o_codeword(recoded)
   );
 
   assign syndrome     = recoded[WORD_W+:HAMMING_W] ^ codeword_r[WORD_W+:HAMMING_W];

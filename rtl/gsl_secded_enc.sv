@@ -3,8 +3,8 @@
 module gsl_secded_enc
   import gsl_pkg::*;
 (
-  input  logic [WORD_W-1:0]     i_data,
-  output logic [CODEWORD_W-1:0] o_codeword
+    input  logic [    WORD_W-1:0] i_data,
+    output logic [CODEWORD_W-1:0] o_codeword
 );
 
   localparam int unsigned HAMMING_W = ECC_W - 1;

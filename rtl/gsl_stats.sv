@@ -4,41 +4,40 @@ module gsl_stats
   import gsl_pkg::*;
   import gsl_regs_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  gsl_events_t           i_events,
-  input  logic [APB_ADDR_W-1:0] i_addr,
-  input  logic                  i_clear,
-  output logic                  o_hit,
-  output logic [STAT_W-1:0]     o_read_data
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  gsl_events_t                  i_events,
+    input  logic        [APB_ADDR_W-1:0] i_addr,
+    input  logic                         i_clear,
+    output logic                         o_hit,
+    output logic        [    STAT_W-1:0] o_read_data
 );
 
-  logic [NUM_LANES-1:0][LANE_STATS-1:0][STAT_STEP_W-1:0] lane_step;
-  logic [LINK_STATS-1:0][STAT_STEP_W-1:0]                link_step;
-  logic [NUM_VC-1:0][VC_STATS-1:0][STAT_STEP_W-1:0]      vc_step;
-  logic [NUM_LANES-1:0][LANE_STATS-1:0][STAT_W-1:0]      lane_count_r;
-  logic [LINK_STATS-1:0][STAT_W-1:0]                     link_count_r;
-  logic [NUM_VC-1:0][VC_STATS-1:0][STAT_W-1:0]           vc_count_r;
+  logic [ NUM_LANES-1:0][ LANE_STATS-1:0][STAT_STEP_W-1:0] lane_step;
+  logic [LINK_STATS-1:0][STAT_STEP_W-1:0]                  link_step;
+  logic [    NUM_VC-1:0][   VC_STATS-1:0][STAT_STEP_W-1:0] vc_step;
+  logic [ NUM_LANES-1:0][ LANE_STATS-1:0][     STAT_W-1:0] lane_count_r;
+  logic [LINK_STATS-1:0][     STAT_W-1:0]                  link_count_r;
+  logic [    NUM_VC-1:0][   VC_STATS-1:0][     STAT_W-1:0] vc_count_r;
 
-  logic                                                  lane_region;
-  logic                                                  link_region;
-  logic                                                  vc_region;
-  logic [2:0]                                            lane_index;
-  logic [1:0]                                            lane_kind;
-  logic [4:0]                                            link_index;
-  logic [VC_W-1:0]                                       vc_index;
-  logic [2:0]                                            vc_kind;
-  logic                                                  lane_hit;
-  logic                                                  link_hit;
-  logic                                                  vc_hit;
+  logic                                                    lane_region;
+  logic                                                    link_region;
+  logic                                                    vc_region;
+  logic [           2:0]                                   lane_index;
+  logic [           1:0]                                   lane_kind;
+  logic [           4:0]                                   link_index;
+  logic [      VC_W-1:0]                                   vc_index;
+  logic [           2:0]                                   vc_kind;
+  logic                                                    lane_hit;
+  logic                                                    link_hit;
+  logic                                                    vc_hit;
 
   localparam int unsigned SUM_W = STAT_W + 1;
 
   // Saturating add of one cycle's events, a clear beats them
-  function automatic logic [STAT_W-1:0] count_step(input logic [STAT_W-1:0] count,
-                                                   input logic [STAT_STEP_W-1:0] step,
-                                                   input logic clear);
-    logic [SUM_W-1:0]  sum;
+  function automatic logic [STAT_W-1:0] count_step(
+      input logic [STAT_W-1:0] count, input logic [STAT_STEP_W-1:0] step, input logic clear);
+    logic [ SUM_W-1:0] sum;
     logic [STAT_W-1:0] result;
     sum = SUM_W'(count) + SUM_W'(step);
     if (clear) begin
@@ -121,8 +120,10 @@ module gsl_stats
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int kind = 0; kind < LANE_STATS; kind++) begin
           lane_count_r[lane][kind] <= count_step(
-              lane_count_r[lane][kind], lane_step[lane][kind],
-              i_clear && lane_hit && (32'(lane_index) == lane) && (32'(lane_kind) == kind));
+              lane_count_r[lane][kind],
+              lane_step[lane][kind],
+              i_clear && lane_hit && (32'(lane_index) == lane) && (32'(lane_kind) == kind)
+          );
         end
       end
 
@@ -134,8 +135,10 @@ module gsl_stats
       for (int vc = 0; vc < NUM_VC; vc++) begin
         for (int kind = 0; kind < VC_STATS; kind++) begin
           vc_count_r[vc][kind] <= count_step(
-              vc_count_r[vc][kind], vc_step[vc][kind],
-              i_clear && vc_hit && (32'(vc_index) == vc) && (32'(vc_kind) == kind));
+              vc_count_r[vc][kind],
+              vc_step[vc][kind],
+              i_clear && vc_hit && (32'(vc_index) == vc) && (32'(vc_kind) == kind)
+          );
         end
       end
     end
@@ -177,13 +180,17 @@ module gsl_stats
     a_link_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      !(i_clear && link_hit && (32'(link_index) == index)) |=>
-                     (link_count_r[index] >= $past(link_count_r[index])));
+                     (link_count_r[index] >= $past(
+        link_count_r[index]
+    )));
   end
 
   // A cleared counter reads zero next cycle
   a_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_clear && o_hit) |=> (o_read_data == '0 || $changed(i_addr)));
+                   (i_clear && o_hit) |=> (o_read_data == '0 || $changed(
+      i_addr
+  )));
 `endif
 
 endmodule

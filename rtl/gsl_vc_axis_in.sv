@@ -3,38 +3,38 @@
 module gsl_vc_axis_in
   import gsl_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Stream
-  input  logic                      i_tvalid,
-  output logic                      o_tready,
-  input  logic [DATA_W-1:0]         i_tdata,
-  input  logic [BYTES_PER_WORD-1:0] i_tkeep,
-  input  logic                      i_tlast,
-  input  logic                      i_tuser,
+    // Stream
+    input  logic                      i_tvalid,
+    output logic                      o_tready,
+    input  logic [        DATA_W-1:0] i_tdata,
+    input  logic [BYTES_PER_WORD-1:0] i_tkeep,
+    input  logic                      i_tlast,
+    input  logic                      i_tuser,
 
-  // Buffer
-  input  logic                      i_room,
-  output logic                      o_wr_valid,
-  output gsl_word_t                 o_wr_word,
-  output logic                      o_wr_end,
-  output logic                      o_packet
+    // Buffer
+    input  logic      i_room,
+    output logic      o_wr_valid,
+    output gsl_word_t o_wr_word,
+    output logic      o_wr_end,
+    output logic      o_packet
 );
 
-  logic                      tready_r;
-  logic                      accept;
-  logic [2:0]                last_bytes;
-  logic                      full_last;
-  logic [7:0]                end_code;
-  gsl_word_t                 beat_word;
-  logic                      beat_end;
+  logic            tready_r;
+  logic            accept;
+  logic      [2:0] last_bytes;
+  logic            full_last;
+  logic      [7:0] end_code;
+  gsl_word_t       beat_word;
+  logic            beat_end;
 
-  logic                      beat_valid_r;
-  gsl_word_t                 beat_word_r;
-  logic                      beat_end_r;
-  logic                      beat_extra_r;
-  logic [7:0]                extra_code_r;
+  logic            beat_valid_r;
+  gsl_word_t       beat_word_r;
+  logic            beat_end_r;
+  logic            beat_extra_r;
+  logic      [7:0] extra_code_r;
 
   assign accept = i_tvalid && tready_r;
 
@@ -114,7 +114,7 @@ module gsl_vc_axis_in
 
   a_tdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !tready_r |=> $stable(
-    {i_tdata, i_tkeep, i_tlast, i_tuser}
+      {i_tdata, i_tkeep, i_tlast, i_tuser}
   ));
 
   a_no_accept_during_extra :

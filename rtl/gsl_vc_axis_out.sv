@@ -3,25 +3,25 @@
 module gsl_vc_axis_out
   import gsl_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Words from the buffer
-  input  logic                      i_word_valid,
-  input  gsl_word_t                 i_word,
-  input  logic                      i_word_double,
-  output logic                      o_word_pop,
+    // Words from the buffer
+    input  logic      i_word_valid,
+    input  gsl_word_t i_word,
+    input  logic      i_word_double,
+    output logic      o_word_pop,
 
-  // Stream
-  output logic                      o_tvalid,
-  input  logic                      i_tready,
-  output logic [DATA_W-1:0]         o_tdata,
-  output logic [BYTES_PER_WORD-1:0] o_tkeep,
-  output logic                      o_tlast,
-  output logic                      o_tuser,
+    // Stream
+    output logic                      o_tvalid,
+    input  logic                      i_tready,
+    output logic [        DATA_W-1:0] o_tdata,
+    output logic [BYTES_PER_WORD-1:0] o_tkeep,
+    output logic                      o_tlast,
+    output logic                      o_tuser,
 
-  // Events
-  output logic                      o_packet
+    // Events
+    output logic o_packet
 );
 
   typedef struct packed {
@@ -31,25 +31,25 @@ module gsl_vc_axis_out
     logic                      user;
   } beat_t;
 
-  logic                      word_end;
-  logic                      word_eep;
-  logic [2:0]                word_bytes;
-  logic                      word_data;
-  beat_t                     word_beat;
+  logic        word_end;
+  logic        word_eep;
+  logic  [2:0] word_bytes;
+  logic        word_data;
+  beat_t       word_beat;
 
-  logic                      hold_valid_r;
-  beat_t                     hold_r;
-  logic                      hold_valid_nxt;
-  beat_t                     hold_nxt;
-  logic                      drop_r;
-  logic                      drop_nxt;
+  logic        hold_valid_r;
+  beat_t       hold_r;
+  logic        hold_valid_nxt;
+  beat_t       hold_nxt;
+  logic        drop_r;
+  logic        drop_nxt;
 
-  logic                      out_valid_r;
-  beat_t                     out_r;
-  logic                      can_emit;
-  logic                      emit;
-  beat_t                     emit_beat;
-  logic                      hold_free;
+  logic        out_valid_r;
+  beat_t       out_r;
+  logic        can_emit;
+  logic        emit;
+  beat_t       emit_beat;
+  logic        hold_free;
 
   // Find the first EOP or EEP byte of the head word
   always_comb begin
@@ -165,7 +165,7 @@ module gsl_vc_axis_out
 
   a_tdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> $stable(
-    {o_tdata, o_tkeep, o_tlast, o_tuser}
+      {o_tdata, o_tkeep, o_tlast, o_tuser}
   ));
 
   a_emit_into_free_output :

@@ -3,31 +3,31 @@
 module gsl_vc_fct
   import gsl_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic                               i_link_up,
-  input  logic                               i_restart,
-  input  logic                               i_resync,
-  input  logic [NUM_VC-1:0][FCT_COUNT_W-1:0] i_fct_count,
-  output logic                               o_fct_req,
-  output logic [VC_W-1:0]                    o_fct_vc,
-  output logic [FCT_COUNT_W-1:0]             o_fct_count,
-  input  logic                               i_fct_sent
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_link_up,
+    input  logic                                    i_restart,
+    input  logic                                    i_resync,
+    input  logic [     NUM_VC-1:0][FCT_COUNT_W-1:0] i_fct_count,
+    output logic                                    o_fct_req,
+    output logic [       VC_W-1:0]                  o_fct_vc,
+    output logic [FCT_COUNT_W-1:0]                  o_fct_count,
+    input  logic                                    i_fct_sent
 );
 
   localparam int unsigned REFRESH_W = $clog2(FCT_REFRESH_CYCLES);
   localparam int unsigned STAGGER_CYCLES = FCT_REFRESH_CYCLES / NUM_VC;
 
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0] sent_count_r;
-  logic [NUM_VC-1:0][REFRESH_W-1:0]   timer_r;
-  logic [NUM_VC-1:0]                  refresh_r;
-  logic [NUM_VC-1:0]                  pending;
-  logic                               req_r;
-  logic [VC_W-1:0]                    req_vc_r;
-  logic [FCT_COUNT_W-1:0]             req_count_r;
-  logic [VC_W-1:0]                    last_vc_r;
-  logic                               pick_valid;
-  logic [VC_W-1:0]                    pick_vc;
+  logic [     NUM_VC-1:0][FCT_COUNT_W-1:0] sent_count_r;
+  logic [     NUM_VC-1:0][  REFRESH_W-1:0] timer_r;
+  logic [     NUM_VC-1:0]                  refresh_r;
+  logic [     NUM_VC-1:0]                  pending;
+  logic                                    req_r;
+  logic [       VC_W-1:0]                  req_vc_r;
+  logic [FCT_COUNT_W-1:0]                  req_count_r;
+  logic [       VC_W-1:0]                  last_vc_r;
+  logic                                    pick_valid;
+  logic [       VC_W-1:0]                  pick_vc;
 
   // Send a count that changed or has not gone out for a refresh period
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
@@ -97,7 +97,7 @@ module gsl_vc_fct
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart || i_resync)
     o_fct_req && !i_fct_sent |=> req_r && $stable(
-    {o_fct_vc, o_fct_count}
+      {o_fct_vc, o_fct_count}
   ));
 
   a_sent_only_when_requested :

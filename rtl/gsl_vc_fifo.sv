@@ -1,28 +1,28 @@
 // Small flop FIFO
 
 module gsl_vc_fifo #(
-  parameter  int unsigned DEPTH   = 4,
-  parameter  int unsigned WIDTH   = 8,
-  localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 8,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_flush,
-  input  logic               i_push,
-  input  logic               i_unpush,
-  input  logic [WIDTH-1:0]   i_data,
-  input  logic               i_pop,
-  output logic               o_valid,
-  output logic [WIDTH-1:0]   o_data,
-  output logic               o_full
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_flush,
+    input  logic             i_push,
+    input  logic             i_unpush,
+    input  logic [WIDTH-1:0] i_data,
+    input  logic             i_pop,
+    output logic             o_valid,
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_full
 );
 
-  logic [WIDTH-1:0]   mem[DEPTH];
-  logic [PTR_W-1:0]   wr_ptr_r;
-  logic [PTR_W-1:0]   rd_ptr_r;
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
-  logic [PTR_W-1:0]   last_ptr;
+  logic [PTR_W-1:0] last_ptr;
 
   // Entry pushed last, which an unpush takes back
   assign last_ptr = (wr_ptr_r == '0) ? PTR_W'(DEPTH - 1) : wr_ptr_r - 1'b1;

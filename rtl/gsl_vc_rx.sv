@@ -3,37 +3,37 @@
 module gsl_vc_rx
   import gsl_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_restart,
-  input  logic                      i_resync,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restart,
+    input logic i_resync,
 
-  // Frames from the deframer, already checked for credit
-  input  logic                      i_frame_start,
-  input  logic                      i_frame_end,
-  input  logic                      i_frame_accept,
-  input  logic                      i_frame_abort,
-  input  logic                      i_wr_valid,
-  input  gsl_word_t                 i_wr_word,
-  input  logic [CODEWORD_W-1:0]     i_wr_codeword,
+    // Frames from the deframer, already checked for credit
+    input logic                       i_frame_start,
+    input logic                       i_frame_end,
+    input logic                       i_frame_accept,
+    input logic                       i_frame_abort,
+    input logic                       i_wr_valid,
+    input gsl_word_t                  i_wr_word,
+    input logic      [CODEWORD_W-1:0] i_wr_codeword,
 
-  // Credits
-  output logic                      o_credit_avail,
-  output logic [FCT_COUNT_W-1:0]    o_fct_count,
+    // Credits
+    output logic                   o_credit_avail,
+    output logic [FCT_COUNT_W-1:0] o_fct_count,
 
-  // Stream
-  output logic                      o_tvalid,
-  input  logic                      i_tready,
-  output logic [DATA_W-1:0]         o_tdata,
-  output logic [BYTES_PER_WORD-1:0] o_tkeep,
-  output logic                      o_tlast,
-  output logic                      o_tuser,
+    // Stream
+    output logic                      o_tvalid,
+    input  logic                      i_tready,
+    output logic [        DATA_W-1:0] o_tdata,
+    output logic [BYTES_PER_WORD-1:0] o_tkeep,
+    output logic                      o_tlast,
+    output logic                      o_tuser,
 
-  // Events
-  output logic                      o_frame,
-  output logic                      o_packet,
-  output logic                      o_ecc_single,
-  output logic                      o_ecc_double
+    // Events
+    output logic o_frame,
+    output logic o_packet,
+    output logic o_ecc_single,
+    output logic o_ecc_double
 );
 
   localparam int unsigned MAX_CREDITS = VC_BUF_DEPTH / CREDIT_WORDS;
@@ -55,48 +55,48 @@ module gsl_vc_rx
     return found;
   endfunction
 
-  logic [VC_COUNT_W-1:0]       spec_ptr_r;
-  logic [VC_COUNT_W-1:0]       commit_ptr_r;
-  logic [VC_COUNT_W-1:0]       read_ptr_r;
-  logic [VC_COUNT_W-1:0]       spec_words;
-  logic [VC_COUNT_W-1:0]       total_words;
-  logic [VC_COUNT_W-1:0]       committed_words;
-  logic                        frame_active_r;
-  logic                        unpromised_r;
-  logic                        spec_open_r;
-  logic                        commit_open_r;
-  logic                        cut_pending_r;
-  logic [CREDIT_W-1:0]         credit_r;
-  logic [FCT_COUNT_W-1:0]      fct_count_r;
-  logic [VC_COUNT_W+1:0]       reserved;
-  logic                        promise;
-  logic                        commit;
-  logic                        rewind;
-  logic                        data_write;
-  logic                        cut_write;
-  logic [CODEWORD_W-1:0]       cut_codeword;
+  logic      [  VC_COUNT_W-1:0] spec_ptr_r;
+  logic      [  VC_COUNT_W-1:0] commit_ptr_r;
+  logic      [  VC_COUNT_W-1:0] read_ptr_r;
+  logic      [  VC_COUNT_W-1:0] spec_words;
+  logic      [  VC_COUNT_W-1:0] total_words;
+  logic      [  VC_COUNT_W-1:0] committed_words;
+  logic                         frame_active_r;
+  logic                         unpromised_r;
+  logic                         spec_open_r;
+  logic                         commit_open_r;
+  logic                         cut_pending_r;
+  logic      [    CREDIT_W-1:0] credit_r;
+  logic      [ FCT_COUNT_W-1:0] fct_count_r;
+  logic      [  VC_COUNT_W+1:0] reserved;
+  logic                         promise;
+  logic                         commit;
+  logic                         rewind;
+  logic                         data_write;
+  logic                         cut_write;
+  logic      [  CODEWORD_W-1:0] cut_codeword;
 
-  logic                        ram_wr_r;
-  logic [VC_PTR_W-1:0]         ram_wr_addr_r;
-  logic [CODEWORD_W-1:0]       ram_wr_data_r;
+  logic                         ram_wr_r;
+  logic      [    VC_PTR_W-1:0] ram_wr_addr_r;
+  logic      [  CODEWORD_W-1:0] ram_wr_data_r;
 
-  logic                        read_issue;
-  logic                        ram_valid_r;
-  logic [READ_AHEAD_W-1:0]     read_ahead_r;
-  logic [CODEWORD_W-1:0]       rd_codeword;
-  logic                        dec_valid;
-  gsl_word_t                   dec_word;
-  logic                        dec_single;
-  logic                        dec_double;
-  logic                        fifo_valid;
-  logic [WORD_ENTRY_W-1:0]     fifo_head;
-  logic                        fifo_pop;
-  logic                        fifo_full;
-  logic                        frame_r;
+  logic                         read_issue;
+  logic                         ram_valid_r;
+  logic      [READ_AHEAD_W-1:0] read_ahead_r;
+  logic      [  CODEWORD_W-1:0] rd_codeword;
+  logic                         dec_valid;
+  gsl_word_t                    dec_word;
+  logic                         dec_single;
+  logic                         dec_double;
+  logic                         fifo_valid;
+  logic      [WORD_ENTRY_W-1:0] fifo_head;
+  logic                         fifo_pop;
+  logic                         fifo_full;
+  logic                         frame_r;
 
   gsl_secded_enc u_cut_enc (
-    .i_data     (CUT_WORD),
-    .o_codeword (cut_codeword)
+      .i_data    (CUT_WORD),
+      .o_codeword(cut_codeword)
   );
 
   assign spec_words  = spec_ptr_r - commit_ptr_r;
@@ -208,59 +208,59 @@ module gsl_vc_rx
   end
 
   gsl_ram_1r1w #(
-    .DEPTH (VC_BUF_DEPTH),
-    .WIDTH (CODEWORD_W)
+      .DEPTH(VC_BUF_DEPTH),
+      .WIDTH(CODEWORD_W)
   ) u_ram (
-    .i_clk     (i_clk),
-    .i_wr_en   (ram_wr_r),
-    .i_wr_addr (ram_wr_addr_r),
-    .i_wr_data (ram_wr_data_r),
-    .i_rd_en   (read_issue),
-    .i_rd_addr (read_ptr_r[VC_PTR_W-1:0]),
-    .o_rd_data (rd_codeword)
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_r),
+      .i_wr_addr(ram_wr_addr_r),
+      .i_wr_data(ram_wr_data_r),
+      .i_rd_en  (read_issue),
+      .i_rd_addr(read_ptr_r[VC_PTR_W-1:0]),
+      .o_rd_data(rd_codeword)
   );
 
   gsl_secded_dec u_dec (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (ram_valid_r),
-    .i_codeword (rd_codeword),
-    .o_valid    (dec_valid),
-    .o_data     (dec_word),
-    .o_single   (dec_single),
-    .o_double   (dec_double)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (ram_valid_r),
+      .i_codeword(rd_codeword),
+      .o_valid   (dec_valid),
+      .o_data    (dec_word),
+      .o_single  (dec_single),
+      .o_double  (dec_double)
   );
 
   gsl_vc_fifo #(
-    .DEPTH (READ_AHEAD),
-    .WIDTH (WORD_ENTRY_W)
+      .DEPTH(READ_AHEAD),
+      .WIDTH(WORD_ENTRY_W)
   ) u_word_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_flush (1'b0),
-    .i_push  (dec_valid),
-    .i_unpush (1'b0),
-    .i_data  ({dec_double, dec_word}),
-    .i_pop   (fifo_pop),
-    .o_valid (fifo_valid),
-    .o_data  (fifo_head),
-    .o_full  (fifo_full)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (1'b0),
+      .i_push  (dec_valid),
+      .i_unpush (1'b0),
+      .i_data  ({dec_double, dec_word}),
+      .i_pop   (fifo_pop),
+      .o_valid (fifo_valid),
+      .o_data  (fifo_head),
+      .o_full  (fifo_full)
   );
 
   gsl_vc_axis_out u_axis_out (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_word_valid  (fifo_valid),
-    .i_word        (fifo_head[WORD_W-1:0]),
-    .i_word_double (fifo_head[WORD_W]),
-    .o_word_pop    (fifo_pop),
-    .o_tvalid      (o_tvalid),
-    .i_tready      (i_tready),
-    .o_tdata       (o_tdata),
-    .o_tkeep       (o_tkeep),
-    .o_tlast       (o_tlast),
-    .o_tuser       (o_tuser),
-    .o_packet      (o_packet)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_word_valid (fifo_valid),
+      .i_word       (fifo_head[WORD_W-1:0]),
+      .i_word_double(fifo_head[WORD_W]),
+      .o_word_pop   (fifo_pop),
+      .o_tvalid     (o_tvalid),
+      .i_tready     (i_tready),
+      .o_tdata      (o_tdata),
+      .o_tkeep      (o_tkeep),
+      .o_tlast      (o_tlast),
+      .o_tuser      (o_tuser),
+      .o_packet     (o_packet)
   );
 
   assign o_credit_avail = (credit_r != '0);

@@ -3,59 +3,59 @@
 module gsl_vc_rx_bank
   import gsl_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic                                 i_link_up,
-  input  logic                                 i_restart,
-  input  logic                                 i_resync,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+    input logic i_restart,
+    input logic i_resync,
 
-  // Deframer
-  input  logic                                 i_wr_valid,
-  input  logic [VC_W-1:0]                      i_wr_vc,
-  input  gsl_word_t                            i_wr_word,
-  input  logic                                 i_frame_start,
-  input  logic [VC_W-1:0]                      i_frame_vc,
-  input  logic                                 i_frame_bcast,
-  input  logic                                 i_frame_end,
-  input  logic                                 i_frame_abort,
-  input  logic                                 i_frame_accept,
-  output logic                                 o_frame_violation,
+    // Deframer
+    input  logic                 i_wr_valid,
+    input  logic      [VC_W-1:0] i_wr_vc,
+    input  gsl_word_t            i_wr_word,
+    input  logic                 i_frame_start,
+    input  logic      [VC_W-1:0] i_frame_vc,
+    input  logic                 i_frame_bcast,
+    input  logic                 i_frame_end,
+    input  logic                 i_frame_abort,
+    input  logic                 i_frame_accept,
+    output logic                 o_frame_violation,
 
-  // Streams
-  output logic [NUM_VC-1:0]                    o_tvalid,
-  input  logic [NUM_VC-1:0]                    i_tready,
-  output logic [NUM_VC-1:0][DATA_W-1:0]        o_tdata,
-  output logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] o_tkeep,
-  output logic [NUM_VC-1:0]                    o_tlast,
-  output logic [NUM_VC-1:0]                    o_tuser,
+    // Streams
+    output logic [NUM_VC-1:0]                     o_tvalid,
+    input  logic [NUM_VC-1:0]                     i_tready,
+    output logic [NUM_VC-1:0][        DATA_W-1:0] o_tdata,
+    output logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] o_tkeep,
+    output logic [NUM_VC-1:0]                     o_tlast,
+    output logic [NUM_VC-1:0]                     o_tuser,
 
-  // FCT requests
-  output logic                                 o_fct_req,
-  output logic [VC_W-1:0]                      o_fct_vc,
-  output logic [FCT_COUNT_W-1:0]               o_fct_count,
-  input  logic                                 i_fct_sent,
+    // FCT requests
+    output logic                   o_fct_req,
+    output logic [       VC_W-1:0] o_fct_vc,
+    output logic [FCT_COUNT_W-1:0] o_fct_count,
+    input  logic                   i_fct_sent,
 
-  // Events
-  output logic [NUM_VC-1:0]                    o_frame,
-  output logic [NUM_VC-1:0]                    o_packet,
-  output logic [NUM_VC-1:0]                    o_credit_violation,
-  output logic [NUM_VC-1:0]                    o_ecc_single,
-  output logic [NUM_VC-1:0]                    o_ecc_double
+    // Events
+    output logic [NUM_VC-1:0] o_frame,
+    output logic [NUM_VC-1:0] o_packet,
+    output logic [NUM_VC-1:0] o_credit_violation,
+    output logic [NUM_VC-1:0] o_ecc_single,
+    output logic [NUM_VC-1:0] o_ecc_double
 );
 
-  logic                               vc_frame_start;
-  logic                               start_violation;
-  logic                               frame_active_r;
-  logic [VC_W-1:0]                    frame_vc_r;
-  logic                               frame_violation_r;
-  logic [NUM_VC-1:0]                  credit_violation_r;
-  logic [NUM_VC-1:0]                  vc_credit_avail;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0] vc_fct_count;
-  logic [NUM_VC-1:0]                  vc_start;
-  logic [NUM_VC-1:0]                  vc_end;
-  logic [NUM_VC-1:0]                  vc_abort;
-  logic [NUM_VC-1:0]                  vc_write;
-  logic [CODEWORD_W-1:0]              wr_codeword;
+  logic                                   vc_frame_start;
+  logic                                   start_violation;
+  logic                                   frame_active_r;
+  logic [      VC_W-1:0]                  frame_vc_r;
+  logic                                   frame_violation_r;
+  logic [    NUM_VC-1:0]                  credit_violation_r;
+  logic [    NUM_VC-1:0]                  vc_credit_avail;
+  logic [    NUM_VC-1:0][FCT_COUNT_W-1:0] vc_fct_count;
+  logic [    NUM_VC-1:0]                  vc_start;
+  logic [    NUM_VC-1:0]                  vc_end;
+  logic [    NUM_VC-1:0]                  vc_abort;
+  logic [    NUM_VC-1:0]                  vc_write;
+  logic [CODEWORD_W-1:0]                  wr_codeword;
 
   // Credit check at the frame start
   assign vc_frame_start  = i_frame_start && !i_frame_bcast;
@@ -92,8 +92,8 @@ module gsl_vc_rx_bank
   end
 
   gsl_secded_enc u_enc (
-    .i_data     (i_wr_word),
-    .o_codeword (wr_codeword)
+      .i_data    (i_wr_word),
+      .o_codeword(wr_codeword)
   );
 
   // Per-VC buffers
@@ -106,43 +106,43 @@ module gsl_vc_rx_bank
                           (frame_vc_r == VC_W'(vc)) && (i_wr_vc == frame_vc_r);
 
     gsl_vc_rx u_vc (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_restart      (i_restart),
-      .i_resync       (i_resync),
-      .i_frame_start  (vc_start[vc]),
-      .i_frame_end    (vc_end[vc]),
-      .i_frame_accept (i_frame_accept),
-      .i_frame_abort  (vc_abort[vc]),
-      .i_wr_valid     (vc_write[vc]),
-      .i_wr_word      (i_wr_word),
-      .i_wr_codeword  (wr_codeword),
-      .o_credit_avail (vc_credit_avail[vc]),
-      .o_fct_count    (vc_fct_count[vc]),
-      .o_tvalid       (o_tvalid[vc]),
-      .i_tready       (i_tready[vc]),
-      .o_tdata        (o_tdata[vc]),
-      .o_tkeep        (o_tkeep[vc]),
-      .o_tlast        (o_tlast[vc]),
-      .o_tuser        (o_tuser[vc]),
-      .o_frame        (o_frame[vc]),
-      .o_packet       (o_packet[vc]),
-      .o_ecc_single   (o_ecc_single[vc]),
-      .o_ecc_double   (o_ecc_double[vc])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_restart     (i_restart),
+        .i_resync      (i_resync),
+        .i_frame_start (vc_start[vc]),
+        .i_frame_end   (vc_end[vc]),
+        .i_frame_accept(i_frame_accept),
+        .i_frame_abort (vc_abort[vc]),
+        .i_wr_valid    (vc_write[vc]),
+        .i_wr_word     (i_wr_word),
+        .i_wr_codeword (wr_codeword),
+        .o_credit_avail(vc_credit_avail[vc]),
+        .o_fct_count   (vc_fct_count[vc]),
+        .o_tvalid      (o_tvalid[vc]),
+        .i_tready      (i_tready[vc]),
+        .o_tdata       (o_tdata[vc]),
+        .o_tkeep       (o_tkeep[vc]),
+        .o_tlast       (o_tlast[vc]),
+        .o_tuser       (o_tuser[vc]),
+        .o_frame       (o_frame[vc]),
+        .o_packet      (o_packet[vc]),
+        .o_ecc_single  (o_ecc_single[vc]),
+        .o_ecc_double  (o_ecc_double[vc])
     );
   end
 
   gsl_vc_fct u_fct (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_link_up   (i_link_up),
-    .i_restart   (i_restart),
-    .i_resync    (i_resync),
-    .i_fct_count (vc_fct_count),
-    .o_fct_req   (o_fct_req),
-    .o_fct_vc    (o_fct_vc),
-    .o_fct_count (o_fct_count),
-    .i_fct_sent  (i_fct_sent)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_link_up  (i_link_up),
+      .i_restart  (i_restart),
+      .i_resync   (i_resync),
+      .i_fct_count(vc_fct_count),
+      .o_fct_req  (o_fct_req),
+      .o_fct_vc   (o_fct_vc),
+      .o_fct_count(o_fct_count),
+      .i_fct_sent (i_fct_sent)
   );
 
   assign o_credit_violation = credit_violation_r;
@@ -151,9 +151,9 @@ module gsl_vc_rx_bank
   a_violation_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
     frame_active_r && !i_frame_start && !$past(
-    i_frame_start
+      i_frame_start
   ) |-> $stable(
-    o_frame_violation
+      o_frame_violation
   ));
 
   a_violation_rejected :

@@ -3,40 +3,40 @@
 module gsl_vc_tx
   import gsl_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_restart,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restart,
 
-  // Stream
-  input  logic                      i_tvalid,
-  output logic                      o_tready,
-  input  logic [DATA_W-1:0]         i_tdata,
-  input  logic [BYTES_PER_WORD-1:0] i_tkeep,
-  input  logic                      i_tlast,
-  input  logic                      i_tuser,
+    // Stream
+    input  logic                      i_tvalid,
+    output logic                      o_tready,
+    input  logic [        DATA_W-1:0] i_tdata,
+    input  logic [BYTES_PER_WORD-1:0] i_tkeep,
+    input  logic                      i_tlast,
+    input  logic                      i_tuser,
 
-  // MAC
-  output logic [VC_COUNT_W-1:0]     o_words,
-  output logic                      o_has_end,
-  input  logic                      i_grant,
-  input  logic [FRAME_LEN_W-1:0]    i_grant_len,
-  input  logic                      i_cancel,
-  input  logic                      i_release,
+    // MAC
+    output logic [ VC_COUNT_W-1:0] o_words,
+    output logic                   o_has_end,
+    input  logic                   i_grant,
+    input  logic [FRAME_LEN_W-1:0] i_grant_len,
+    input  logic                   i_cancel,
+    input  logic                   i_release,
 
-  // Arrival time of the oldest word not yet granted
-  input  logic [TIMER_W-1:0]        i_time,
-  output logic [TIMER_W-1:0]        o_age,
+    // Arrival time of the oldest word not yet granted
+    input  logic [TIMER_W-1:0] i_time,
+    output logic [TIMER_W-1:0] o_age,
 
-  // Fill stream
-  input  logic                      i_stream_read,
-  output logic                      o_stream_valid,
-  output gsl_word_t                 o_stream_word,
-  output logic                      o_stream_double,
+    // Fill stream
+    input  logic      i_stream_read,
+    output logic      o_stream_valid,
+    output gsl_word_t o_stream_word,
+    output logic      o_stream_double,
 
-  // Events
-  output logic                      o_packet,
-  output logic                      o_ecc_single,
-  output logic                      o_ecc_double
+    // Events
+    output logic o_packet,
+    output logic o_ecc_single,
+    output logic o_ecc_double
 );
 
   // One slot stays free so the last released word survives for the restart check
@@ -72,102 +72,102 @@ module gsl_vc_tx
     return found;
   endfunction
 
-  logic                      room;
-  logic                      wr_valid;
-  gsl_word_t                 wr_word;
-  logic                      wr_end;
-  logic [CODEWORD_W-1:0]     wr_codeword;
+  logic                           room;
+  logic                           wr_valid;
+  gsl_word_t                      wr_word;
+  logic                           wr_end;
+  logic         [ CODEWORD_W-1:0] wr_codeword;
 
-  logic [VC_COUNT_W-1:0]     wr_ptr_r;
-  logic [VC_COUNT_W-1:0]     grant_ptr_r;
-  logic [VC_COUNT_W-1:0]     stream_ptr_r;
-  logic [VC_COUNT_W-1:0]     release_ptr_r;
-  logic [VC_COUNT_W-1:0]     free_ptr_r;
-  logic [VC_COUNT_W-1:0]     wr_ptr_nxt;
-  logic [VC_COUNT_W-1:0]     grant_ptr_nxt;
-  logic [VC_COUNT_W-1:0]     stream_ptr_nxt;
-  logic [VC_COUNT_W-1:0]     release_ptr_nxt;
-  logic [VC_COUNT_W-1:0]     free_ptr_nxt;
-  logic [VC_COUNT_W-1:0]     used_nxt;
-  logic [VC_COUNT_W-1:0]     used;
+  logic         [ VC_COUNT_W-1:0] wr_ptr_r;
+  logic         [ VC_COUNT_W-1:0] grant_ptr_r;
+  logic         [ VC_COUNT_W-1:0] stream_ptr_r;
+  logic         [ VC_COUNT_W-1:0] release_ptr_r;
+  logic         [ VC_COUNT_W-1:0] free_ptr_r;
+  logic         [ VC_COUNT_W-1:0] wr_ptr_nxt;
+  logic         [ VC_COUNT_W-1:0] grant_ptr_nxt;
+  logic         [ VC_COUNT_W-1:0] stream_ptr_nxt;
+  logic         [ VC_COUNT_W-1:0] release_ptr_nxt;
+  logic         [ VC_COUNT_W-1:0] free_ptr_nxt;
+  logic         [ VC_COUNT_W-1:0] used_nxt;
+  logic         [ VC_COUNT_W-1:0] used;
 
-  logic [VC_COUNT_W-1:0]     last_end_r;
-  logic                      end_pending_r;
-  logic                      end_live_r;
-  logic [VC_COUNT_W-1:0]     last_end_nxt;
-  logic                      end_pending_nxt;
-  logic                      end_live_nxt;
-  logic                      boundary_known_r;
+  logic         [ VC_COUNT_W-1:0] last_end_r;
+  logic                           end_pending_r;
+  logic                           end_live_r;
+  logic         [ VC_COUNT_W-1:0] last_end_nxt;
+  logic                           end_pending_nxt;
+  logic                           end_live_nxt;
+  logic                           boundary_known_r;
 
-  logic                      release_valid;
-  logic [FRAME_LEN_W-1:0]    release_len;
-  logic                      release_full;
-  logic [FRAME_LEN_W-1:0]    last_grant_len_r;
+  logic                           release_valid;
+  logic         [FRAME_LEN_W-1:0] release_len;
+  logic                           release_full;
+  logic         [FRAME_LEN_W-1:0] last_grant_len_r;
 
-  logic                      stamp_collide;
-  logic                      stamp_bypass_r;
-  logic [TIMER_W-1:0]        stamp_time_r;
-  logic [TIMER_W-1:0]        stamp_ram;
-  logic [TIMER_W-1:0]        stamp;
-  logic [TIMER_W-1:0]        age_r;
+  logic                           stamp_collide;
+  logic                           stamp_bypass_r;
+  logic         [    TIMER_W-1:0] stamp_time_r;
+  logic         [    TIMER_W-1:0] stamp_ram;
+  logic         [    TIMER_W-1:0] stamp;
+  logic         [    TIMER_W-1:0] age_r;
 
-  purge_state_e              purge_state_r;
-  purge_state_e              purge_state_nxt;
-  logic                      purging;
-  logic                      purge_read;
-  logic [VC_PTR_W-1:0]       purge_addr;
-  logic                      purge_done;
-  logic                      scan_drop;
+  purge_state_e                   purge_state_r;
+  purge_state_e                   purge_state_nxt;
+  logic                           purging;
+  logic                           purge_read;
+  logic         [   VC_PTR_W-1:0] purge_addr;
+  logic                           purge_done;
+  logic                           scan_drop;
 
-  logic                      rd_en;
-  logic [VC_PTR_W-1:0]       rd_addr;
-  read_tag_e                 read_tag;
-  read_tag_e                 tag_ram_r;
-  read_tag_e                 tag_dec_r;
-  logic [CODEWORD_W-1:0]     rd_codeword;
-  logic                      dec_valid;
-  gsl_word_t                 dec_word;
-  logic                      dec_single;
-  logic                      dec_double;
-  logic                      dec_end;
+  logic                           rd_en;
+  logic         [   VC_PTR_W-1:0] rd_addr;
+  read_tag_e                      read_tag;
+  read_tag_e                      tag_ram_r;
+  read_tag_e                      tag_dec_r;
+  logic         [ CODEWORD_W-1:0] rd_codeword;
+  logic                           dec_valid;
+  gsl_word_t                      dec_word;
+  logic                           dec_single;
+  logic                           dec_double;
+  logic                           dec_end;
 
   // Stream slave
   gsl_vc_axis_in u_axis_in (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_tvalid   (i_tvalid),
-    .o_tready   (o_tready),
-    .i_tdata    (i_tdata),
-    .i_tkeep    (i_tkeep),
-    .i_tlast    (i_tlast),
-    .i_tuser    (i_tuser),
-    .i_room     (room),
-    .o_wr_valid (wr_valid),
-    .o_wr_word  (wr_word),
-    .o_wr_end   (wr_end),
-    .o_packet   (o_packet)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tvalid  (i_tvalid),
+      .o_tready  (o_tready),
+      .i_tdata   (i_tdata),
+      .i_tkeep   (i_tkeep),
+      .i_tlast   (i_tlast),
+      .i_tuser   (i_tuser),
+      .i_room    (room),
+      .o_wr_valid(wr_valid),
+      .o_wr_word (wr_word),
+      .o_wr_end  (wr_end),
+      .o_packet  (o_packet)
   );
 
   gsl_secded_enc u_enc (
-    .i_data     (wr_word),
-    .o_codeword (wr_codeword)
+      .i_data    (wr_word),
+      .o_codeword(wr_codeword)
   );
 
   // Grant lengths in release order
   gsl_vc_fifo #(
-    .DEPTH (RELEASE_DEPTH),
-    .WIDTH (FRAME_LEN_W)
+      .DEPTH(RELEASE_DEPTH),
+      .WIDTH(FRAME_LEN_W)
   ) u_release_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_flush (i_restart),
-    .i_push  (i_grant),
-    .i_unpush (i_cancel),
-    .i_data  (i_grant_len),
-    .i_pop   (i_release && release_valid),
-    .o_valid (release_valid),
-    .o_data  (release_len),
-    .o_full  (release_full)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_restart),
+      .i_push  (i_grant),
+      .i_unpush (i_cancel),
+      .i_data  (i_grant_len),
+      .i_pop   (i_release && release_valid),
+      .o_valid (release_valid),
+      .o_data  (release_len),
+      .o_full  (release_full)
   );
 
   assign purging  = (purge_state_r != PURGE_IDLE);
@@ -318,27 +318,27 @@ module gsl_vc_tx
   assign rd_addr = i_stream_read ? stream_ptr_r[VC_PTR_W-1:0] : purge_addr;
 
   gsl_ram_1r1w #(
-    .DEPTH (VC_BUF_DEPTH),
-    .WIDTH (CODEWORD_W)
+      .DEPTH(VC_BUF_DEPTH),
+      .WIDTH(CODEWORD_W)
   ) u_ram (
-    .i_clk     (i_clk),
-    .i_wr_en   (wr_valid),
-    .i_wr_addr (wr_ptr_r[VC_PTR_W-1:0]),
-    .i_wr_data (wr_codeword),
-    .i_rd_en   (rd_en),
-    .i_rd_addr (rd_addr),
-    .o_rd_data (rd_codeword)
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_valid),
+      .i_wr_addr(wr_ptr_r[VC_PTR_W-1:0]),
+      .i_wr_data(wr_codeword),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_codeword)
   );
 
   gsl_secded_dec u_dec (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (tag_ram_r != READ_NONE),
-    .i_codeword (rd_codeword),
-    .o_valid    (dec_valid),
-    .o_data     (dec_word),
-    .o_single   (dec_single),
-    .o_double   (dec_double)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (tag_ram_r != READ_NONE),
+      .i_codeword(rd_codeword),
+      .o_valid   (dec_valid),
+      .o_data    (dec_word),
+      .o_single  (dec_single),
+      .o_double  (dec_double)
   );
 
   // Stamp each word on arrival and read the stamp of the next oldest word. A read of the
@@ -348,16 +348,16 @@ module gsl_vc_tx
   assign stamp_collide = wr_valid && (wr_ptr_r[STAMP_PTR_W-1:0] == grant_ptr_nxt[STAMP_PTR_W-1:0]);
 
   gsl_ram_1r1w #(
-    .DEPTH (STAMP_DEPTH),
-    .WIDTH (TIMER_W)
+      .DEPTH(STAMP_DEPTH),
+      .WIDTH(TIMER_W)
   ) u_stamps (
-    .i_clk     (i_clk),
-    .i_wr_en   (wr_valid),
-    .i_wr_addr (wr_ptr_r[STAMP_PTR_W-1:0]),
-    .i_wr_data (i_time),
-    .i_rd_en   (!stamp_collide),
-    .i_rd_addr (grant_ptr_nxt[STAMP_PTR_W-1:0]),
-    .o_rd_data (stamp_ram)
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_valid),
+      .i_wr_addr(wr_ptr_r[STAMP_PTR_W-1:0]),
+      .i_wr_data(i_time),
+      .i_rd_en  (!stamp_collide),
+      .i_rd_addr(grant_ptr_nxt[STAMP_PTR_W-1:0]),
+      .o_rd_data(stamp_ram)
   );
 
   always_ff @(posedge i_clk) begin

@@ -3,50 +3,50 @@
 module gsl_vc_tx_bank
   import gsl_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic                                 i_restart,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restart,
 
-  // Streams
-  input  logic [NUM_VC-1:0]                    i_tvalid,
-  output logic [NUM_VC-1:0]                    o_tready,
-  input  logic [NUM_VC-1:0][DATA_W-1:0]        i_tdata,
-  input  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] i_tkeep,
-  input  logic [NUM_VC-1:0]                    i_tlast,
-  input  logic [NUM_VC-1:0]                    i_tuser,
+    // Streams
+    input  logic [NUM_VC-1:0]                     i_tvalid,
+    output logic [NUM_VC-1:0]                     o_tready,
+    input  logic [NUM_VC-1:0][        DATA_W-1:0] i_tdata,
+    input  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] i_tkeep,
+    input  logic [NUM_VC-1:0]                     i_tlast,
+    input  logic [NUM_VC-1:0]                     i_tuser,
 
-  // MAC
-  output logic [NUM_VC-1:0][VC_COUNT_W-1:0]    o_vc_words,
-  output logic [NUM_VC-1:0]                    o_vc_has_end,
-  input  logic                                 i_grant_valid,
-  input  logic                                 i_grant_bcast,
-  input  logic [VC_W-1:0]                      i_grant_vc,
-  input  logic [FRAME_LEN_W-1:0]               i_grant_len,
-  output logic [NUM_VC-1:0][TIMER_W-1:0]       o_vc_age,
+    // MAC
+    output logic [     NUM_VC-1:0][VC_COUNT_W-1:0] o_vc_words,
+    output logic [     NUM_VC-1:0]                 o_vc_has_end,
+    input  logic                                   i_grant_valid,
+    input  logic                                   i_grant_bcast,
+    input  logic [       VC_W-1:0]                 i_grant_vc,
+    input  logic [FRAME_LEN_W-1:0]                 i_grant_len,
+    output logic [     NUM_VC-1:0][   TIMER_W-1:0] o_vc_age,
 
-  // Tick cancel of the newest grant
-  input  logic                                 i_cancel_valid,
-  input  logic [VC_W-1:0]                      i_cancel_vc,
+    // Tick cancel of the newest grant
+    input logic            i_cancel_valid,
+    input logic [VC_W-1:0] i_cancel_vc,
 
-  // Payload of the oldest granted broadcast
-  input  logic [BC_DATA_W-1:0]                 i_bc_fill_data,
-  output logic                                 o_bc_fill_taken,
+    // Payload of the oldest granted broadcast
+    input  logic [BC_DATA_W-1:0] i_bc_fill_data,
+    output logic                 o_bc_fill_taken,
 
-  // Fill port
-  output logic                                 o_fill_valid,
-  output gsl_word_t                            o_fill_word,
-  output logic                                 o_fill_last,
+    // Fill port
+    output logic      o_fill_valid,
+    output gsl_word_t o_fill_word,
+    output logic      o_fill_last,
 
-  // Frame starts
-  input  logic                                 i_sdf_sent,
-  input  logic                                 i_sdf_first,
-  input  logic                                 i_sdf_bcast,
-  input  logic [VC_W-1:0]                      i_sdf_vc,
+    // Frame starts
+    input logic            i_sdf_sent,
+    input logic            i_sdf_first,
+    input logic            i_sdf_bcast,
+    input logic [VC_W-1:0] i_sdf_vc,
 
-  // Events
-  output logic [NUM_VC-1:0]                    o_packet,
-  output logic [NUM_VC-1:0]                    o_ecc_single,
-  output logic [NUM_VC-1:0]                    o_ecc_double
+    // Events
+    output logic [NUM_VC-1:0] o_packet,
+    output logic [NUM_VC-1:0] o_ecc_single,
+    output logic [NUM_VC-1:0] o_ecc_double
 );
 
   localparam int unsigned GRANT_DEPTH = 4;
@@ -62,12 +62,12 @@ module gsl_vc_tx_bank
 
   // One fill word in flight
   typedef struct packed {
-    logic                   valid;
-    logic                   bcast;
-    logic                   first;
-    logic                   last;
-    logic [SERIAL_W-1:0]    serial;
-    logic [VC_W-1:0]        vc;
+    logic                valid;
+    logic                bcast;
+    logic                first;
+    logic                last;
+    logic [SERIAL_W-1:0] serial;
+    logic [VC_W-1:0]     vc;
   } stage_t;
 
   function automatic logic word_has_end(input gsl_word_t word);
@@ -79,58 +79,58 @@ module gsl_vc_tx_bank
     return found;
   endfunction
 
-  logic                         grant;
-  logic                         vc_grant_any;
-  logic                         release_frame;
-  logic                         cancel;
-  logic [NUM_VC-1:0]            vc_grant;
-  logic [NUM_VC-1:0]            vc_cancel;
-  logic [NUM_VC-1:0]            vc_release;
-  logic [NUM_VC-1:0]            vc_stream_read;
-  logic [NUM_VC-1:0]            vc_stream_valid;
-  gsl_word_t [NUM_VC-1:0]       vc_stream_word;
-  logic [NUM_VC-1:0]            vc_stream_double;
-  logic [TIMER_W-1:0]           time_r;
+  logic                           grant;
+  logic                           vc_grant_any;
+  logic                           release_frame;
+  logic                           cancel;
+  logic         [     NUM_VC-1:0] vc_grant;
+  logic         [     NUM_VC-1:0] vc_cancel;
+  logic         [     NUM_VC-1:0] vc_release;
+  logic         [     NUM_VC-1:0] vc_stream_read;
+  logic         [     NUM_VC-1:0] vc_stream_valid;
+  gsl_word_t    [     NUM_VC-1:0] vc_stream_word;
+  logic         [     NUM_VC-1:0] vc_stream_double;
+  logic         [    TIMER_W-1:0] time_r;
 
-  logic [SERIAL_W-1:0]          serial_r;
-  logic [SERIAL_W-1:0]          newest;
-  grant_entry_t                 grant_entry;
-  logic                         queue_valid;
-  grant_entry_t                 queue_head;
-  logic                         queue_pop;
-  logic                         queue_push;
-  logic                         queue_bypass;
-  logic                         queue_unpush;
-  logic                         queue_full;
+  logic         [   SERIAL_W-1:0] serial_r;
+  logic         [   SERIAL_W-1:0] newest;
+  grant_entry_t                   grant_entry;
+  logic                           queue_valid;
+  grant_entry_t                   queue_head;
+  logic                           queue_pop;
+  logic                           queue_push;
+  logic                           queue_bypass;
+  logic                           queue_unpush;
+  logic                           queue_full;
 
-  logic                         stream_active_r;
-  logic                         stream_bcast_r;
-  logic                         stream_first_r;
-  logic [SERIAL_W-1:0]          stream_serial_r;
-  logic [VC_W-1:0]              stream_vc_r;
-  logic [FRAME_LEN_W-1:0]       stream_left_r;
-  logic                         stream_last;
-  logic                         stream_stop;
-  stage_t                       stream_stage;
+  logic                           stream_active_r;
+  logic                           stream_bcast_r;
+  logic                           stream_first_r;
+  logic         [   SERIAL_W-1:0] stream_serial_r;
+  logic         [       VC_W-1:0] stream_vc_r;
+  logic         [FRAME_LEN_W-1:0] stream_left_r;
+  logic                           stream_last;
+  logic                           stream_stop;
+  stage_t                         stream_stage;
 
-  stage_t                       ram_r;
-  stage_t                       dec_r;
-  logic                         ram_kill;
-  logic                         dec_kill;
+  stage_t                         ram_r;
+  stage_t                         dec_r;
+  logic                           ram_kill;
+  logic                           dec_kill;
 
-  gsl_word_t                    dec_word;
-  logic                         dec_double;
-  logic                         dec_end;
-  logic [NUM_VC-1:0]            drop_r;
-  logic [NUM_VC-1:0]            drop_start_r;
-  logic [SERIAL_W-1:0]          drop_serial_r;
-  logic                         drop_serial_valid_r;
-  gsl_word_t                    fill_word;
-  logic                         drop_nxt;
-  logic                         fill_valid;
-  logic                         fill_valid_r;
-  logic                         fill_last_r;
-  gsl_word_t                    fill_word_r;
+  gsl_word_t                      dec_word;
+  logic                           dec_double;
+  logic                           dec_end;
+  logic         [     NUM_VC-1:0] drop_r;
+  logic         [     NUM_VC-1:0] drop_start_r;
+  logic         [   SERIAL_W-1:0] drop_serial_r;
+  logic                           drop_serial_valid_r;
+  gsl_word_t                      fill_word;
+  logic                           drop_nxt;
+  logic                           fill_valid;
+  logic                           fill_valid_r;
+  logic                           fill_last_r;
+  gsl_word_t                      fill_word_r;
 
 
   assign grant         = i_grant_valid && !i_restart;
@@ -156,30 +156,30 @@ module gsl_vc_tx_bank
                                 (stream_vc_r == VC_W'(vc));
 
     gsl_vc_tx u_vc (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_restart       (i_restart),
-      .i_tvalid        (i_tvalid[vc]),
-      .o_tready        (o_tready[vc]),
-      .i_tdata         (i_tdata[vc]),
-      .i_tkeep         (i_tkeep[vc]),
-      .i_tlast         (i_tlast[vc]),
-      .i_tuser         (i_tuser[vc]),
-      .o_words         (o_vc_words[vc]),
-      .o_has_end       (o_vc_has_end[vc]),
-      .i_grant         (vc_grant[vc]),
-      .i_grant_len     (i_grant_len),
-      .i_cancel        (vc_cancel[vc]),
-      .i_release       (vc_release[vc]),
-      .i_time          (time_r),
-      .o_age           (o_vc_age[vc]),
-      .i_stream_read   (vc_stream_read[vc]),
-      .o_stream_valid  (vc_stream_valid[vc]),
-      .o_stream_word   (vc_stream_word[vc]),
-      .o_stream_double (vc_stream_double[vc]),
-      .o_packet        (o_packet[vc]),
-      .o_ecc_single    (o_ecc_single[vc]),
-      .o_ecc_double    (o_ecc_double[vc])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_restart      (i_restart),
+        .i_tvalid       (i_tvalid[vc]),
+        .o_tready       (o_tready[vc]),
+        .i_tdata        (i_tdata[vc]),
+        .i_tkeep        (i_tkeep[vc]),
+        .i_tlast        (i_tlast[vc]),
+        .i_tuser        (i_tuser[vc]),
+        .o_words        (o_vc_words[vc]),
+        .o_has_end      (o_vc_has_end[vc]),
+        .i_grant        (vc_grant[vc]),
+        .i_grant_len    (i_grant_len),
+        .i_cancel       (vc_cancel[vc]),
+        .i_release      (vc_release[vc]),
+        .i_time         (time_r),
+        .o_age          (o_vc_age[vc]),
+        .i_stream_read  (vc_stream_read[vc]),
+        .o_stream_valid (vc_stream_valid[vc]),
+        .o_stream_word  (vc_stream_word[vc]),
+        .o_stream_double(vc_stream_double[vc]),
+        .o_packet       (o_packet[vc]),
+        .o_ecc_single   (o_ecc_single[vc]),
+        .o_ecc_double   (o_ecc_double[vc])
     );
   end
 
@@ -204,19 +204,19 @@ module gsl_vc_tx_bank
   assign queue_unpush = cancel && queue_valid;
 
   gsl_vc_fifo #(
-    .DEPTH (GRANT_DEPTH),
-    .WIDTH ($bits(grant_entry_t))
+      .DEPTH(GRANT_DEPTH),
+      .WIDTH($bits(grant_entry_t))
   ) u_grant_fifo (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_flush  (i_restart),
-    .i_push   (queue_push),
-    .i_unpush (queue_unpush),
-    .i_data   (grant_entry),
-    .i_pop    (queue_pop),
-    .o_valid  (queue_valid),
-    .o_data   (queue_head),
-    .o_full   (queue_full)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_restart),
+      .i_push  (queue_push),
+      .i_unpush(queue_unpush),
+      .i_data  (grant_entry),
+      .i_pop   (queue_pop),
+      .o_valid (queue_valid),
+      .o_data  (queue_head),
+      .o_full  (queue_full)
   );
 
   // Stream one grant after another, one word per cycle

@@ -25,9 +25,9 @@ package gsl_partner_pkg;
   class pt_frame;
     int          sequence_number;
     int          vc;
-    pt_word_t    data[$];
-    pt_packet    packets[$];
-    int          packet_words[$];
+    pt_word_t    data            [$];
+    pt_packet    packets         [$];
+    int          packet_words    [$];
     int          charge;
     bit          sent_before;
     pt_broadcast bcast;
@@ -89,9 +89,9 @@ package gsl_partner_pkg;
     // Deskew queue, tagged with the row index once locked
     bit             locked;
     int             next_tag;
-    pt_word_t       queue_word[$];
-    bit             queue_error[$];
-    int             queue_tag[$];
+    pt_word_t       queue_word       [$];
+    bit             queue_error      [$];
+    int             queue_tag        [$];
 
     function new(int number);
       this.number = number;
@@ -228,209 +228,209 @@ package gsl_partner_pkg;
   endclass
 
   class gsl_partner;
-    string          name;
-    longint         cycle;
-    pt_scoreboard   scoreboard;
-    int             source_direction;
-    int             sink_direction;
-    bit             trace;
+    string                name;
+    longint               cycle;
+    pt_scoreboard         scoreboard;
+    int                   source_direction;
+    int                   sink_direction;
+    bit                   trace;
 
     // Settings
-    logic [4:0]     tx_map;
-    bit             sleep_unmapped;
-    int             standby_hold_rows;
-    int             max_frame;
-    int             ack_frames;
-    int             ack_timer;
-    bit             ack_on_sif;
-    int             nack_repeat;
-    int             init_interval;
-    bit             link_enable;
-    int             sink_ready_percent;
-    bit             credit_check;
-    bit             auto_map;
-    int             lane_target;
-    int             wake_lead;
-    int             join_guard;
-    bit             send_skip;
-    bit             skip_check;
-    logic [4:0]     health_masked;
-    logic [4:0]     lanes_barred;
+    logic           [4:0] tx_map;
+    bit                   sleep_unmapped;
+    int                   standby_hold_rows;
+    int                   max_frame;
+    int                   ack_frames;
+    int                   ack_timer;
+    bit                   ack_on_sif;
+    int                   nack_repeat;
+    int                   init_interval;
+    bit                   link_enable;
+    int                   sink_ready_percent;
+    bit                   credit_check;
+    bit                   auto_map;
+    int                   lane_target;
+    int                   wake_lead;
+    int                   join_guard;
+    bit                   send_skip;
+    bit                   skip_check;
+    logic           [4:0] health_masked;
+    logic           [4:0] lanes_barred;
 
     // Lanes
-    pt_lane         lanes[PT_LANES];
+    pt_lane               lanes                [PT_LANES];
 
     // Multi-lane transmit
-    bit             ml_running;
-    int             row_count;
-    int             rows_since_align;
-    bit             align_wanted;
-    logic [4:0]     health_sent;
-    logic [4:0]     map_announced;
-    int             rows_since_skip;
-    logic [4:0]     wake_intent;
-    int             wakes_started;
-    int             joins;
-    int             skip_rows_sent;
-    int             tx_map_changes;
-    bit             joined_last_row;
+    bit                   ml_running;
+    int                   row_count;
+    int                   rows_since_align;
+    bit                   align_wanted;
+    logic           [4:0] health_sent;
+    logic           [4:0] map_announced;
+    int                   rows_since_skip;
+    logic           [4:0] wake_intent;
+    int                   wakes_started;
+    int                   joins;
+    int                   skip_rows_sent;
+    int                   tx_map_changes;
+    bit                   joined_last_row;
 
     // Multi-lane receive
-    bit             health_known;
-    logic [4:0]     block_map_seen[$];
-    longint         block_map_cycle[$];
-    logic [4:0]     block_intent;
-    int             rx_recoveries;
-    logic [4:0]     block_unhealthy_seen;
-    logic [4:0]     rx_added;
-    int             joins_checked;
-    int             joins_lost;
+    bit                   health_known;
+    logic           [4:0] block_map_seen       [       $];
+    longint               block_map_cycle      [       $];
+    logic           [4:0] block_intent;
+    int                   rx_recoveries;
+    logic           [4:0] block_unhealthy_seen;
+    logic           [4:0] rx_added;
+    int                   joins_checked;
+    int                   joins_lost;
 
-    logic [4:0]     rx_map;
-    bit             merge_started;
-    bit             merge_synced;
-    int             merge_row;
-    logic [4:0]     partner_health;
+    logic           [4:0] rx_map;
+    bit                   merge_started;
+    bit                   merge_synced;
+    int                   merge_row;
+    logic           [4:0] partner_health;
 
     // Link state
-    pt_link_state_e link_state;
-    bit             fresh;
-    bit             resync;
-    bit             partner_seen;
-    bit             partner_fresh;
-    logic [7:0]     partner_last_good;
-    bit             ack_received;
-    bit             ack_sent;
-    longint         init_last_cycle;
-    longint         init_timeout_cycle;
-    bit             init_pending;
-    bit             toggle;
-    bit             toggle_went_up;
-    bit             partner_toggle;
-    bit             partner_toggle_set;
-    bit             exchange_toggle;
-    localparam int  PT_INIT_ECHO = PT_INIT_RESYNC;
-    bit             request_now;
-    bit             answer_pending;
-    longint         answer_cycle;
-    int             init_answers;
-    int             init_timeouts;
-    int             stale_inits;
-    bit             block_down;
+    pt_link_state_e       link_state;
+    bit                   fresh;
+    bit                   resync;
+    bit                   partner_seen;
+    bit                   partner_fresh;
+    logic           [7:0] partner_last_good;
+    bit                   ack_received;
+    bit                   ack_sent;
+    longint               init_last_cycle;
+    longint               init_timeout_cycle;
+    bit                   init_pending;
+    bit                   toggle;
+    bit                   toggle_went_up;
+    bit                   partner_toggle;
+    bit                   partner_toggle_set;
+    bit                   exchange_toggle;
+    localparam int PT_INIT_ECHO = PT_INIT_RESYNC;
+    bit                  request_now;
+    bit                  answer_pending;
+    longint              answer_cycle;
+    int                  init_answers;
+    int                  init_timeouts;
+    int                  stale_inits;
+    bit                  block_down;
 
     // Sender
-    bit             polarity;
-    int             acked;
-    int             ended;
-    int             reported;
-    int             highest;
-    bit             resending;
-    pt_frame        sent_frames[$];
-    pt_frame        resend_queue[$];
-    bit             retry_pending;
-    bit             after_retry;
-    pt_frame        current;
-    int             current_index;
-    logic [15:0]    current_crc;
-    bit             in_idle_frame;
-    int             idle_words;
+    bit                  polarity;
+    int                  acked;
+    int                  ended;
+    int                  reported;
+    int                  highest;
+    bit                  resending;
+    pt_frame             sent_frames           [     $];
+    pt_frame             resend_queue          [     $];
+    bit                  retry_pending;
+    bit                  after_retry;
+    pt_frame             current;
+    int                  current_index;
+    logic         [15:0] current_crc;
+    bit                  in_idle_frame;
+    int                  idle_words;
 
     // Sender credits and VC streams
-    int             block_fct[PT_VCS];
-    int             granted[PT_VCS];
-    pt_word_t       stream[PT_VCS][$];
-    pt_packet       stream_packet[PT_VCS][$];
-    pt_packet       taken_packet[PT_VCS];
-    int             next_vc;
-    int             next_packet_id;
+    int                  block_fct             [PT_VCS];
+    int                  granted               [PT_VCS];
+    pt_word_t            stream                [PT_VCS] [$];
+    pt_packet            stream_packet         [PT_VCS] [$];
+    pt_packet            taken_packet          [PT_VCS];
+    int                  next_vc;
+    int                  next_packet_id;
 
     // Receiver
-    pt_rx_state_e   rx_state;
-    bit             expected_polarity;
-    int             last_good;
-    bit             rx_in_frame;
-    int             rx_vc;
-    pt_word_t       rx_words[$];
-    logic [15:0]    rx_crc;
-    bit             nack_pending;
-    logic [7:0]     nack_field;
-    longint         nack_last_cycle;
-    bit             nack_last_polarity;
-    bit             nack_repeating;
-    bit             ack_pending;
-    int             frames_since_ack;
-    longint         ack_first_cycle;
-    int             acked_sent;
-    int             highest_seen;
-    longint         seen_words[PT_VCS];
-    longint         seen_words_at_restart[PT_VCS];
-    bit             restart_known;
-    int             restart_notices;
-    int             resync_inits_received;
+    pt_rx_state_e        rx_state;
+    bit                  expected_polarity;
+    int                  last_good;
+    bit                  rx_in_frame;
+    int                  rx_vc;
+    pt_word_t            rx_words              [     $];
+    logic         [15:0] rx_crc;
+    bit                  nack_pending;
+    logic         [ 7:0] nack_field;
+    longint              nack_last_cycle;
+    bit                  nack_last_polarity;
+    bit                  nack_repeating;
+    bit                  ack_pending;
+    int                  frames_since_ack;
+    longint              ack_first_cycle;
+    int                  acked_sent;
+    int                  highest_seen;
+    longint              seen_words            [PT_VCS];
+    longint              seen_words_at_restart [PT_VCS];
+    bit                  restart_known;
+    int                  restart_notices;
+    int                  resync_inits_received;
 
     // Receive buffers, credits and sinks
-    pt_word_t       rx_buffer[PT_VCS][$];
-    bit             rx_cut_after[PT_VCS][$];
-    int             rx_fct[PT_VCS];
-    int             rx_frames[PT_VCS];
-    bit             fct_pending[PT_VCS];
-    longint         fct_last_cycle[PT_VCS];
-    byte unsigned   sink_bytes[PT_VCS][$];
-    bit             sink_stall[PT_VCS];
+    pt_word_t            rx_buffer             [PT_VCS] [$];
+    bit                  rx_cut_after          [PT_VCS] [$];
+    int                  rx_fct                [PT_VCS];
+    int                  rx_frames             [PT_VCS];
+    bit                  fct_pending           [PT_VCS];
+    longint              fct_last_cycle        [PT_VCS];
+    byte unsigned        sink_bytes            [PT_VCS] [$];
+    bit                  sink_stall            [PT_VCS];
 
     // Broadcasts
-    pt_broadcast    bcast_queue[$];
-    pt_broadcast    bcast_received[$];
-    logic [11:0]    rx_bcast_field;
-    int             bcasts_sent;
-    int             bcasts_accepted;
-    int             reject_broadcasts;
+    pt_broadcast         bcast_queue           [     $];
+    pt_broadcast         bcast_received        [     $];
+    logic         [11:0] rx_bcast_field;
+    int                  bcasts_sent;
+    int                  bcasts_accepted;
+    int                  reject_broadcasts;
 
     // Misbehaviour
-    pt_damage_e     damage_mode;
-    pt_kind_e       damage_kind;
-    int             damage_skip;
-    int             damage_hits;
-    pt_word_t       damage_word;
-    int             reject_frames;
-    bit             hold_acks;
-    bit             hold_nacks;
-    bit             nack_at_link_up;
-    pt_word_t       inject[$];
-    int             ack_after_nack;
-    int             retry_idle_words;
-    int             retry_idle_left;
-    int             overrun_vc;
-    int             drop_ack_inits;
-    int             drop_request_inits;
+    pt_damage_e          damage_mode;
+    pt_kind_e            damage_kind;
+    int                  damage_skip;
+    int                  damage_hits;
+    pt_word_t            damage_word;
+    int                  reject_frames;
+    bit                  hold_acks;
+    bit                  hold_nacks;
+    bit                  nack_at_link_up;
+    pt_word_t            inject                [     $];
+    int                  ack_after_nack;
+    int                  retry_idle_words;
+    int                  retry_idle_left;
+    int                  overrun_vc;
+    int                  drop_ack_inits;
+    int                  drop_request_inits;
 
     // Counts
-    int             frames_sent;
-    int             frames_resent;
-    int             retries_sent;
-    int             nacks_received;
-    int             nacks_processed;
-    int             nacks_ignored;
-    int             acks_received;
-    int             acks_ignored;
-    int             frames_accepted;
-    int             frames_discarded;
-    int             frames_rejected;
-    int             duplicates;
-    int             retries_received;
-    int             errors_seen;
-    int             episodes;
-    int             nack_words_sent;
-    int             ack_words_sent;
-    int             inits_received;
-    int             restarts;
-    int             resumes;
-    int             credit_violations;
-    int             lane_realigns;
-    int             unnamed_bits_seen;
-    int             window_most;
-    int             design_errors;
-    string          last_error;
+    int                  frames_sent;
+    int                  frames_resent;
+    int                  retries_sent;
+    int                  nacks_received;
+    int                  nacks_processed;
+    int                  nacks_ignored;
+    int                  acks_received;
+    int                  acks_ignored;
+    int                  frames_accepted;
+    int                  frames_discarded;
+    int                  frames_rejected;
+    int                  duplicates;
+    int                  retries_received;
+    int                  errors_seen;
+    int                  episodes;
+    int                  nack_words_sent;
+    int                  ack_words_sent;
+    int                  inits_received;
+    int                  restarts;
+    int                  resumes;
+    int                  credit_violations;
+    int                  lane_realigns;
+    int                  unnamed_bits_seen;
+    int                  window_most;
+    int                  design_errors;
+    string               last_error;
 
     function new(string name, pt_scoreboard scoreboard);
       this.name = name;
@@ -591,9 +591,14 @@ package gsl_partner_pkg;
     // Queue a packet of the partner's own on one VC
     function pt_packet send_packet(int vc, int length, bit error_end);
       pt_packet packet;
-      pt_word_t words[$];
-      packet = new(next_packet_id | (vc << 11) | (source_direction << 14), source_direction, vc,
-                   length, error_end);
+      pt_word_t words  [$];
+      packet = new(
+          next_packet_id | (vc << 11) | (source_direction << 14),
+          source_direction,
+          vc,
+          length,
+          error_end
+      );
       next_packet_id++;
       scoreboard.expect_packet(packet);
       packet.words(words);
@@ -663,8 +668,9 @@ package gsl_partner_pkg;
     function void promise();
       if (link_state != LINK_UP) return;
       for (int vc = 0; vc < PT_VCS; vc++) begin
-        while (PT_BUFFER_WORDS - rx_buffer[vc].size() - PT_CREDIT_WORDS * promised(vc) >=
-               PT_CREDIT_WORDS) begin
+        while (PT_BUFFER_WORDS - rx_buffer[vc].size() - PT_CREDIT_WORDS * promised(
+            vc
+        ) >= PT_CREDIT_WORDS) begin
           rx_fct[vc] = (rx_fct[vc] + 1) % 256;
           fct_pending[vc] = 1;
         end
@@ -684,8 +690,8 @@ package gsl_partner_pkg;
         link_state = LINK_DOWN;
         return;
       end
-      if (trace) $display("[%0d] %s: enter INIT (fresh %0d, resync %0d)", cycle, name, fresh,
-                          resync);
+      if (trace)
+        $display("[%0d] %s: enter INIT (fresh %0d, resync %0d)", cycle, name, fresh, resync);
       link_state = LINK_INIT;
 
       // Flip the toggle only if a handshake went up with it
@@ -760,8 +766,8 @@ package gsl_partner_pkg;
     function void init_received(logic [11:0] field);
       inits_received++;
       if (field[PT_INIT_RESYNC] && !field[PT_INIT_ACK]) resync_inits_received++;
-      if (trace) $display("[%0d] %s: INIT received %03h in %s", cycle, name, field,
-                          link_state.name());
+      if (trace)
+        $display("[%0d] %s: INIT received %03h in %s", cycle, name, field, link_state.name());
       // In UP answer a repeated acknowledge once per time-out, so the partner that lost the
       // last answer can go up, and ignore the tail of the handshake
       if (init_stale(field)) begin
@@ -910,8 +916,8 @@ package gsl_partner_pkg;
       polarity = partner_last_good[7];
       good = int'(partner_last_good[6:0]);
       if (pt_distance(acked, good) > pt_distance(acked, highest)) begin
-        fault($sformatf("resume names frame %0d outside the window %0d to %0d", good, acked,
-                        highest));
+        fault($sformatf("resume names frame %0d outside the window %0d to %0d", good, acked, highest
+              ));
         return;
       end
       release_to(good);
@@ -921,8 +927,8 @@ package gsl_partner_pkg;
 
       // Receiver keeps Q and G and withdraws a NACK that has not gone out
       if (nack_pending && trace) begin
-        $display("[%0d] %s: NACK {%0d, %0d} withdrawn at the resume", cycle, name,
-                 nack_field[7], nack_field[6:0]);
+        $display("[%0d] %s: NACK {%0d, %0d} withdrawn at the resume", cycle, name, nack_field[7],
+                 nack_field[6:0]);
       end
       rx_state = RX_NORMAL;
       rx_in_frame = 0;
@@ -936,10 +942,13 @@ package gsl_partner_pkg;
 
     function void release_to(int sequence_number);
       pt_frame frame;
-      while (sent_frames.size() > 0 &&
-             pt_distance(acked, sent_frames[0].sequence_number) <=
-             pt_distance(acked, sequence_number) &&
-             sent_frames[0].sequence_number != pt_next(sequence_number)) begin
+      while (sent_frames.size() > 0 && pt_distance(
+          acked, sent_frames[0].sequence_number
+      ) <= pt_distance(
+          acked, sequence_number
+      ) && sent_frames[0].sequence_number != pt_next(
+          sequence_number
+      )) begin
         frame = sent_frames.pop_front();
         foreach (frame.packets[p]) frame.packets[p].words_acked += frame.packet_words[p];
         if (frame.bcast != null) frame.bcast.acked = 1;
@@ -961,16 +970,35 @@ package gsl_partner_pkg;
 
     function void take_nack(bit nack_polarity, int sequence_number);
       nacks_received++;
-      if (nack_polarity != polarity ||
-          pt_distance(acked, sequence_number) > pt_distance(acked, ended)) begin
+      if (nack_polarity != polarity || pt_distance(
+              acked, sequence_number
+          ) > pt_distance(
+              acked, ended
+          )) begin
         nacks_ignored++;
-        if (trace) $display("[%0d] %s: NACK {%0d, %0d} ignored (P %0d, A %0d, E %0d)", cycle,
-                            name, nack_polarity, sequence_number, polarity, acked, ended);
+        if (trace)
+          $display(
+              "[%0d] %s: NACK {%0d, %0d} ignored (P %0d, A %0d, E %0d)",
+              cycle,
+              name,
+              nack_polarity,
+              sequence_number,
+              polarity,
+              acked,
+              ended
+          );
         return;
       end
       nacks_processed++;
-      if (trace) $display("[%0d] %s: NACK {%0d, %0d} processed, H %0d", cycle, name,
-                          nack_polarity, sequence_number, highest);
+      if (trace)
+        $display(
+            "[%0d] %s: NACK {%0d, %0d} processed, H %0d",
+            cycle,
+            name,
+            nack_polarity,
+            sequence_number,
+            highest
+        );
       release_to(sequence_number);
       ended = sequence_number;
       reported = sequence_number;
@@ -980,8 +1008,13 @@ package gsl_partner_pkg;
 
     function void take_ack(int sequence_number);
       acks_received++;
-      if (pt_distance(acked, sequence_number) == 0 ||
-          pt_distance(acked, sequence_number) > pt_distance(acked, ended)) begin
+      if (pt_distance(
+              acked, sequence_number
+          ) == 0 || pt_distance(
+              acked, sequence_number
+          ) > pt_distance(
+              acked, ended
+          )) begin
         acks_ignored++;
         return;
       end
@@ -1124,15 +1157,20 @@ package gsl_partner_pkg;
       request_now = 0;
       init_last_cycle = cycle;
       if (ack) ack_sent = 1;
-      return pt_control(PT_TYPE_INIT, {toggle, ack ? exchange_toggle : resync, ack, fresh,
-                                       expected_polarity, 7'(last_good)});
+      return pt_control(
+          PT_TYPE_INIT,
+          {
+            toggle, ack ? exchange_toggle : resync, ack, fresh, expected_polarity, 7'(last_good)
+          }
+      );
     endfunction
 
     function pt_word_t answer_word();
       answer_pending = 0;
       init_answers++;
-      return pt_control(PT_TYPE_INIT, {toggle, partner_toggle, 1'b1, fresh, expected_polarity,
-                                       7'(last_good)});
+      return pt_control(
+          PT_TYPE_INIT, {toggle, partner_toggle, 1'b1, fresh, expected_polarity, 7'(last_good)}
+      );
     endfunction
 
     // NACK hold-off against the last NACK of the other polarity
@@ -1258,8 +1296,15 @@ package gsl_partner_pkg;
     // ------------------------------------------------------------------
 
     function void error_action(string reason);
-      if (trace) $display("[%0d] %s: error (%s), NACK {%0d, %0d}", cycle, name, reason,
-                          expected_polarity, last_good);
+      if (trace)
+        $display(
+            "[%0d] %s: error (%s), NACK {%0d, %0d}",
+            cycle,
+            name,
+            reason,
+            expected_polarity,
+            last_good
+        );
       episodes++;
       nack_field = {expected_polarity, 7'(last_good)};
       nack_pending = 1;
@@ -1290,7 +1335,8 @@ package gsl_partner_pkg;
         bcast.data = {rx_words[1].d, rx_words[0].d};
         bcast.filter_cycle = cycle;
         if (rx_words[0].k != 4'h0 || rx_words[1].k != 4'h0) begin
-          fault($sformatf("broadcast frame %0d carries K flags in its data words", sequence_number));
+          fault($sformatf("broadcast frame %0d carries K flags in its data words", sequence_number
+                ));
         end
         bcast_received.push_back(bcast);
         bcasts_accepted++;
@@ -1315,12 +1361,19 @@ package gsl_partner_pkg;
       // Checks on the block as a sender
       distance = pt_distance(acked_sent, sequence_number);
       if (distance > PT_WINDOW && distance < 128 - PT_WINDOW) begin
-        fault($sformatf("frame %0d arrived %0d frames after the last acknowledged %0d",
-                        sequence_number, distance, acked_sent));
+        fault($sformatf(
+              "frame %0d arrived %0d frames after the last acknowledged %0d",
+              sequence_number,
+              distance,
+              acked_sent
+              ));
       end
       if (distance <= PT_WINDOW && distance > window_most) window_most = distance;
-      if (pt_distance(highest_seen, sequence_number) >= 1 &&
-          pt_distance(highest_seen, sequence_number) <= PT_WINDOW) begin
+      if (pt_distance(
+              highest_seen, sequence_number
+          ) >= 1 && pt_distance(
+              highest_seen, sequence_number
+          ) <= PT_WINDOW) begin
         highest_seen = sequence_number;
         if (rx_vc >= 0) seen_words[rx_vc] += rx_words.size();
       end
@@ -1330,13 +1383,14 @@ package gsl_partner_pkg;
         return;
       end
       if (frame_polarity != expected_polarity || sequence_number != pt_next(last_good)) begin
-        if (frame_polarity == expected_polarity &&
-            pt_distance(sequence_number, last_good) < PT_WINDOW) begin
+        if (frame_polarity == expected_polarity && pt_distance(
+                sequence_number, last_good
+            ) < PT_WINDOW) begin
           duplicates++;
         end
         errors_seen++;
-        error_action($sformatf("frame {%0d, %0d} after %0d", frame_polarity, sequence_number,
-                               last_good));
+        error_action($sformatf(
+                     "frame {%0d, %0d} after %0d", frame_polarity, sequence_number, last_good));
         return;
       end
 
@@ -1344,8 +1398,8 @@ package gsl_partner_pkg;
       if (rx_vc >= 0 && promised(rx_vc) == 0) begin
         credit_violations++;
         if (credit_check) begin
-          fault($sformatf("VC %0d frame %0d arrived with no credit promised", rx_vc,
-                          sequence_number));
+          fault($sformatf("VC %0d frame %0d arrived with no credit promised", rx_vc, sequence_number
+                ));
         end
         errors_seen++;
         if (rx_state != RX_WAIT) error_action("credit violation");
@@ -1366,8 +1420,7 @@ package gsl_partner_pkg;
       if (reject_frames > 0) begin
         reject_frames--;
         frames_rejected++;
-        $display("[%0d] %s: rejecting good frame %0d as if damaged", cycle, name,
-                 sequence_number);
+        $display("[%0d] %s: rejecting good frame %0d as if damaged", cycle, name, sequence_number);
         receive_error("rejected on purpose");
         return;
       end
@@ -1383,8 +1436,8 @@ package gsl_partner_pkg;
         return;
       end
       errors_seen++;
-      error_action($sformatf("SIF {%0d, %0d} with G %0d", sif_polarity, sequence_number,
-                             last_good));
+      error_action($sformatf("SIF {%0d, %0d} with G %0d", sif_polarity, sequence_number, last_good
+                   ));
     endfunction
 
     function void receive_retry(bit retry_polarity);
@@ -1463,8 +1516,8 @@ package gsl_partner_pkg;
       if (kind == PT_INIT) block_down = !field[PT_INIT_ACK];
       else if (block_down && kind inside {PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT,
                                           PT_RETRY, PT_END, PT_DATA}) begin
-        fault($sformatf("the block sent %s word %09h before its acknowledging INIT",
-                        kind.name(), word));
+        fault($sformatf(
+              "the block sent %s word %09h before its acknowledging INIT", kind.name(), word));
       end
       if (link_state != LINK_UP) begin
         if (kind == PT_INIT) init_received(field);
@@ -1589,9 +1642,9 @@ package gsl_partner_pkg;
 
     // Lane words that the lane consumes, and the rest to deskew
     function void lane_word(int l, pt_word_t word, bit error);
-      pt_lane      lane;
-      pt_kind_e    kind;
-      logic [11:0] field;
+      pt_lane          lane;
+      pt_kind_e        kind;
+      logic     [11:0] field;
       lane = lanes[l];
 
       // Remove a whole SKIP in any lane state
@@ -1675,8 +1728,8 @@ package gsl_partner_pkg;
 
           // Follow the map from any lane while no mapped lane is merged
           if (!merge_started && word.d[17:13] != '0 && word.d[17:13] != rx_map) begin
-            $display("[%0d] %s: block's map %05b taken from lane %0d while not merging", cycle, name,
-                     word.d[17:13], l);
+            $display("[%0d] %s: block's map %05b taken from lane %0d while not merging", cycle,
+                     name, word.d[17:13], l);
             rx_map = word.d[17:13];
           end
           if (lane.state == PT_LANE_STARTED) lane.state = PT_LANE_ACTIVE;
@@ -1684,7 +1737,8 @@ package gsl_partner_pkg;
         default: ;
       endcase
       if (lane.state == PT_LANE_ACTIVE) begin
-        lane.push(word, error || kind inside {PT_BAD_CODE, PT_BAD_CRC, PT_BAD_TYPE}, kind == PT_ALIGN);
+        lane.push(word, error || kind inside {PT_BAD_CODE, PT_BAD_CRC, PT_BAD_TYPE},
+                  kind == PT_ALIGN);
       end
     endfunction
 
@@ -1733,12 +1787,12 @@ package gsl_partner_pkg;
         if (intent[w] && link_state == LINK_UP) begin
           fault($sformatf("lane %0d joined the map with its wake intent still set", w));
         end else if (intent[w]) begin
-          $display("[%0d] %s: lane %0d joined the map before link-up with its wake intent set", cycle,
-                   name, w);
+          $display("[%0d] %s: lane %0d joined the map before link-up with its wake intent set",
+                   cycle, name, w);
         end
         if (lanes[w].rx_request && !lanes[w].intent_seen) begin
-          fault($sformatf("lane %0d joined the map with no wake intent while its receiver slept",
-                          w));
+          fault($sformatf("lane %0d joined the map with no wake intent while its receiver slept", w
+                ));
         end
         lanes[w].intent_seen = 0;
       end
@@ -1747,16 +1801,16 @@ package gsl_partner_pkg;
 
     // Merge rows of the block's mapped lanes back into one word stream
     function void merge();
-      bit          wait_row;
-      bit          any_locked;
-      bit          align_row;
-      int          framer_words;
-      logic [19:0] align_field;
-      pt_kind_e    kind;
-      pt_word_t    word;
-      bit          error;
-      pt_word_t    row_words[$];
-      bit          row_errors[$];
+      bit              wait_row;
+      bit              any_locked;
+      bit              align_row;
+      int              framer_words;
+      logic     [19:0] align_field;
+      pt_kind_e        kind;
+      pt_word_t        word;
+      bit              error;
+      pt_word_t        row_words    [$];
+      bit              row_errors   [$];
       forever begin
         if (rx_map == '0) return;
 
@@ -1790,7 +1844,9 @@ package gsl_partner_pkg;
         // Drop words of rows already passed and wait for every locked mapped lane
         wait_row = 0;
         foreach (lanes[l]) begin
-          while (lanes[l].queue_word.size() > 0 && tag_offset(lanes[l].queue_tag[0]) < 0) begin
+          while (lanes[l].queue_word.size() > 0 && tag_offset(
+              lanes[l].queue_tag[0]
+          ) < 0) begin
             void'(lanes[l].queue_word.pop_front());
             void'(lanes[l].queue_error.pop_front());
             void'(lanes[l].queue_tag.pop_front());
@@ -1821,8 +1877,8 @@ package gsl_partner_pkg;
           kind = error ? PT_BAD_CODE : pt_classify(word);
           if (kind == PT_ALIGN) begin
             if (align_row && word.d[27:8] != align_field) begin
-              fault($sformatf("ALIGN words of row %0d differ, lane %0d has %09h", merge_row, l,
-                              word));
+              fault($sformatf("ALIGN words of row %0d differ, lane %0d has %09h", merge_row, l, word
+                    ));
             end
             align_row = 1;
             align_field = word.d[27:8];
@@ -1860,8 +1916,8 @@ package gsl_partner_pkg;
         foreach (lanes[l]) begin
           if (!lanes[l].standby_check) continue;
           if (tag_offset(lanes[l].standby_tag) == 0 && rx_map[l]) begin
-            fault($sformatf("STANDBY on lane %0d, which the block's map %05b still holds", l,
-                            rx_map));
+            fault($sformatf("STANDBY on lane %0d, which the block's map %05b still holds", l, rx_map
+                  ));
           end
           if (tag_offset(lanes[l].standby_tag) <= 0) lanes[l].standby_check = 0;
         end
@@ -1964,11 +2020,11 @@ package gsl_partner_pkg;
 
     // Compose the words of one row on every lane
     function void transmit_row();
-      logic [4:0] active;
-      logic [4:0] rx_health;
-      bit         align_row;
-      pt_word_t   align;
-      pt_word_t   align_other;
+      logic     [4:0] active;
+      logic     [4:0] rx_health;
+      bit             align_row;
+      pt_word_t       align;
+      pt_word_t       align_other;
 
       // Send a SKIP row in front of a due ALIGN row once 511 rows have gone, never during a wake
       if (send_skip && rows_since_skip >= PT_SKIP_PERIOD - 1 && !after_retry &&
@@ -2012,12 +2068,12 @@ package gsl_partner_pkg;
         lanes[l].tx_word_valid = lanes[l].tx_awake();
         case (lanes[l].state)
           PT_LANE_ALIGNING: begin
-            lanes[l].tx_word = pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_ALIGNING),
-                                                               1'b0, 3'(l)});
+            lanes[l].tx_word =
+                pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_ALIGNING), 1'b0, 3'(l)});
           end
           PT_LANE_STARTED: begin
-            lanes[l].tx_word = pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_STARTED),
-                                                               1'b0, 3'(l)});
+            lanes[l].tx_word =
+                pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_STARTED), 1'b0, 3'(l)});
           end
           PT_LANE_ACTIVE: begin
             if (align_row) begin
@@ -2081,12 +2137,11 @@ package gsl_partner_pkg;
     // One clock edge
     // ------------------------------------------------------------------
 
-    function void clock(input logic [4:0][7:0] rx_symbol, input logic [4:0] rx_k,
-                        input logic [4:0] rx_code_error, input logic [4:0] rx_valid,
-                        input logic [4:0] tx_ack, input logic [4:0] rx_ack,
-                        input logic [4:0] signal_detect, output logic [4:0][7:0] tx_symbol,
-                        output logic [4:0] tx_k, output logic [4:0] tx_request,
-                        output logic [4:0] rx_request);
+    function void clock(
+        input logic [4:0][7:0] rx_symbol, input logic [4:0] rx_k, input logic [4:0] rx_code_error,
+        input logic [4:0] rx_valid, input logic [4:0] tx_ack, input logic [4:0] rx_ack,
+        input logic [4:0] signal_detect, output logic [4:0][7:0] tx_symbol, output logic [4:0] tx_k,
+        output logic [4:0] tx_request, output logic [4:0] rx_request);
       pt_word_t word;
       bit       error;
       int       phase;
@@ -2157,17 +2212,37 @@ package gsl_partner_pkg;
     endfunction
 
     function string summary();
-      return $sformatf({"frames sent %0d, resent %0d, RETRY sent %0d, NACKs received %0d ",
-                        "(processed %0d, ignored %0d), ACKs received %0d (ignored %0d), ",
-                        "frames accepted %0d, discarded %0d, rejected %0d, RETRY received %0d, ",
-                        "receive errors %0d, NACK episodes %0d (words %0d), ACKs sent %0d, ",
-                        "restarts %0d, resumes %0d, INIT time-outs %0d, stale INITs %0d, ",
-                        "most outstanding %0d"},
-                       frames_sent, frames_resent, retries_sent, nacks_received, nacks_processed,
-                       nacks_ignored, acks_received, acks_ignored, frames_accepted,
-                       frames_discarded, frames_rejected, retries_received, errors_seen,
-                       episodes, nack_words_sent, ack_words_sent, restarts, resumes,
-                       init_timeouts, stale_inits, window_most);
+      return $sformatf(
+          {
+            "frames sent %0d, resent %0d, RETRY sent %0d, NACKs received %0d ",
+            "(processed %0d, ignored %0d), ACKs received %0d (ignored %0d), ",
+            "frames accepted %0d, discarded %0d, rejected %0d, RETRY received %0d, ",
+            "receive errors %0d, NACK episodes %0d (words %0d), ACKs sent %0d, ",
+            "restarts %0d, resumes %0d, INIT time-outs %0d, stale INITs %0d, ",
+            "most outstanding %0d"
+          },
+          frames_sent,
+          frames_resent,
+          retries_sent,
+          nacks_received,
+          nacks_processed,
+          nacks_ignored,
+          acks_received,
+          acks_ignored,
+          frames_accepted,
+          frames_discarded,
+          frames_rejected,
+          retries_received,
+          errors_seen,
+          episodes,
+          nack_words_sent,
+          ack_words_sent,
+          restarts,
+          resumes,
+          init_timeouts,
+          stale_inits,
+          window_most
+      );
     endfunction
   endclass
 

@@ -57,7 +57,7 @@ package gsl_partner_streams_pkg;
       int corners[6] = '{1, 3, 4, 5, 256, 257};
       if ($urandom % 2 == 0) begin
         for (int tries = 0; tries < 6; tries++) begin
-          int length = corners[$urandom % 6];
+          int length = corners[$urandom%6];
           if (length >= min_length && length <= max_length) return length;
         end
       end
@@ -124,7 +124,7 @@ package gsl_partner_streams_pkg;
     int           ready_percent;
     bit           stall;
     bit           ready;
-    byte unsigned bytes[$];
+    byte unsigned bytes         [$];
     int           errors;
 
     function new(int vc, pt_scoreboard scoreboard);
@@ -199,19 +199,19 @@ package gsl_partner_streams_pkg;
     int           link_spread;
     int           babble_channel;
 
-    pt_bc_state_t states[256][$];
-    pt_broadcast  events[$];
-    pt_broadcast  pending[$];
-    pt_broadcast  local_queue[$];
-    longint       babble_arrivals[$];
-    int           last_index[2] = '{-1, -1};
-    int           next_index[2];
-    int           index_of[pt_broadcast];
+    pt_bc_state_t states         [         256] [$];
+    pt_broadcast  events         [           $];
+    pt_broadcast  pending        [           $];
+    pt_broadcast  local_queue    [           $];
+    longint       babble_arrivals[           $];
+    int           last_index     [           2]      = '{-1, -1};
+    int           next_index     [           2];
+    int           index_of       [pt_broadcast];
     int           errors;
-    int           accepted[2];
-    int           rejected[2];
-    int           uncertain[2];
-    int           arrived[2];
+    int           accepted       [           2];
+    int           rejected       [           2];
+    int           uncertain      [           2];
+    int           arrived        [           2];
     int           next_id;
     longint       cycle;
 
@@ -290,7 +290,7 @@ package gsl_partner_streams_pkg;
     endfunction
 
     function void decide(pt_broadcast bcast);
-      pt_bc_state_t next[$];
+      pt_bc_state_t next        [$];
       pt_bc_state_t taken;
       longint       moment;
       int           spread;
@@ -384,14 +384,17 @@ package gsl_partner_streams_pkg;
         end
         last_index[port] = index_of[events[i]];
         if (events[i].outcome == BC_REJECT) begin
-          error($sformatf("%s delivered although the filter must reject it",
-                          events[i].describe()));
+          error($sformatf("%s delivered although the filter must reject it", events[i].describe()));
         end
         if (events[i].channel == babble_channel) babble_arrivals.push_back(events[i].filter_cycle);
         return;
       end
-      error($sformatf("unknown broadcast %016h with field %03h from the %s port", data, field,
-                      port == PT_PORT_LOCAL ? "local" : "link"));
+      error($sformatf(
+            "unknown broadcast %016h with field %03h from the %s port",
+            data,
+            field,
+            port == PT_PORT_LOCAL ? "local" : "link"
+            ));
     endfunction
 
     // Mark everything not yet delivered as at risk, after a reset or a restart
@@ -448,10 +451,20 @@ package gsl_partner_streams_pkg;
     endfunction
 
     function string summary();
-      return $sformatf({"local %0d accepted, %0d rejected, %0d either, %0d delivered; ",
-                        "link %0d accepted, %0d rejected, %0d either, %0d delivered"},
-                       accepted[0], rejected[0], uncertain[0], arrived[0], accepted[1],
-                       rejected[1], uncertain[1], arrived[1]);
+      return $sformatf(
+          {
+            "local %0d accepted, %0d rejected, %0d either, %0d delivered; ",
+            "link %0d accepted, %0d rejected, %0d either, %0d delivered"
+          },
+          accepted[0],
+          rejected[0],
+          uncertain[0],
+          arrived[0],
+          accepted[1],
+          rejected[1],
+          uncertain[1],
+          arrived[1]
+      );
     endfunction
   endclass
 
@@ -471,8 +484,8 @@ package gsl_partner_streams_pkg;
     int       wakes;
     longint   tx_standby_cycles;
     longint   rx_standby_cycles;
-    longint   wake_part[$];
-    pt_kind_e last_kinds[2];
+    longint   wake_part         [$];
+    pt_kind_e last_kinds        [2];
     int       silent_sleeps;
 
     function new(int lane);
@@ -488,8 +501,8 @@ package gsl_partner_streams_pkg;
       silent_sleeps = 0;
     endfunction
 
-    function void clock(longint cycle, logic [7:0] symbol, logic k, logic tx_request,
-                        logic tx_ack, logic rx_ack, logic in_reset);
+    function void clock(longint cycle, logic [7:0] symbol, logic k, logic tx_request, logic tx_ack,
+                        logic rx_ack, logic in_reset);
       pt_kind_e kind;
       if (tx_ack) tx_standby_cycles++;
       if (rx_ack) rx_standby_cycles++;
@@ -499,8 +512,9 @@ package gsl_partner_streams_pkg;
           last_kinds[0] != PT_STANDBY && last_kinds[1] != PT_STANDBY &&
           last_kinds[0] != PT_LANE_STATE) begin
         silent_sleeps++;
-        $display("[%0d] tap lane %0d: transmitter put to sleep with no STANDBY in its last two words",
-                 cycle, lane);
+        $display(
+            "[%0d] tap lane %0d: transmitter put to sleep with no STANDBY in its last two words",
+            cycle, lane);
       end
 
       // Wake request and the PHY's acknowledge
@@ -541,8 +555,9 @@ package gsl_partner_streams_pkg;
       data_cycle = word_cycle;
       wakes++;
       wake_part.push_back(data_cycle - ack_cycle);
-      $display("[%0d] tap lane %0d: wake requested at %0d, PHY awake at %0d, first data word at %0d, controller's part %0d cycles",
-               cycle, lane, request_cycle, ack_cycle, data_cycle, data_cycle - ack_cycle);
+      $display(
+          "[%0d] tap lane %0d: wake requested at %0d, PHY awake at %0d, first data word at %0d, controller's part %0d cycles",
+          cycle, lane, request_cycle, ack_cycle, data_cycle, data_cycle - ack_cycle);
     endfunction
   endclass
 

@@ -52,10 +52,10 @@ package gsl_partner_words_pkg;
   // Lane states as coded in LANE_STATE words
   typedef enum int {
     PT_LANE_DISABLED = 0,
-    PT_LANE_WAKING = 1,
+    PT_LANE_WAKING   = 1,
     PT_LANE_ALIGNING = 2,
-    PT_LANE_STARTED = 3,
-    PT_LANE_ACTIVE = 4
+    PT_LANE_STARTED  = 3,
+    PT_LANE_ACTIVE   = 4
   } pt_lane_state_e;
 
   // Word kinds after the word's own checks
@@ -128,7 +128,7 @@ package gsl_partner_words_pkg;
 
   // Build a control word
   function automatic pt_word_t pt_control(input int kind, input logic [11:0] field);
-    pt_word_t   word;
+    pt_word_t word;
     logic [7:0] byte1;
     logic [7:0] byte2;
     byte1 = {4'(kind), field[11:8]};
@@ -195,7 +195,9 @@ package gsl_partner_words_pkg;
 
     // Control word
     if (pt_crc8(word.d[23:0]) != word.d[31:24]) return PT_BAD_CRC;
-    case (pt_type(word))
+    case (pt_type(
+        word
+    ))
       PT_TYPE_IDLE:       return PT_IDLE;
       PT_TYPE_SDF:        return PT_SDF;
       PT_TYPE_SBF:        return PT_SBF;
@@ -223,10 +225,10 @@ package gsl_partner_words_pkg;
 
   // Check the builders against the worked examples of the specification
   function automatic int pt_example_errors();
-    pt_word_t    built[$];
-    pt_word_t    given[$];
-    logic [15:0] crc;
-    int          errors;
+    pt_word_t        built  [$];
+    pt_word_t        given  [$];
+    logic     [15:0] crc;
+    int              errors;
     built.push_back(pt_control(PT_TYPE_IDLE, 12'h000));
     given.push_back(36'h1_3D0000BC);
     built.push_back(pt_control(PT_TYPE_SDF, 12'h003));
@@ -266,8 +268,8 @@ package gsl_partner_words_pkg;
     foreach (built[i]) begin
       if (built[i] != given[i]) begin
         errors++;
-        $display("partner: example %0d built as %09h, the specification gives %09h", i,
-                 built[i], given[i]);
+        $display("partner: example %0d built as %09h, the specification gives %09h", i, built[i],
+                 given[i]);
       end
     end
     return errors;
@@ -279,19 +281,19 @@ package gsl_partner_words_pkg;
 
   // One broadcast, from the block's local port or from the link
   class pt_broadcast;
-    int          id;
-    int          port;
-    logic [7:0]  channel;
-    bit          late;
-    logic [2:0]  kind;
-    logic [63:0] data;
-    longint      filter_cycle;
-    longint      end_cycle;
-    bit          acked;
-    bit          at_risk;
-    int          outcome;
-    int          arrivals;
-    longint      arrival_cycle;
+    int            id;
+    int            port;
+    logic   [ 7:0] channel;
+    bit            late;
+    logic   [ 2:0] kind;
+    logic   [63:0] data;
+    longint        filter_cycle;
+    longint        end_cycle;
+    bit            acked;
+    bit            at_risk;
+    int            outcome;
+    int            arrivals;
+    longint        arrival_cycle;
 
     function new(int id, int port, logic [7:0] channel, bit late, logic [2:0] kind);
       this.id = id;
@@ -314,8 +316,14 @@ package gsl_partner_words_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("broadcast %0d (%s, channel %0d, LATE %0d, type %0d)", id,
-                       port == PT_PORT_LOCAL ? "local" : "link", channel, late, kind);
+      return $sformatf(
+          "broadcast %0d (%s, channel %0d, LATE %0d, type %0d)",
+          id,
+          port == PT_PORT_LOCAL ? "local" : "link",
+          channel,
+          late,
+          kind
+      );
     endfunction
   endclass
 
@@ -324,7 +332,7 @@ package gsl_partner_words_pkg;
     int           id;
     int           direction;
     int           vc;
-    byte unsigned data[$];
+    byte unsigned data        [$];
     bit           error_end;
     bit           at_risk;
     bit           must_arrive;
@@ -387,12 +395,12 @@ package gsl_partner_words_pkg;
   // A packet marked at risk was outstanding when the link restarted. It may arrive whole,
   // arrive cut with EEP, or be missing.
   class pt_scoreboard;
-    pt_packet expected[2][PT_VCS][$];
+    pt_packet expected [2] [PT_VCS][$];
     int       errors;
     int       delivered[2];
-    longint   bytes[2];
-    int       cut[2];
-    int       lost[2];
+    longint   bytes    [2];
+    int       cut      [2];
+    int       lost     [2];
     longint   cycle;
 
     function void expect_packet(pt_packet packet);
@@ -460,7 +468,8 @@ package gsl_partner_words_pkg;
       int count = 0;
       foreach (expected[direction, vc]) begin
         foreach (expected[direction][vc][i]) begin
-          if (!expected[direction][vc][i].at_risk || expected[direction][vc][i].must_arrive) count++;
+          if (!expected[direction][vc][i].at_risk || expected[direction][vc][i].must_arrive)
+            count++;
         end
       end
       return count;

@@ -55,154 +55,154 @@ module tb_partner;
   end
 
   // Block ports
-  logic [4:0][7:0]  phy_tx_symbol;
-  logic [4:0]       phy_tx_k;
-  logic [4:0][7:0]  phy_rx_symbol;
-  logic [4:0]       phy_rx_k;
-  logic [4:0]       phy_rx_code_error;
-  logic [4:0]       phy_rx_valid;
-  logic [4:0]       phy_tx_standby_req;
-  logic [4:0]       phy_tx_standby_ack;
-  logic [4:0]       phy_rx_standby_req;
-  logic [4:0]       phy_rx_standby_ack;
-  logic [4:0]       phy_signal_detect;
+  logic [ 4:0][ 7:0] phy_tx_symbol;
+  logic [ 4:0]       phy_tx_k;
+  logic [ 4:0][ 7:0] phy_rx_symbol;
+  logic [ 4:0]       phy_rx_k;
+  logic [ 4:0]       phy_rx_code_error;
+  logic [ 4:0]       phy_rx_valid;
+  logic [ 4:0]       phy_tx_standby_req;
+  logic [ 4:0]       phy_tx_standby_ack;
+  logic [ 4:0]       phy_rx_standby_req;
+  logic [ 4:0]       phy_rx_standby_ack;
+  logic [ 4:0]       phy_signal_detect;
 
-  logic [7:0]       vc_tx_tvalid;
-  logic [7:0]       vc_tx_tready;
-  logic [7:0][31:0] vc_tx_tdata;
-  logic [7:0][3:0]  vc_tx_tkeep;
-  logic [7:0]       vc_tx_tlast;
-  logic [7:0]       vc_tx_tuser;
-  logic [7:0]       vc_rx_tvalid;
-  logic [7:0]       vc_rx_tready;
-  logic [7:0][31:0] vc_rx_tdata;
-  logic [7:0][3:0]  vc_rx_tkeep;
-  logic [7:0]       vc_rx_tlast;
-  logic [7:0]       vc_rx_tuser;
+  logic [ 7:0]       vc_tx_tvalid;
+  logic [ 7:0]       vc_tx_tready;
+  logic [ 7:0][31:0] vc_tx_tdata;
+  logic [ 7:0][ 3:0] vc_tx_tkeep;
+  logic [ 7:0]       vc_tx_tlast;
+  logic [ 7:0]       vc_tx_tuser;
+  logic [ 7:0]       vc_rx_tvalid;
+  logic [ 7:0]       vc_rx_tready;
+  logic [ 7:0][31:0] vc_rx_tdata;
+  logic [ 7:0][ 3:0] vc_rx_tkeep;
+  logic [ 7:0]       vc_rx_tlast;
+  logic [ 7:0]       vc_rx_tuser;
 
-  logic             bc_tx_tvalid;
-  logic             bc_tx_tready;
-  logic [63:0]      bc_tx_tdata;
-  logic [11:0]      bc_tx_tuser;
-  logic             bc_rx_tvalid;
-  logic             bc_rx_tready;
-  logic [63:0]      bc_rx_tdata;
-  logic [11:0]      bc_rx_tuser;
-  logic             tick;
+  logic              bc_tx_tvalid;
+  logic              bc_tx_tready;
+  logic [63:0]       bc_tx_tdata;
+  logic [11:0]       bc_tx_tuser;
+  logic              bc_rx_tvalid;
+  logic              bc_rx_tready;
+  logic [63:0]       bc_rx_tdata;
+  logic [11:0]       bc_rx_tuser;
+  logic              tick;
 
-  logic             apb_psel;
-  logic             apb_penable;
-  logic             apb_pwrite;
-  logic [11:0]      apb_paddr;
-  logic [31:0]      apb_pwdata;
-  logic             apb_pready;
-  logic [31:0]      apb_prdata;
-  logic             apb_pslverr;
-  logic             irq;
+  logic              apb_psel;
+  logic              apb_penable;
+  logic              apb_pwrite;
+  logic [11:0]       apb_paddr;
+  logic [31:0]       apb_pwdata;
+  logic              apb_pready;
+  logic [31:0]       apb_prdata;
+  logic              apb_pslverr;
+  logic              irq;
 
   gsl_top u_top (
-    .i_clk                (clk),
-    .i_rst_n              (rst_n),
-    .o_phy_tx_symbol      (phy_tx_symbol),
-    .o_phy_tx_k           (phy_tx_k),
-    .i_phy_rx_symbol      (phy_rx_symbol),
-    .i_phy_rx_k           (phy_rx_k),
-    .i_phy_rx_code_error  (phy_rx_code_error),
-    .i_phy_rx_valid       (phy_rx_valid),
-    .o_phy_tx_standby_req (phy_tx_standby_req),
-    .i_phy_tx_standby_ack (phy_tx_standby_ack),
-    .o_phy_rx_standby_req (phy_rx_standby_req),
-    .i_phy_rx_standby_ack (phy_rx_standby_ack),
-    .i_phy_signal_detect  (phy_signal_detect),
-    .i_vc_tx_tvalid       (vc_tx_tvalid),
-    .o_vc_tx_tready       (vc_tx_tready),
-    .i_vc_tx_tdata        (vc_tx_tdata),
-    .i_vc_tx_tkeep        (vc_tx_tkeep),
-    .i_vc_tx_tlast        (vc_tx_tlast),
-    .i_vc_tx_tuser        (vc_tx_tuser),
-    .o_vc_rx_tvalid       (vc_rx_tvalid),
-    .i_vc_rx_tready       (vc_rx_tready),
-    .o_vc_rx_tdata        (vc_rx_tdata),
-    .o_vc_rx_tkeep        (vc_rx_tkeep),
-    .o_vc_rx_tlast        (vc_rx_tlast),
-    .o_vc_rx_tuser        (vc_rx_tuser),
-    .i_bc_tx_tvalid       (bc_tx_tvalid),
-    .o_bc_tx_tready       (bc_tx_tready),
-    .i_bc_tx_tdata        (bc_tx_tdata),
-    .i_bc_tx_tuser        (bc_tx_tuser),
-    .o_bc_rx_tvalid       (bc_rx_tvalid),
-    .i_bc_rx_tready       (bc_rx_tready),
-    .o_bc_rx_tdata        (bc_rx_tdata),
-    .o_bc_rx_tuser        (bc_rx_tuser),
-    .i_tick               (tick),
-    .i_apb_psel           (apb_psel),
-    .i_apb_penable        (apb_penable),
-    .i_apb_pwrite         (apb_pwrite),
-    .i_apb_paddr          (apb_paddr),
-    .i_apb_pwdata         (apb_pwdata),
-    .i_apb_pstrb          (4'hF),
-    .i_apb_pprot          (3'b000),
-    .o_apb_pready         (apb_pready),
-    .o_apb_prdata         (apb_prdata),
-    .o_apb_pslverr        (apb_pslverr),
-    .o_irq                (irq)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .o_phy_tx_symbol     (phy_tx_symbol),
+      .o_phy_tx_k          (phy_tx_k),
+      .i_phy_rx_symbol     (phy_rx_symbol),
+      .i_phy_rx_k          (phy_rx_k),
+      .i_phy_rx_code_error (phy_rx_code_error),
+      .i_phy_rx_valid      (phy_rx_valid),
+      .o_phy_tx_standby_req(phy_tx_standby_req),
+      .i_phy_tx_standby_ack(phy_tx_standby_ack),
+      .o_phy_rx_standby_req(phy_rx_standby_req),
+      .i_phy_rx_standby_ack(phy_rx_standby_ack),
+      .i_phy_signal_detect (phy_signal_detect),
+      .i_vc_tx_tvalid      (vc_tx_tvalid),
+      .o_vc_tx_tready      (vc_tx_tready),
+      .i_vc_tx_tdata       (vc_tx_tdata),
+      .i_vc_tx_tkeep       (vc_tx_tkeep),
+      .i_vc_tx_tlast       (vc_tx_tlast),
+      .i_vc_tx_tuser       (vc_tx_tuser),
+      .o_vc_rx_tvalid      (vc_rx_tvalid),
+      .i_vc_rx_tready      (vc_rx_tready),
+      .o_vc_rx_tdata       (vc_rx_tdata),
+      .o_vc_rx_tkeep       (vc_rx_tkeep),
+      .o_vc_rx_tlast       (vc_rx_tlast),
+      .o_vc_rx_tuser       (vc_rx_tuser),
+      .i_bc_tx_tvalid      (bc_tx_tvalid),
+      .o_bc_tx_tready      (bc_tx_tready),
+      .i_bc_tx_tdata       (bc_tx_tdata),
+      .i_bc_tx_tuser       (bc_tx_tuser),
+      .o_bc_rx_tvalid      (bc_rx_tvalid),
+      .i_bc_rx_tready      (bc_rx_tready),
+      .o_bc_rx_tdata       (bc_rx_tdata),
+      .o_bc_rx_tuser       (bc_rx_tuser),
+      .i_tick              (tick),
+      .i_apb_psel          (apb_psel),
+      .i_apb_penable       (apb_penable),
+      .i_apb_pwrite        (apb_pwrite),
+      .i_apb_paddr         (apb_paddr),
+      .i_apb_pwdata        (apb_pwdata),
+      .i_apb_pstrb         (4'hF),
+      .i_apb_pprot         (3'b000),
+      .o_apb_pready        (apb_pready),
+      .o_apb_prdata        (apb_prdata),
+      .o_apb_pslverr       (apb_pslverr),
+      .o_irq               (irq)
   );
 
   // Environment
-  pt_scoreboard     scoreboard;
-  gsl_partner       partner;
-  gsl_tb_phy_dir    phy_out;
-  gsl_tb_phy_dir    phy_in;
-  pt_axis_source    source[PT_VCS];
-  pt_axis_sink      sink[PT_VCS];
-  pt_bcast_check    bcast_check;
-  pt_tx_tap         tap[PT_LANES];
+  pt_scoreboard             scoreboard;
+  gsl_partner               partner;
+  gsl_tb_phy_dir            phy_out;
+  gsl_tb_phy_dir            phy_in;
+  pt_axis_source            source               [  PT_VCS];
+  pt_axis_sink              sink                 [  PT_VCS];
+  pt_bcast_check            bcast_check;
+  pt_tx_tap                 tap                  [PT_LANES];
 
   // Local broadcast source and broadcast sink
-  bit               bc_offer;
-  pt_broadcast      bc_head;
-  int               bc_babble_channel;
-  bit               bc_babble_late;
-  int               bc_ready_percent;
-  bit               bc_ready;
-  longint           bc_taken_cycle;
-  int               bc_taken;
-  int               bc_first_after_reset;
-  longint           reset_end_cycle;
+  bit                       bc_offer;
+  pt_broadcast              bc_head;
+  int                       bc_babble_channel;
+  bit                       bc_babble_late;
+  int                       bc_ready_percent;
+  bit                       bc_ready;
+  longint                   bc_taken_cycle;
+  int                       bc_taken;
+  int                       bc_first_after_reset;
+  longint                   reset_end_cycle;
 
   // SKIP words to damage on the way to either side, one lane each
-  int               skip_damage_out;
-  int               skip_damage_in;
-  longint           skip_damage_cycle;
+  int                       skip_damage_out;
+  int                       skip_damage_in;
+  longint                   skip_damage_cycle;
 
   // Partner side of the PHYs
-  logic [4:0][7:0]  partner_tx_symbol;
-  logic [4:0]       partner_tx_k;
-  logic [4:0]       partner_tx_request;
-  logic [4:0]       partner_rx_request;
-  logic [4:0]       partner_tx_ack;
-  logic [4:0]       partner_rx_ack;
+  logic          [4:0][7:0] partner_tx_symbol;
+  logic          [4:0]      partner_tx_k;
+  logic          [4:0]      partner_tx_request;
+  logic          [4:0]      partner_rx_request;
+  logic          [4:0]      partner_tx_ack;
+  logic          [4:0]      partner_rx_ack;
 
   // Word offsets of the block's VC streams after a restart
-  int               partner_notices_seen;
-  bit               offsets_known[PT_VCS];
-  longint           offset_base[PT_VCS];
+  int                       partner_notices_seen;
+  bit                       offsets_known        [  PT_VCS];
+  longint                   offset_base          [  PT_VCS];
 
   // Port trace
-  bit               port_trace;
-  logic [4:0]       last_block_tx_req;
-  logic [4:0]       last_block_rx_req;
-  logic [4:0]       last_partner_tx_req;
-  logic [4:0]       last_partner_rx_req;
+  bit                       port_trace;
+  logic          [4:0]      last_block_tx_req;
+  logic          [4:0]      last_block_rx_req;
+  logic          [4:0]      last_partner_tx_req;
+  logic          [4:0]      last_partner_rx_req;
 
   // Tick source
-  int               tick_period;
-  int               tick_count;
+  int                       tick_period;
+  int                       tick_count;
 
   // Error counts for the assertions
-  int               partner_faults;
-  int               scoreboard_errors;
-  int               monitor_errors;
+  int                       partner_faults;
+  int                       scoreboard_errors;
+  int                       monitor_errors;
 
   initial begin
     scoreboard = new();
@@ -257,32 +257,32 @@ module tb_partner;
 
   // Step the PHYs, the partner and the streams on every edge
   always @(posedge clk) begin
-    logic [4:0][7:0] rx_value;
-    logic [4:0]      rx_k;
-    logic [4:0]      rx_error;
-    logic [4:0]      rx_valid;
-    logic [4:0]      tx_ack;
-    logic [4:0]      rx_ack;
-    logic [4:0]      detect;
-    logic            tvalid;
-    logic [31:0]     tdata;
-    logic [3:0]      tkeep;
-    logic            tlast;
-    logic            tuser;
-    logic            tready;
+    logic [ 4:0][7:0] rx_value;
+    logic [ 4:0]      rx_k;
+    logic [ 4:0]      rx_error;
+    logic [ 4:0]      rx_valid;
+    logic [ 4:0]      tx_ack;
+    logic [ 4:0]      rx_ack;
+    logic [ 4:0]      detect;
+    logic             tvalid;
+    logic [31:0]      tdata;
+    logic [ 3:0]      tkeep;
+    logic             tlast;
+    logic             tuser;
+    logic             tready;
 
     cycle = cycle + 1;
 
     // Block to partner
-    phy_out.clock(phy_tx_symbol, phy_tx_k, phy_tx_standby_req, partner_rx_request, cycle,
-                  rx_value, rx_k, rx_error, rx_valid, tx_ack, rx_ack, detect);
+    phy_out.clock(phy_tx_symbol, phy_tx_k, phy_tx_standby_req, partner_rx_request, cycle, rx_value,
+                  rx_k, rx_error, rx_valid, tx_ack, rx_ack, detect);
     phy_tx_standby_ack <= tx_ack;
     partner_rx_ack = rx_ack;
     if (skip_damage_out >= 0 && phy_out.lanes[skip_damage_out].entered &&
         36'(phy_out.lanes[skip_damage_out].entered_word) == PT_SKIP_WORD) begin
       $display("[%0d] SKIP damaged on lane %0d toward the partner", cycle, skip_damage_out);
-      phy_out.lanes[skip_damage_out].damage(($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE :
-                                                             gsl_tb_phy_pkg::DAMAGE_FLIP);
+      phy_out.lanes[skip_damage_out].damage(
+          ($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE : gsl_tb_phy_pkg::DAMAGE_FLIP);
       skip_damage_out = -1;
       skip_damage_cycle = cycle;
     end
@@ -304,8 +304,8 @@ module tb_partner;
     if (skip_damage_in >= 0 && phy_in.lanes[skip_damage_in].entered &&
         36'(phy_in.lanes[skip_damage_in].entered_word) == PT_SKIP_WORD) begin
       $display("[%0d] SKIP damaged on lane %0d toward the block", cycle, skip_damage_in);
-      phy_in.lanes[skip_damage_in].damage(($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE :
-                                                           gsl_tb_phy_pkg::DAMAGE_FLIP);
+      phy_in.lanes[skip_damage_in].damage(
+          ($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE : gsl_tb_phy_pkg::DAMAGE_FLIP);
       skip_damage_in = -1;
       skip_damage_cycle = cycle;
     end
@@ -358,7 +358,8 @@ module tb_partner;
     bc_tx_tuser <= bc_offer ? bc_head.field() : 12'($urandom);
 
     // Broadcasts out of the block and into the partner
-    if (bc_rx_tvalid && bc_ready && rst_n) bcast_check.arrive(PT_PORT_LINK, bc_rx_tdata, bc_rx_tuser);
+    if (bc_rx_tvalid && bc_ready && rst_n)
+      bcast_check.arrive(PT_PORT_LINK, bc_rx_tdata, bc_rx_tuser);
     bc_ready = int'($urandom % 100) < bc_ready_percent;
     bc_rx_tready <= bc_ready;
     while (partner.bcast_received.size() > 0) begin
@@ -376,8 +377,8 @@ module tb_partner;
       vc_tx_tkeep[vc] <= tkeep;
       vc_tx_tlast[vc] <= tlast;
       vc_tx_tuser[vc] <= tuser;
-      sink[vc].clock(vc_rx_tvalid[vc] && rst_n, vc_rx_tdata[vc], vc_rx_tkeep[vc],
-                     vc_rx_tlast[vc], vc_rx_tuser[vc], tready);
+      sink[vc].clock(vc_rx_tvalid[vc] && rst_n, vc_rx_tdata[vc], vc_rx_tkeep[vc], vc_rx_tlast[vc],
+                     vc_rx_tuser[vc], tready);
       vc_rx_tready[vc] <= tready;
       if (!offsets_known[vc] && scoreboard.left(0, vc) == 0 && !source[vc].mid_packet()) begin
         offsets_known[vc] = 1;
@@ -397,11 +398,12 @@ module tb_partner;
 
     // Progress and watchdog
     if (cycle % progress_cycles == 0) begin
-      $display("[%0d] progress: delivered to partner %0d, to block %0d, waiting %0d, partner link %s, receiver %s, frames %0d sent/%0d accepted, NACK episodes %0d (words %0d), NACKs received %0d",
-               cycle, scoreboard.delivered[0], scoreboard.delivered[1], scoreboard.firm_left(),
-               partner.link_state.name(), partner.rx_state.name(), partner.frames_sent,
-               partner.frames_accepted, partner.episodes, partner.nack_words_sent,
-               partner.nacks_received);
+      $display(
+          "[%0d] progress: delivered to partner %0d, to block %0d, waiting %0d, partner link %s, receiver %s, frames %0d sent/%0d accepted, NACK episodes %0d (words %0d), NACKs received %0d",
+          cycle, scoreboard.delivered[0], scoreboard.delivered[1], scoreboard.firm_left(),
+          partner.link_state.name(), partner.rx_state.name(), partner.frames_sent,
+          partner.frames_accepted, partner.episodes, partner.nack_words_sent,
+          partner.nacks_received);
     end
     if (watchdog_limit > 0 && cycle > watchdog_limit) begin
       $fatal(1, "FAIL %s: watchdog at cycle %0d, %0d packets still expected", test_name, cycle,
@@ -411,39 +413,51 @@ module tb_partner;
 
   // Invariants
   a_partner_protocol :
-    assert property (@(posedge clk) partner_faults == 0)
-    else $error("the block broke the link protocol: %s", partner.last_error);
+  assert property (@(posedge clk) partner_faults == 0)
+  else $error("the block broke the link protocol: %s", partner.last_error);
 
   a_scoreboard :
-    assert property (@(posedge clk) scoreboard_errors == 0)
-    else $error("scoreboard mismatch");
+  assert property (@(posedge clk) scoreboard_errors == 0)
+  else $error("scoreboard mismatch");
 
   a_tready_in_reset :
-    assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |-> vc_tx_tready == '0)
-    else $error("VC TREADY high while the block is in reset");
+  assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |-> vc_tx_tready == '0)
+  else $error("VC TREADY high while the block is in reset");
 
   a_tvalid_in_reset :
-    assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |-> vc_rx_tvalid == '0)
-    else $error("VC TVALID high while the block is in reset");
+  assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |-> vc_rx_tvalid == '0)
+  else $error("VC TVALID high while the block is in reset");
 
   a_bc_closed_in_reset :
-    assert property (@(posedge clk) cycle > 2 && !rst_n && $past(!rst_n) |->
-                     !bc_tx_tready && !bc_rx_tvalid)
-    else $error("broadcast TREADY or TVALID high while the block is in reset");
+  assert property (@(posedge clk) cycle > 2 && !rst_n && $past(
+      !rst_n
+  ) |-> !bc_tx_tready && !bc_rx_tvalid)
+  else $error("broadcast TREADY or TVALID high while the block is in reset");
 
   a_bc_rx_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n)
                      bc_rx_tvalid && !bc_rx_tready |=>
-                     bc_rx_tvalid && $stable(bc_rx_tdata) && $stable(bc_rx_tuser))
-    else $error("broadcast receive beat changed before it was taken");
+                     bc_rx_tvalid && $stable(
+      bc_rx_tdata
+  ) && $stable(
+      bc_rx_tuser
+  ))
+  else $error("broadcast receive beat changed before it was taken");
 
   for (genvar vc = 0; vc < PT_VCS; vc++) begin : g_hold
     a_rx_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n)
                        vc_rx_tvalid[vc] && !vc_rx_tready[vc] |=>
-                       vc_rx_tvalid[vc] && $stable(vc_rx_tdata[vc]) && $stable(vc_rx_tkeep[vc]) &&
-                       $stable(vc_rx_tlast[vc]) && $stable(vc_rx_tuser[vc]))
-      else $error("VC %0d receive beat changed before it was taken", vc);
+                       vc_rx_tvalid[vc] && $stable(
+        vc_rx_tdata[vc]
+    ) && $stable(
+        vc_rx_tkeep[vc]
+    ) && $stable(
+        vc_rx_tlast[vc]
+    ) && $stable(
+        vc_rx_tuser[vc]
+    ))
+    else $error("VC %0d receive beat changed before it was taken", vc);
   end
 
   // APB access with zero or more wait states
@@ -494,7 +508,8 @@ module tb_partner;
     bc_rx_tready = 1'b0;
     partner_faults = 0;
     scoreboard_errors = 0;
-    if (pt_example_errors() != 0) $fatal(1, "FAIL: partner word builders disagree with the examples");
+    if (pt_example_errors() != 0)
+      $fatal(1, "FAIL: partner word builders disagree with the examples");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "partner_one_lane";
     partner.trace = $test$plusargs("PARTNER_TRACE");
     port_trace = $test$plusargs("PORT_TRACE");

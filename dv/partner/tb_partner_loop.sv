@@ -5,25 +5,25 @@ module tb_partner_loop;
   import gsl_partner_pkg::*;
   import gsl_tb_phy_pkg::gsl_tb_phy_dir;
 
-  logic          clk;
-  longint        cycle;
-  string         test_name;
-  pt_scoreboard  scoreboard;
-  gsl_partner    side[2];
-  gsl_tb_phy_dir phy[2];
+  logic                     clk;
+  longint                   cycle;
+  string                    test_name;
+  pt_scoreboard             scoreboard;
+  gsl_partner               side       [2];
+  gsl_tb_phy_dir            phy        [2];
 
   // Symbols and handshakes between the two partners
-  logic [4:0][7:0] tx_symbol[2];
-  logic [4:0]      tx_k[2];
-  logic [4:0]      tx_request[2];
-  logic [4:0]      rx_request[2];
-  logic [4:0]      tx_ack[2];
-  logic [4:0]      rx_ack[2];
-  logic [4:0][7:0] rx_symbol[2];
-  logic [4:0]      rx_k[2];
-  logic [4:0]      rx_error[2];
-  logic [4:0]      rx_valid[2];
-  logic [4:0]      detect[2];
+  logic          [4:0][7:0] tx_symbol  [2];
+  logic          [4:0]      tx_k       [2];
+  logic          [4:0]      tx_request [2];
+  logic          [4:0]      rx_request [2];
+  logic          [4:0]      tx_ack     [2];
+  logic          [4:0]      rx_ack     [2];
+  logic          [4:0][7:0] rx_symbol  [2];
+  logic          [4:0]      rx_k       [2];
+  logic          [4:0]      rx_error   [2];
+  logic          [4:0]      rx_valid   [2];
+  logic          [4:0]      detect     [2];
 
   initial begin
     clk = 1'b0;
@@ -113,8 +113,8 @@ module tb_partner_loop;
   endtask
 
   task automatic finish();
-    for (int s = 0; s < 2; s++) $display("RESULT %s: %s: %s", test_name, side[s].name,
-                                         side[s].summary());
+    for (int s = 0; s < 2; s++)
+      $display("RESULT %s: %s: %s", test_name, side[s].name, side[s].summary());
     $display("RESULT %s: delivered %0d/%0d, cut %0d/%0d, lost %0d/%0d", test_name,
              scoreboard.delivered[0], scoreboard.delivered[1], scoreboard.cut[0],
              scoreboard.cut[1], scoreboard.lost[0], scoreboard.lost[1]);
@@ -190,7 +190,8 @@ module tb_partner_loop;
         repeat (500) @(posedge clk);
         side[1].sink_stall[0] = 0;
         if (side[1].credit_violations != 1) $fatal(1, "FAIL %s: no credit violation", test_name);
-        if (side[0].nacks_received != 0) $fatal(1, "FAIL %s: the violation's NACK went out", test_name);
+        if (side[0].nacks_received != 0)
+          $fatal(1, "FAIL %s: the violation's NACK went out", test_name);
         drain(200000);
       end
       default: $fatal(1, "FAIL: unknown test %s", test_name);

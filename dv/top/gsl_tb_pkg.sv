@@ -217,7 +217,9 @@ package gsl_tb_pkg;
 
     // Control word
     if (tb_crc8(word.d[23:0]) != word.d[31:24]) return WK_BAD;
-    case (tb_ctrl_type(word))
+    case (tb_ctrl_type(
+        word
+    ))
       TYPE_IDLE:       return WK_IDLE;
       TYPE_SDF:        return WK_SDF;
       TYPE_SBF:        return WK_SBF;
@@ -236,10 +238,10 @@ package gsl_tb_pkg;
 
   // Check the encoders against published example words
   function automatic int tb_encoding_errors();
-    int          errors;
-    tb_word_t    got[$];
-    tb_word_t    want[$];
-    logic [15:0] crc;
+    int              errors;
+    tb_word_t        got    [$];
+    tb_word_t        want   [$];
+    logic     [15:0] crc;
     errors = 0;
     got.push_back(tb_ctrl(TYPE_IDLE, 12'h000));
     want.push_back(36'h1_3D0000BC);
@@ -274,8 +276,7 @@ package gsl_tb_pkg;
     foreach (got[i]) begin
       if (got[i] != want[i]) begin
         errors++;
-        $display("encoding example %0d: built %09h, expected %09h", i, got[i],
-                 want[i]);
+        $display("encoding example %0d: built %09h, expected %09h", i, got[i], want[i]);
       end
     end
     return errors;
@@ -297,13 +298,13 @@ package gsl_tb_pkg;
 
   // Packet handed to a transmit stream
   class gsl_tb_packet;
-    int          id;
-    int          vc;
-    int          side;
-    bit          error_end;
-    byte unsigned data[$];
-    bit          at_risk;
-    longint      offset;
+    int           id;
+    int           vc;
+    int           side;
+    bit           error_end;
+    byte unsigned data      [$];
+    bit           at_risk;
+    longint       offset;
 
     function new(int id, int vc, int side, int length, bit error_end);
       this.id = id;
@@ -317,16 +318,22 @@ package gsl_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("packet %0d from side %0d VC %0d, %0d bytes%s", id, side, vc, data.size(),
-                       error_end ? " (error end)" : "");
+      return $sformatf(
+          "packet %0d from side %0d VC %0d, %0d bytes%s",
+          id,
+          side,
+          vc,
+          data.size(),
+          error_end ? " (error end)" : ""
+      );
     endfunction
   endclass
 
   // Packet collected from a receive stream
   class gsl_tb_rx_packet;
-    byte unsigned data[$];
-    bit          error_end;
-    longint      end_cycle;
+    byte unsigned data      [$];
+    bit           error_end;
+    longint       end_cycle;
   endclass
 
   // Delivery reference model
@@ -338,9 +345,9 @@ package gsl_tb_pkg;
   // first transmissions when the sender restarts cannot have started (one frame may be in
   // progress and one aborted by RETRY), so it stays in the buffer and must arrive whole.
   class gsl_tb_model;
-    gsl_tb_packet pending[TB_SIDES][TB_VCS][$];
+    gsl_tb_packet pending[TB_SIDES][TB_VCS] [$];
     bit           in_sync[TB_SIDES][TB_VCS];
-    longint       delta[TB_SIDES][TB_VCS];
+    longint       delta  [TB_SIDES][TB_VCS];
 
     function new();
       foreach (in_sync[side, vc]) begin
@@ -445,8 +452,15 @@ package gsl_tb_pkg;
           skipped++;
           continue;
         end
-        note = $sformatf("expected %s, got %0d bytes%s (first bytes %s)", head.describe(),
-                         got.data.size(), got.error_end ? " with EEP" : "", head_bytes(got));
+        note = $sformatf(
+            "expected %s, got %0d bytes%s (first bytes %s)",
+            head.describe(),
+            got.data.size(),
+            got.error_end ? " with EEP" : "",
+            head_bytes(
+                got
+            )
+        );
         return -1;
       end
       note = $sformatf("unexpected packet of %0d bytes (first bytes %s)", got.data.size(),
@@ -455,15 +469,16 @@ package gsl_tb_pkg;
     endfunction
 
     static function bit same_data(gsl_tb_packet expected, gsl_tb_rx_packet got, bit prefix);
-      if (prefix ? got.data.size() > expected.data.size()
-                 : got.data.size() != expected.data.size()) return 0;
+      if (prefix ? got.data.size() > expected.data.size() : got.data.size() != expected.data.size())
+        return 0;
       foreach (got.data[i]) if (got.data[i] != expected.data[i]) return 0;
       return 1;
     endfunction
 
     static function string head_bytes(gsl_tb_rx_packet got);
       string text = "";
-      for (int i = 0; i < got.data.size() && i < 4; i++) text = {text, $sformatf("%02x ", got.data[i])};
+      for (int i = 0; i < got.data.size() && i < 4; i++)
+      text = {text, $sformatf("%02x ", got.data[i])};
       return text;
     endfunction
   endclass
@@ -472,11 +487,11 @@ package gsl_tb_pkg;
   class gsl_tb_scoreboard;
     gsl_tb_model model;
     int          errors;
-    int          delivered[TB_SIDES];
-    int          cut_count[TB_SIDES];
-    int          lost_count[TB_SIDES];
+    int          delivered    [TB_SIDES];
+    int          cut_count    [TB_SIDES];
+    int          lost_count   [TB_SIDES];
     longint      payload_bytes[TB_SIDES];
-    longint      beat_bytes[TB_SIDES];
+    longint      beat_bytes   [TB_SIDES];
     longint      cycle;
 
     function new(gsl_tb_model model);
@@ -500,8 +515,8 @@ package gsl_tb_pkg;
         $display("[%0d] scoreboard: side %0d VC %0d: %s", cycle, from_side, vc, note);
       end
       if (skipped > 0) begin
-        $display("[%0d] scoreboard: side %0d VC %0d: %0d packets lost to a reset", cycle, from_side,
-                 vc, skipped);
+        $display("[%0d] scoreboard: side %0d VC %0d: %0d packets lost to a reset", cycle,
+                 from_side, vc, skipped);
       end
       delivered[from_side]++;
       payload_bytes[from_side] += got.data.size();
@@ -515,11 +530,11 @@ package gsl_tb_pkg;
 
   // Word recognizer on one lane's symbol stream
   class gsl_tb_lane_words;
-    int          position;
-    bit          aligned;
-    tb_word_t    word;
-    bit          code_error;
-    longint      first_cycle;
+    int       position;
+    bit       aligned;
+    tb_word_t word;
+    bit       code_error;
+    longint   first_cycle;
 
     function new();
       reset();
@@ -533,8 +548,8 @@ package gsl_tb_pkg;
     endfunction
 
     // Take one symbol, return 1 when a word is complete
-    function bit push(input logic k, input logic [7:0] value, input logic error, input longint cycle,
-                      output tb_word_t complete, output bit complete_error,
+    function bit push(input logic k, input logic [7:0] value, input logic error,
+                      input longint cycle, output tb_word_t complete, output bit complete_error,
                       output longint complete_first);
       if (tb_is_comma(k, value)) begin
         aligned = 1;
@@ -567,14 +582,14 @@ package gsl_tb_pkg;
   // the link. The map is kept, and the words it lost leave a gap, which is flagged on the
   // next word so the frame checks start again.
   class gsl_tb_row_merge;
-    gsl_tb_lane_words lanes[TB_LANES];
-    tb_word_t         queue[TB_LANES][$];
-    longint           queue_first[TB_LANES][$];
-    logic [4:0]       map;
-    bit               gap;
-    tb_word_t         out_words[$];
-    longint           out_first[$];
-    bit               out_gap[$];
+    gsl_tb_lane_words       lanes      [TB_LANES];
+    tb_word_t               queue      [TB_LANES] [$];
+    longint                 queue_first[TB_LANES] [$];
+    logic             [4:0] map;
+    bit                     gap;
+    tb_word_t               out_words  [       $];
+    longint                 out_first  [       $];
+    bit                     out_gap    [       $];
 
     function new();
       foreach (lanes[i]) lanes[i] = new();
@@ -595,20 +610,20 @@ package gsl_tb_pkg;
     endfunction
 
     // Take one cycle of symbols from the transmit port
-    function void clock(input logic [4:0] awake, input logic [4:0][7:0] symbol,
-                        input logic [4:0] k, input longint cycle);
-      tb_word_t    word;
-      bit          error;
-      longint      first;
-      longint      row_first;
-      logic [4:0]  in_row;
-      logic [4:0]  next_map;
-      logic [4:0]  spare_map;
-      bit          align_row;
-      bit          spare_align;
-      bit          mapped_seen;
-      bit          mapped_live;
-      word_kind_e  kind;
+    function void clock(input logic [4:0] awake, input logic [4:0][7:0] symbol, input logic [4:0] k,
+                        input longint cycle);
+      tb_word_t         word;
+      bit               error;
+      longint           first;
+      longint           row_first;
+      logic       [4:0] in_row;
+      logic       [4:0] next_map;
+      logic       [4:0] spare_map;
+      bit               align_row;
+      bit               spare_align;
+      bit               mapped_seen;
+      bit               mapped_live;
+      word_kind_e       kind;
 
       // Collect words per lane
       for (int lane = 0; lane < TB_LANES; lane++) begin
@@ -715,74 +730,74 @@ package gsl_tb_pkg;
   // side was fresh) or resumes. The sender's side takes effect at its first frame after its
   // own INIT, and the credits of the new epoch count from the receiver's own INIT.
   class gsl_tb_link_check;
-    string  name;
-    longint cycle;
+    string            name;
+    longint           cycle;
 
     // Sender state as seen on the wire
-    bit     polarity;
-    bit     flip_allowed;
-    int     highest;
-    int     acked;
-    bit     in_frame;
-    int     frame_vc;
-    int     frame_words;
-    int     frame_fct;
-    logic [11:0] frame_field;
-    logic [63:0] frame_payload;
-    longint frame_start;
-    tb_frame_t frames[$];
-    logic [15:0] crc;
-    bit     after_retry;
-    int     fct_count[TB_VCS];
-    int     charged[TB_VCS];
-    longint sent_words[TB_VCS];
+    bit               polarity;
+    bit               flip_allowed;
+    int               highest;
+    int               acked;
+    bit               in_frame;
+    int               frame_vc;
+    int               frame_words;
+    int               frame_fct;
+    logic      [11:0] frame_field;
+    logic      [63:0] frame_payload;
+    longint           frame_start;
+    tb_frame_t        frames               [     $];
+    logic      [15:0] crc;
+    bit               after_retry;
+    int               fct_count            [TB_VCS];
+    int               charged              [TB_VCS];
+    longint           sent_words           [TB_VCS];
 
     // Handshake tracking
-    bit     sender_pending;
-    bit     sender_in_init;
-    bit     handshake_fresh;
-    logic [7:0] partner_last_good;
-    int     seq_vc[128];
-    bit     restart_flip_allowed;
-    bit     after_resume;
-    bit     expect_resend;
-    int     nack_seq;
-    bit     lost_sync;
-    bit     skip_allowed;
-    bit     receiver_pending;
-    bit     receiver_in_init;
+    bit               sender_pending;
+    bit               sender_in_init;
+    bit               handshake_fresh;
+    logic      [ 7:0] partner_last_good;
+    int               seq_vc               [   128];
+    bit               restart_flip_allowed;
+    bit               after_resume;
+    bit               expect_resend;
+    int               nack_seq;
+    bit               lost_sync;
+    bit               skip_allowed;
+    bit               receiver_pending;
+    bit               receiver_in_init;
 
     // Error pulses for the concurrent assertions
-    bit     credit_error;
-    bit     window_error;
-    bit     stale_retry;
-    bit     frame_error;
-    string  last_error;
+    bit               credit_error;
+    bit               window_error;
+    bit               stale_retry;
+    bit               frame_error;
+    string            last_error;
 
     // Counts
-    int     frames_new;
-    int     frames_resent;
-    int     frames_abandoned;
-    int     retries;
-    int     flips;
-    int     nacks_seen;
-    int     nack_episodes;
-    bit     last_nack_polarity;
-    int     acks_seen;
-    int     fcts_seen;
-    int     inits_seen;
-    int     resyncs;
-    int     resumes;
-    int     restarts;
-    int     max_outstanding;
+    int               frames_new;
+    int               frames_resent;
+    int               frames_abandoned;
+    int               retries;
+    int               flips;
+    int               nacks_seen;
+    int               nack_episodes;
+    bit               last_nack_polarity;
+    int               acks_seen;
+    int               fcts_seen;
+    int               inits_seen;
+    int               resyncs;
+    int               resumes;
+    int               restarts;
+    int               max_outstanding;
 
     // Frames a test lets past the credit, for a credit upset it forces on the wire
-    int     overrun_allowed[TB_VCS];
-    int     overruns;
+    int               overrun_allowed      [TB_VCS];
+    int               overruns;
 
     // Resent SDF timing
-    longint resent_sdf_cycle;
-    bit     resent_sdf_seen;
+    longint           resent_sdf_cycle;
+    bit               resent_sdf_seen;
 
     function new(string name);
       this.name = name;
@@ -1074,7 +1089,9 @@ package gsl_tb_pkg;
     function void reverse(tb_word_t word);
       logic [11:0] field;
       field = tb_ctrl_field(word);
-      case (tb_classify(word))
+      case (tb_classify(
+          word
+      ))
         WK_ACK: begin
           acks_seen++;
           advance_ack(int'(field[6:0]));
@@ -1173,7 +1190,7 @@ package gsl_tb_pkg;
         LENGTH_FIXED: return fixed_length;
         LENGTH_RANDOM: return tb_range(1, 300);
         default: begin
-          if (tb_chance(50)) return lengths[$urandom % 6];
+          if (tb_chance(50)) return lengths[$urandom%6];
           return tb_range(1, 300);
         end
       endcase
@@ -1253,13 +1270,13 @@ package gsl_tb_pkg;
 
   // AXI4-Stream sink and monitor for one VC
   class gsl_tb_axi_sink;
-    int              from_side;
-    int              vc;
+    int               from_side;
+    int               vc;
     gsl_tb_scoreboard scoreboard;
-    int              ready_percent;
-    bit              ready;
-    gsl_tb_rx_packet current;
-    int              errors;
+    int               ready_percent;
+    bit               ready;
+    gsl_tb_rx_packet  current;
+    int               errors;
 
     function new(int from_side, int vc, gsl_tb_scoreboard scoreboard);
       this.from_side = from_side;
@@ -1342,22 +1359,22 @@ package gsl_tb_pkg;
 
   // One broadcast from its offer to its delivery
   class gsl_tb_bcast;
-    int          id;
-    int          origin;
-    logic [7:0]  channel;
-    bit          late;
-    logic [2:0]  kind;
-    logic [63:0] data;
-    longint      filter_cycle[2];
-    bc_verdict_e verdict[2];
-    bit          settled[2];
-    bit          accepted[2];
-    bit          passed_over[2];
-    bit          at_risk;
-    bit          drop_allowed;
-    int          sent;
-    longint      wire_index;
-    bit          delivered;
+    int                 id;
+    int                 origin;
+    logic        [ 7:0] channel;
+    bit                 late;
+    logic        [ 2:0] kind;
+    logic        [63:0] data;
+    longint             filter_cycle [2];
+    bc_verdict_e        verdict      [2];
+    bit                 settled      [2];
+    bit                 accepted     [2];
+    bit                 passed_over  [2];
+    bit                 at_risk;
+    bit                 drop_allowed;
+    int                 sent;
+    longint             wire_index;
+    bit                 delivered;
 
     function new(int id, int origin, logic [7:0] channel, bit late, logic [2:0] kind);
       this.id = id;
@@ -1377,22 +1394,28 @@ package gsl_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("broadcast %08h from side %0d channel %0d%s type %0d", id, origin, channel,
-                       late ? " LATE" : "", kind);
+      return $sformatf(
+          "broadcast %08h from side %0d channel %0d%s type %0d",
+          id,
+          origin,
+          channel,
+          late ? " LATE" : "",
+          kind
+      );
     endfunction
   endclass
 
   // Filter state of one channel at one side, with the arrivals waiting to be judged
   class gsl_tb_bcast_channel;
-    bit          ever;
-    bit          known;
-    logic [1:0]  maybe_ports;
-    int          port;
-    longint      stamp;
-    gsl_tb_bcast arrivals[$];
-    int          ports[$];
-    gsl_tb_bcast blocked;
-    int          blocked_port;
+    bit                ever;
+    bit                known;
+    logic        [1:0] maybe_ports;
+    int                port;
+    longint            stamp;
+    gsl_tb_bcast       arrivals     [$];
+    int                ports        [$];
+    gsl_tb_bcast       blocked;
+    int                blocked_port;
 
     function new();
       clear();
@@ -1433,33 +1456,33 @@ package gsl_tb_pkg;
   class gsl_tb_bcast_board;
     int                  time_unit;
     int                  link_delay;
-    int                  min_interval[TB_SIDES];
-    int                  timeout[TB_SIDES];
-    gsl_tb_bcast_channel channels[TB_SIDES][BC_CHANNELS];
+    int                  min_interval  [TB_SIDES];
+    int                  timeout       [TB_SIDES];
+    gsl_tb_bcast_channel channels      [TB_SIDES] [BC_CHANNELS];
     gsl_tb_bcast         by_id[int];
-    gsl_tb_bcast         unsent[TB_SIDES][$];
-    gsl_tb_bcast         undelivered[TB_SIDES][$];
-    longint              wire_count[TB_SIDES];
+    gsl_tb_bcast         unsent        [TB_SIDES] [          $];
+    gsl_tb_bcast         undelivered   [TB_SIDES] [          $];
+    longint              wire_count    [TB_SIDES];
     longint              last_delivered[TB_SIDES];
-    longint              drop_from[TB_SIDES];
-    longint              drop_to[TB_SIDES];
-    int                  next_serial[TB_SIDES];
+    longint              drop_from     [TB_SIDES];
+    longint              drop_to       [TB_SIDES];
+    int                  next_serial   [TB_SIDES];
     longint              cycle;
     bit                  verbose;
     int                  errors;
 
     // Counts per filter side
-    int offered[TB_SIDES];
-    int accepted_local[TB_SIDES];
-    int rejected_local[TB_SIDES];
-    int accepted_link[TB_SIDES];
-    int rejected_link[TB_SIDES];
-    int unsure[TB_SIDES][2];
-    int delivered[TB_SIDES];
-    int dropped[TB_SIDES];
-    int lost[TB_SIDES];
-    int frames_first[TB_SIDES];
-    int frames_resent[TB_SIDES];
+    int                  offered       [TB_SIDES];
+    int                  accepted_local[TB_SIDES];
+    int                  rejected_local[TB_SIDES];
+    int                  accepted_link [TB_SIDES];
+    int                  rejected_link [TB_SIDES];
+    int                  unsure        [TB_SIDES] [          2];
+    int                  delivered     [TB_SIDES];
+    int                  dropped       [TB_SIDES];
+    int                  lost          [TB_SIDES];
+    int                  frames_first  [TB_SIDES];
+    int                  frames_resent [TB_SIDES];
 
     function new(int time_unit);
       this.time_unit = time_unit;
@@ -1491,10 +1514,10 @@ package gsl_tb_pkg;
     endfunction
 
     // Outcome of one limit in units, with one unit and the margin of uncertainty either side
-    function bc_verdict_e limit(longint age, int units, int margin);
-      if (units == 0) return BC_ACCEPT;
-      if (age >= longint'(units + 1) * time_unit + margin) return BC_ACCEPT;
-      if (age < longint'(units - 1) * time_unit - margin) return BC_REJECT;
+    function bc_verdict_e limit(longint age, int unit_count, int margin);
+      if (unit_count == 0) return BC_ACCEPT;
+      if (age >= longint'(unit_count + 1) * time_unit + margin) return BC_ACCEPT;
+      if (age < longint'(unit_count - 1) * time_unit - margin) return BC_REJECT;
       return BC_EITHER;
     endfunction
 
@@ -1584,11 +1607,14 @@ package gsl_tb_pkg;
       if (item.at_risk) begin
         lost[item.origin]++;
       end else if (port == BC_LINK && item.drop_allowed) begin
-        dropped[1 - item.origin]++;
+        dropped[1-item.origin]++;
       end else begin
-        fail($sformatf("%s was accepted at the %s filter but %s", item.describe(),
-                       port == BC_LOCAL ? "local" : "link",
-                       port == BC_LOCAL ? "never sent" : "never delivered"));
+        fail($sformatf(
+             "%s was accepted at the %s filter but %s",
+             item.describe(),
+             port == BC_LOCAL ? "local" : "link",
+             port == BC_LOCAL ? "never sent" : "never delivered"
+             ));
       end
     endfunction
 
@@ -1602,14 +1628,25 @@ package gsl_tb_pkg;
       else frames_resent[side]++;
       id = int'(frame.payload[31:0]);
       if (!by_id.exists(id)) begin
-        fail($sformatf("side %0d sent an unknown broadcast frame, field %03h payload %016h", side,
-                       frame.field, frame.payload));
+        fail($sformatf(
+             "side %0d sent an unknown broadcast frame, field %03h payload %016h",
+             side,
+             frame.field,
+             frame.payload
+             ));
         return;
       end
       item = by_id[id];
       if (item.origin != side || frame.field != item.user() || frame.payload != item.data) begin
-        fail($sformatf("side %0d sent field %03h payload %016h for %s, expected field %03h payload %016h",
-                       side, frame.field, frame.payload, item.describe(), item.user(), item.data));
+        fail($sformatf(
+             "side %0d sent field %03h payload %016h for %s, expected field %03h payload %016h",
+             side,
+             frame.field,
+             frame.payload,
+             item.describe(),
+             item.user(),
+             item.data
+             ));
       end
 
       // A resend moves the arrival at the partner. The first copy of a frame cut by a lane
@@ -1644,8 +1681,8 @@ package gsl_tb_pkg;
           (drop_to[1 - side] < 0 || item.filter_cycle[BC_LINK] <= drop_to[1 - side] + BC_MARGIN_MIXED)) begin
         item.drop_allowed = 1;
       end
-      channels[1 - side][item.channel].add(item, BC_LINK);
-      undelivered[1 - side].push_back(item);
+      channels[1-side][item.channel].add(item, BC_LINK);
+      undelivered[1-side].push_back(item);
     endfunction
 
     // A broadcast delivered on one side's receive port
@@ -1655,14 +1692,21 @@ package gsl_tb_pkg;
       int          id;
       id = int'(data[31:0]);
       if (!by_id.exists(id)) begin
-        fail($sformatf("side %0d delivered an unknown broadcast, user %03h data %016h", side, user,
-                       data));
+        fail($sformatf(
+             "side %0d delivered an unknown broadcast, user %03h data %016h", side, user, data));
         return;
       end
       item = by_id[id];
       if (item.origin != 1 - side || user != item.user() || data != item.data) begin
-        fail($sformatf("side %0d delivered user %03h data %016h for %s, expected user %03h data %016h",
-                       side, user, data, item.describe(), item.user(), item.data));
+        fail($sformatf(
+             "side %0d delivered user %03h data %016h for %s, expected user %03h data %016h",
+             side,
+             user,
+             data,
+             item.describe(),
+             item.user(),
+             item.data
+             ));
       end
       if (item.delivered) begin
         fail($sformatf("%s delivered twice", item.describe()));
@@ -1733,9 +1777,13 @@ package gsl_tb_pkg;
           end
           BC_REJECT: begin
             if (seen) begin
-              fail($sformatf("%s should be rejected at side %0d (%s port) but was %s",
-                             item.describe(), side, port == BC_LOCAL ? "local" : "link",
-                             port == BC_LOCAL ? "sent" : "delivered"));
+              fail($sformatf(
+                   "%s should be rejected at side %0d (%s port) but was %s",
+                   item.describe(),
+                   side,
+                   port == BC_LOCAL ? "local" : "link",
+                   port == BC_LOCAL ? "sent" : "delivered"
+                   ));
             end
             settle(side, item, port, 0);
           end
@@ -1825,11 +1873,22 @@ package gsl_tb_pkg;
     endfunction
 
     function string summary(int side);
-      return $sformatf("side %0d offered %0d, local accepted %0d rejected %0d, link accepted %0d rejected %0d, unsure %0d/%0d, frames %0d new %0d resent, delivered %0d, dropped %0d, lost %0d",
-                       side, offered[side], accepted_local[side], rejected_local[side],
-                       accepted_link[side], rejected_link[side], unsure[side][BC_LOCAL],
-                       unsure[side][BC_LINK], frames_first[side],
-                       frames_resent[side], delivered[side], dropped[side], lost[side]);
+      return $sformatf(
+          "side %0d offered %0d, local accepted %0d rejected %0d, link accepted %0d rejected %0d, unsure %0d/%0d, frames %0d new %0d resent, delivered %0d, dropped %0d, lost %0d",
+          side,
+          offered[side],
+          accepted_local[side],
+          rejected_local[side],
+          accepted_link[side],
+          rejected_link[side],
+          unsure[side][BC_LOCAL],
+          unsure[side][BC_LINK],
+          frames_first[side],
+          frames_resent[side],
+          delivered[side],
+          dropped[side],
+          lost[side]
+      );
     endfunction
   endclass
 
@@ -1837,7 +1896,7 @@ package gsl_tb_pkg;
   class gsl_tb_bcast_source;
     int                side;
     gsl_tb_bcast_board board;
-    gsl_tb_bcast       queue[$];
+    gsl_tb_bcast       queue         [$];
     gsl_tb_bcast       current;
     int                flood_channel;
     longint            taken;
@@ -1903,13 +1962,13 @@ package gsl_tb_pkg;
 
   // Schedule slot as one side's block counts it from its tick input
   class gsl_tb_schedule;
-    logic [7:0] entries[256];
-    int         slot;
-    longint     slot_from[$];
-    int         slot_value[$];
-    longint     slots_from[$];
-    int         slots_value[$];
-    int         ticks;
+    logic   [7:0] entries    [256];
+    int           slot;
+    longint       slot_from  [  $];
+    int           slot_value [  $];
+    longint       slots_from [  $];
+    int           slots_value[  $];
+    int           ticks;
 
     function new();
       reset(0);
@@ -1961,10 +2020,10 @@ package gsl_tb_pkg;
   // Data words of first transmissions per VC, and the order of their frames
   class gsl_tb_share;
     bit     counting;
-    longint words[TB_VCS];
-    longint frames[TB_VCS];
+    longint words    [TB_VCS];
+    longint frames   [TB_VCS];
     longint total;
-    int     order[$];
+    int     order    [     $];
 
     function new();
       clear();

@@ -1,8 +1,8 @@
 // Back-to-back link testbench
 
 module tb_b2b #(
-  parameter int BC_TIME_UNIT = 256,
-  parameter int BC_STAMP_W = 18
+    parameter int BC_TIME_UNIT = 256,
+    parameter int BC_STAMP_W   = 18
 );
   import gsl_tb_pkg::*;
   import gsl_tb_phy_pkg::*;
@@ -12,13 +12,13 @@ module tb_b2b #(
   localparam int B = 1;
 
   // Clock and resets
-  logic       clk;
-  logic [1:0] rst_n;
-  longint     cycle;
-  longint     watchdog_limit;
-  string      test_name;
+  logic         clk;
+  logic   [1:0] rst_n;
+  longint       cycle;
+  longint       watchdog_limit;
+  string        test_name;
   // A string starts empty, unlike a bit under random initial state
-  string      armed_test;
+  string        armed_test;
 
   initial begin
     clk = 1'b0;
@@ -26,180 +26,180 @@ module tb_b2b #(
   end
 
   // Port nets of both tops
-  logic [4:0][7:0]  phy_tx_symbol[2];
-  logic [4:0]       phy_tx_k[2];
-  logic [4:0][7:0]  phy_rx_symbol[2];
-  logic [4:0]       phy_rx_k[2];
-  logic [4:0]       phy_rx_code_error[2];
-  logic [4:0]       phy_rx_valid[2];
-  logic [4:0]       phy_tx_standby_req[2];
-  logic [4:0]       phy_tx_standby_ack[2];
-  logic [4:0]       phy_rx_standby_req[2];
-  logic [4:0]       phy_rx_standby_ack[2];
-  logic [4:0]       phy_signal_detect[2];
+  logic [ 4:0][ 7:0] phy_tx_symbol     [2];
+  logic [ 4:0]       phy_tx_k          [2];
+  logic [ 4:0][ 7:0] phy_rx_symbol     [2];
+  logic [ 4:0]       phy_rx_k          [2];
+  logic [ 4:0]       phy_rx_code_error [2];
+  logic [ 4:0]       phy_rx_valid      [2];
+  logic [ 4:0]       phy_tx_standby_req[2];
+  logic [ 4:0]       phy_tx_standby_ack[2];
+  logic [ 4:0]       phy_rx_standby_req[2];
+  logic [ 4:0]       phy_rx_standby_ack[2];
+  logic [ 4:0]       phy_signal_detect [2];
 
-  logic [7:0]       vc_tx_tvalid[2];
-  logic [7:0]       vc_tx_tready[2];
-  logic [7:0][31:0] vc_tx_tdata[2];
-  logic [7:0][3:0]  vc_tx_tkeep[2];
-  logic [7:0]       vc_tx_tlast[2];
-  logic [7:0]       vc_tx_tuser[2];
-  logic [7:0]       vc_rx_tvalid[2];
-  logic [7:0]       vc_rx_tready[2];
-  logic [7:0][31:0] vc_rx_tdata[2];
-  logic [7:0][3:0]  vc_rx_tkeep[2];
-  logic [7:0]       vc_rx_tlast[2];
-  logic [7:0]       vc_rx_tuser[2];
+  logic [ 7:0]       vc_tx_tvalid      [2];
+  logic [ 7:0]       vc_tx_tready      [2];
+  logic [ 7:0][31:0] vc_tx_tdata       [2];
+  logic [ 7:0][ 3:0] vc_tx_tkeep       [2];
+  logic [ 7:0]       vc_tx_tlast       [2];
+  logic [ 7:0]       vc_tx_tuser       [2];
+  logic [ 7:0]       vc_rx_tvalid      [2];
+  logic [ 7:0]       vc_rx_tready      [2];
+  logic [ 7:0][31:0] vc_rx_tdata       [2];
+  logic [ 7:0][ 3:0] vc_rx_tkeep       [2];
+  logic [ 7:0]       vc_rx_tlast       [2];
+  logic [ 7:0]       vc_rx_tuser       [2];
 
-  logic             bc_tx_tready[2];
-  logic             bc_rx_tvalid[2];
-  logic [63:0]      bc_rx_tdata[2];
-  logic [11:0]      bc_rx_tuser[2];
-  logic             bc_tx_tvalid[2];
-  logic [63:0]      bc_tx_tdata[2];
-  logic [11:0]      bc_tx_tuser[2];
-  logic             bc_rx_tready[2];
+  logic              bc_tx_tready      [2];
+  logic              bc_rx_tvalid      [2];
+  logic [63:0]       bc_rx_tdata       [2];
+  logic [11:0]       bc_rx_tuser       [2];
+  logic              bc_tx_tvalid      [2];
+  logic [63:0]       bc_tx_tdata       [2];
+  logic [11:0]       bc_tx_tuser       [2];
+  logic              bc_rx_tready      [2];
 
-  logic [1:0]       tick;
-  logic             apb_psel[2];
-  logic             apb_penable[2];
-  logic             apb_pwrite[2];
-  logic [11:0]      apb_paddr[2];
-  logic [31:0]      apb_pwdata[2];
-  logic             apb_pready[2];
-  logic [31:0]      apb_prdata[2];
-  logic             apb_pslverr[2];
-  logic             irq[2];
+  logic [ 1:0]       tick;
+  logic              apb_psel          [2];
+  logic              apb_penable       [2];
+  logic              apb_pwrite        [2];
+  logic [11:0]       apb_paddr         [2];
+  logic [31:0]       apb_pwdata        [2];
+  logic              apb_pready        [2];
+  logic [31:0]       apb_prdata        [2];
+  logic              apb_pslverr       [2];
+  logic              irq               [2];
 
   // Two tops back to back
   for (genvar side = 0; side < 2; side++) begin : g_side
     gsl_top #(
-      .BC_TIME_UNIT (BC_TIME_UNIT),
-      .BC_STAMP_W   (BC_STAMP_W)
+        .BC_TIME_UNIT(BC_TIME_UNIT),
+        .BC_STAMP_W  (BC_STAMP_W)
     ) u_top (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n[side]),
-      .o_phy_tx_symbol      (phy_tx_symbol[side]),
-      .o_phy_tx_k           (phy_tx_k[side]),
-      .i_phy_rx_symbol      (phy_rx_symbol[side]),
-      .i_phy_rx_k           (phy_rx_k[side]),
-      .i_phy_rx_code_error  (phy_rx_code_error[side]),
-      .i_phy_rx_valid       (phy_rx_valid[side]),
-      .o_phy_tx_standby_req (phy_tx_standby_req[side]),
-      .i_phy_tx_standby_ack (phy_tx_standby_ack[side]),
-      .o_phy_rx_standby_req (phy_rx_standby_req[side]),
-      .i_phy_rx_standby_ack (phy_rx_standby_ack[side]),
-      .i_phy_signal_detect  (phy_signal_detect[side]),
-      .i_vc_tx_tvalid       (vc_tx_tvalid[side]),
-      .o_vc_tx_tready       (vc_tx_tready[side]),
-      .i_vc_tx_tdata        (vc_tx_tdata[side]),
-      .i_vc_tx_tkeep        (vc_tx_tkeep[side]),
-      .i_vc_tx_tlast        (vc_tx_tlast[side]),
-      .i_vc_tx_tuser        (vc_tx_tuser[side]),
-      .o_vc_rx_tvalid       (vc_rx_tvalid[side]),
-      .i_vc_rx_tready       (vc_rx_tready[side]),
-      .o_vc_rx_tdata        (vc_rx_tdata[side]),
-      .o_vc_rx_tkeep        (vc_rx_tkeep[side]),
-      .o_vc_rx_tlast        (vc_rx_tlast[side]),
-      .o_vc_rx_tuser        (vc_rx_tuser[side]),
-      .i_bc_tx_tvalid       (bc_tx_tvalid[side]),
-      .o_bc_tx_tready       (bc_tx_tready[side]),
-      .i_bc_tx_tdata        (bc_tx_tdata[side]),
-      .i_bc_tx_tuser        (bc_tx_tuser[side]),
-      .o_bc_rx_tvalid       (bc_rx_tvalid[side]),
-      .i_bc_rx_tready       (bc_rx_tready[side]),
-      .o_bc_rx_tdata        (bc_rx_tdata[side]),
-      .o_bc_rx_tuser        (bc_rx_tuser[side]),
-      .i_tick               (tick[side]),
-      .i_apb_psel           (apb_psel[side]),
-      .i_apb_penable        (apb_penable[side]),
-      .i_apb_pwrite         (apb_pwrite[side]),
-      .i_apb_paddr          (apb_paddr[side]),
-      .i_apb_pwdata         (apb_pwdata[side]),
-      .i_apb_pstrb          (4'hF),
-      .i_apb_pprot          (3'b000),
-      .o_apb_pready         (apb_pready[side]),
-      .o_apb_prdata         (apb_prdata[side]),
-      .o_apb_pslverr        (apb_pslverr[side]),
-      .o_irq                (irq[side])
+        .i_clk               (clk),
+        .i_rst_n             (rst_n[side]),
+        .o_phy_tx_symbol     (phy_tx_symbol[side]),
+        .o_phy_tx_k          (phy_tx_k[side]),
+        .i_phy_rx_symbol     (phy_rx_symbol[side]),
+        .i_phy_rx_k          (phy_rx_k[side]),
+        .i_phy_rx_code_error (phy_rx_code_error[side]),
+        .i_phy_rx_valid      (phy_rx_valid[side]),
+        .o_phy_tx_standby_req(phy_tx_standby_req[side]),
+        .i_phy_tx_standby_ack(phy_tx_standby_ack[side]),
+        .o_phy_rx_standby_req(phy_rx_standby_req[side]),
+        .i_phy_rx_standby_ack(phy_rx_standby_ack[side]),
+        .i_phy_signal_detect (phy_signal_detect[side]),
+        .i_vc_tx_tvalid      (vc_tx_tvalid[side]),
+        .o_vc_tx_tready      (vc_tx_tready[side]),
+        .i_vc_tx_tdata       (vc_tx_tdata[side]),
+        .i_vc_tx_tkeep       (vc_tx_tkeep[side]),
+        .i_vc_tx_tlast       (vc_tx_tlast[side]),
+        .i_vc_tx_tuser       (vc_tx_tuser[side]),
+        .o_vc_rx_tvalid      (vc_rx_tvalid[side]),
+        .i_vc_rx_tready      (vc_rx_tready[side]),
+        .o_vc_rx_tdata       (vc_rx_tdata[side]),
+        .o_vc_rx_tkeep       (vc_rx_tkeep[side]),
+        .o_vc_rx_tlast       (vc_rx_tlast[side]),
+        .o_vc_rx_tuser       (vc_rx_tuser[side]),
+        .i_bc_tx_tvalid      (bc_tx_tvalid[side]),
+        .o_bc_tx_tready      (bc_tx_tready[side]),
+        .i_bc_tx_tdata       (bc_tx_tdata[side]),
+        .i_bc_tx_tuser       (bc_tx_tuser[side]),
+        .o_bc_rx_tvalid      (bc_rx_tvalid[side]),
+        .i_bc_rx_tready      (bc_rx_tready[side]),
+        .o_bc_rx_tdata       (bc_rx_tdata[side]),
+        .o_bc_rx_tuser       (bc_rx_tuser[side]),
+        .i_tick              (tick[side]),
+        .i_apb_psel          (apb_psel[side]),
+        .i_apb_penable       (apb_penable[side]),
+        .i_apb_pwrite        (apb_pwrite[side]),
+        .i_apb_paddr         (apb_paddr[side]),
+        .i_apb_pwdata        (apb_pwdata[side]),
+        .i_apb_pstrb         (4'hF),
+        .i_apb_pprot         (3'b000),
+        .o_apb_pready        (apb_pready[side]),
+        .o_apb_prdata        (apb_prdata[side]),
+        .o_apb_pslverr       (apb_pslverr[side]),
+        .o_irq               (irq[side])
     );
   end
 
   bind gsl_top gsl_tb_sva u_tb_sva (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .o_phy_tx_symbol      (o_phy_tx_symbol),
-    .o_phy_tx_k           (o_phy_tx_k),
-    .o_phy_tx_standby_req (o_phy_tx_standby_req),
-    .i_phy_tx_standby_ack (i_phy_tx_standby_ack),
-    .o_phy_rx_standby_req (o_phy_rx_standby_req),
-    .i_vc_tx_tvalid       (i_vc_tx_tvalid),
-    .o_vc_tx_tready       (o_vc_tx_tready),
-    .o_vc_rx_tvalid       (o_vc_rx_tvalid),
-    .i_vc_rx_tready       (i_vc_rx_tready),
-    .o_vc_rx_tdata        (o_vc_rx_tdata),
-    .o_vc_rx_tkeep        (o_vc_rx_tkeep),
-    .o_vc_rx_tlast        (o_vc_rx_tlast),
-    .o_vc_rx_tuser        (o_vc_rx_tuser),
-    .o_bc_tx_tready       (o_bc_tx_tready),
-    .o_bc_rx_tvalid       (o_bc_rx_tvalid),
-    .i_bc_rx_tready       (i_bc_rx_tready),
-    .o_bc_rx_tdata        (o_bc_rx_tdata),
-    .o_bc_rx_tuser        (o_bc_rx_tuser),
-    .i_apb_psel           (i_apb_psel),
-    .i_apb_penable        (i_apb_penable),
-    .o_apb_pready         (o_apb_pready),
-    .o_apb_prdata         (o_apb_prdata),
-    .o_apb_pslverr        (o_apb_pslverr)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_phy_tx_symbol     (o_phy_tx_symbol),
+      .o_phy_tx_k          (o_phy_tx_k),
+      .o_phy_tx_standby_req(o_phy_tx_standby_req),
+      .i_phy_tx_standby_ack(i_phy_tx_standby_ack),
+      .o_phy_rx_standby_req(o_phy_rx_standby_req),
+      .i_vc_tx_tvalid      (i_vc_tx_tvalid),
+      .o_vc_tx_tready      (o_vc_tx_tready),
+      .o_vc_rx_tvalid      (o_vc_rx_tvalid),
+      .i_vc_rx_tready      (i_vc_rx_tready),
+      .o_vc_rx_tdata       (o_vc_rx_tdata),
+      .o_vc_rx_tkeep       (o_vc_rx_tkeep),
+      .o_vc_rx_tlast       (o_vc_rx_tlast),
+      .o_vc_rx_tuser       (o_vc_rx_tuser),
+      .o_bc_tx_tready      (o_bc_tx_tready),
+      .o_bc_rx_tvalid      (o_bc_rx_tvalid),
+      .i_bc_rx_tready      (i_bc_rx_tready),
+      .o_bc_rx_tdata       (o_bc_rx_tdata),
+      .o_bc_rx_tuser       (o_bc_rx_tuser),
+      .i_apb_psel          (i_apb_psel),
+      .i_apb_penable       (i_apb_penable),
+      .o_apb_pready        (o_apb_pready),
+      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_pslverr       (o_apb_pslverr)
   );
 
   // Environment objects
-  gsl_tb_model      model;
-  gsl_tb_scoreboard scoreboard;
-  gsl_tb_phy_dir    phy[2];
-  gsl_tb_row_merge  tx_tap[2];
-  gsl_tb_link_check link[2];
-  gsl_tb_lane_words rx_tap[2][TB_LANES];
-  gsl_tb_axi_source source[2][TB_VCS];
-  gsl_tb_axi_sink   sink[2][TB_VCS];
-  gsl_tb_bcast_board  bc_board;
-  gsl_tb_bcast_source bc_source[2];
-  gsl_tb_bcast_sink   bc_sink[2];
-  gsl_tb_schedule     schedule[2];
-  gsl_tb_share        share[2];
+  gsl_tb_model              model;
+  gsl_tb_scoreboard         scoreboard;
+  gsl_tb_phy_dir            phy                [2];
+  gsl_tb_row_merge          tx_tap             [2];
+  gsl_tb_link_check         link               [2];
+  gsl_tb_lane_words         rx_tap             [2] [TB_LANES];
+  gsl_tb_axi_source         source             [2] [  TB_VCS];
+  gsl_tb_axi_sink           sink               [2] [  TB_VCS];
+  gsl_tb_bcast_board        bc_board;
+  gsl_tb_bcast_source       bc_source          [2];
+  gsl_tb_bcast_sink         bc_sink            [2];
+  gsl_tb_schedule           schedule           [2];
+  gsl_tb_share              share              [2];
 
   // Restart pending per sending side after a reset event
-  bit               cut_pending[2];
-  bit               reset_seen[2];
+  bit                       cut_pending        [2];
+  bit                       reset_seen         [2];
 
   // NACKs with a good CRC-8 at each side's PHY receive port
-  longint           nack_rx_cycle[2][$];
+  longint                   nack_rx_cycle      [2] [       $];
 
   // Word trace window from the command line
-  longint           trace_from;
-  longint           trace_to;
+  longint                   trace_from;
+  longint                   trace_to;
 
   // Tick source
-  int               tick_period;
-  int               tick_count;
-  bit               tick_after_reset;
-  bit               tick_reset_seen[2];
+  int                       tick_period;
+  int                       tick_count;
+  bit                       tick_after_reset;
+  bit                       tick_reset_seen    [2];
 
   // Broadcast reset edges and schedule checks on the wire
-  bit               bc_reset_seen[2];
-  longint           bc_release_cycle[2];
-  int               bc_errors;
-  bit               schedule_check[2];
-  int               schedule_violations[2];
-  longint           schedule_frames[2];
-  longint           schedule_close[2];
+  bit                       bc_reset_seen      [2];
+  longint                   bc_release_cycle   [2];
+  int                       bc_errors;
+  bit                       schedule_check     [2];
+  int                       schedule_violations[2];
+  longint                   schedule_frames    [2];
+  longint                   schedule_close     [2];
 
   // Invariant pulses for the assertions
-  logic [1:0]       credit_error;
-  logic [1:0]       window_error;
-  logic [1:0]       stale_retry;
-  logic [1:0]       frame_error;
-  int               scoreboard_errors;
+  logic               [1:0] credit_error;
+  logic               [1:0] window_error;
+  logic               [1:0] stale_retry;
+  logic               [1:0] frame_error;
+  int                       scoreboard_errors;
 
   // Build the environment before any edge
   function automatic void build_environment();
@@ -235,26 +235,26 @@ module tb_b2b #(
 
   // Step the PHYs, taps, streams and checks on every edge
   always @(posedge clk) begin
-    logic [4:0][7:0] rx_value;
-    logic [4:0]      rx_k;
-    logic [4:0]      rx_error;
-    logic [4:0]      rx_valid;
-    logic [4:0]      tx_ack;
-    logic [4:0]      rx_ack;
-    logic [4:0]      detect;
-    logic            tvalid;
-    logic [31:0]     tdata;
-    logic [3:0]      tkeep;
-    logic            tlast;
-    logic            tuser;
-    logic            tready;
-    tb_word_t        word;
-    bit              error;
-    longint          first;
-    int              other;
-    int              risky;
-    bit              gap;
-    int              kept;
+    logic     [ 4:0][7:0] rx_value;
+    logic     [ 4:0]      rx_k;
+    logic     [ 4:0]      rx_error;
+    logic     [ 4:0]      rx_valid;
+    logic     [ 4:0]      tx_ack;
+    logic     [ 4:0]      rx_ack;
+    logic     [ 4:0]      detect;
+    logic                 tvalid;
+    logic     [31:0]      tdata;
+    logic     [ 3:0]      tkeep;
+    logic                 tlast;
+    logic                 tuser;
+    logic                 tready;
+    tb_word_t             word;
+    bit                   error;
+    longint               first;
+    int                   other;
+    int                   risky;
+    bit                   gap;
+    int                   kept;
 
     cycle = cycle + 1;
     scoreboard.cycle = cycle;
@@ -263,8 +263,8 @@ module tb_b2b #(
     for (int side = 0; side < 2; side++) begin
       other = 1 - side;
       phy[side].clock(phy_tx_symbol[side], phy_tx_k[side], phy_tx_standby_req[side],
-                      phy_rx_standby_req[other], cycle, rx_value, rx_k, rx_error, rx_valid,
-                      tx_ack, rx_ack, detect);
+                      phy_rx_standby_req[other], cycle, rx_value, rx_k, rx_error, rx_valid, tx_ack,
+                      rx_ack, detect);
       phy_rx_symbol[other] <= rx_value;
       phy_rx_k[other] <= rx_k;
       phy_rx_code_error[other] <= rx_error;
@@ -295,8 +295,9 @@ module tb_b2b #(
         if (tb_classify(word) == WK_INIT && cut_pending[side]) begin
           cut_pending[side] = 0;
           model.restart(side, link[side].sent_words, risky, kept);
-          $display("[%0d] side %0d restarts its link, %0d packets at risk, %0d must still arrive whole",
-                   cycle, side, risky, kept);
+          $display(
+              "[%0d] side %0d restarts its link, %0d packets at risk, %0d must still arrive whole",
+              cycle, side, risky, kept);
         end
         if (cycle >= trace_from && cycle <= trace_to) begin
           $display("[%0d] trace %s word %09h %s", cycle, side == A ? "A->B" : "B->A", word,
@@ -320,9 +321,10 @@ module tb_b2b #(
           end
           if (!schedule[side].allowed(frame.vc, frame.start_cycle - TB_FRAMER_TO_TAP)) begin
             schedule_violations[side]++;
-            $display("[%0d] side %0d: VC %0d frame %0d starts at the PHY in cycle %0d, after the tick that ended slot %0d",
-                     cycle, side, frame.vc, frame.seq, frame.start_cycle,
-                     schedule[side].slot_at(frame.start_cycle - TB_FRAMER_TO_TAP - 1));
+            $display(
+                "[%0d] side %0d: VC %0d frame %0d starts at the PHY in cycle %0d, after the tick that ended slot %0d",
+                cycle, side, frame.vc, frame.seq, frame.start_cycle, schedule[side].slot_at(
+                frame.start_cycle - TB_FRAMER_TO_TAP - 1));
           end
         end
       end
@@ -348,8 +350,15 @@ module tb_b2b #(
           rx_tap[side][lane].reset();
           continue;
         end
-        if (rx_tap[side][lane].push(phy_rx_k[side][lane], phy_rx_symbol[side][lane],
-                                    phy_rx_code_error[side][lane], cycle, word, error, first)) begin
+        if (rx_tap[side][lane].push(
+                phy_rx_k[side][lane],
+                phy_rx_symbol[side][lane],
+                phy_rx_code_error[side][lane],
+                cycle,
+                word,
+                error,
+                first
+            )) begin
           if (!error && tb_classify(word) == WK_NACK) begin
             nack_rx_cycle[side].push_back(cycle);
           end
@@ -373,9 +382,8 @@ module tb_b2b #(
         vc_tx_tkeep[side][vc] <= tkeep;
         vc_tx_tlast[side][vc] <= tlast;
         vc_tx_tuser[side][vc] <= tuser;
-        sink[side][vc].clock(vc_rx_tvalid[side][vc], vc_rx_tdata[side][vc],
-                             vc_rx_tkeep[side][vc], vc_rx_tlast[side][vc],
-                             vc_rx_tuser[side][vc], tready);
+        sink[side][vc].clock(vc_rx_tvalid[side][vc], vc_rx_tdata[side][vc], vc_rx_tkeep[side][vc],
+                             vc_rx_tlast[side][vc], vc_rx_tuser[side][vc], tready);
         vc_rx_tready[side][vc] <= tready;
       end
     end
@@ -425,10 +433,11 @@ module tb_b2b #(
 
     // Report progress and end a hung test
     if (cycle % PROGRESS_CYCLES == 0) begin
-      $display("[%0d] progress: delivered A->B %0d B->A %0d, waiting %0d, frames %0d/%0d, resent %0d/%0d, NACKs %0d/%0d",
-               cycle, scoreboard.delivered[A], scoreboard.delivered[B], scoreboard.firm_left(),
-               link[A].frames_new, link[B].frames_new, link[A].frames_resent,
-               link[B].frames_resent, link[B].nacks_seen, link[A].nacks_seen);
+      $display(
+          "[%0d] progress: delivered A->B %0d B->A %0d, waiting %0d, frames %0d/%0d, resent %0d/%0d, NACKs %0d/%0d",
+          cycle, scoreboard.delivered[A], scoreboard.delivered[B], scoreboard.firm_left(),
+          link[A].frames_new, link[B].frames_new, link[A].frames_resent, link[B].frames_resent,
+          link[B].nacks_seen, link[A].nacks_seen);
     end
     if (watchdog_limit > 0 && cycle > watchdog_limit) begin
       $fatal(1, "FAIL %s: watchdog at cycle %0d, %0d packets still expected", test_name, cycle,
@@ -439,26 +448,26 @@ module tb_b2b #(
   // Invariants on the wire
   for (genvar side = 0; side < 2; side++) begin : g_invariant
     a_credit :
-      assert property (@(posedge clk) !credit_error[side])
-      else $error("side %0d sent a frame beyond its flow-control credit", side);
+    assert property (@(posedge clk) !credit_error[side])
+    else $error("side %0d sent a frame beyond its flow-control credit", side);
     a_window :
-      assert property (@(posedge clk) !window_error[side])
-      else $error("side %0d has more than 16 frames outstanding", side);
+    assert property (@(posedge clk) !window_error[side])
+    else $error("side %0d has more than 16 frames outstanding", side);
     a_stale_nack :
-      assert property (@(posedge clk) !stale_retry[side])
-      else $error("side %0d resent without a NACK of its current polarity", side);
+    assert property (@(posedge clk) !stale_retry[side])
+    else $error("side %0d resent without a NACK of its current polarity", side);
     a_frame :
-      assert property (@(posedge clk) !frame_error[side])
-      else $error("side %0d sent a malformed frame", side);
+    assert property (@(posedge clk) !frame_error[side])
+    else $error("side %0d sent a malformed frame", side);
   end
 
   a_scoreboard :
-    assert property (@(posedge clk) scoreboard_errors == 0)
-    else $error("scoreboard mismatch");
+  assert property (@(posedge clk) scoreboard_errors == 0)
+  else $error("scoreboard mismatch");
 
   a_bcast_scoreboard :
-    assert property (@(posedge clk) bc_errors == 0)
-    else $error("broadcast scoreboard mismatch");
+  assert property (@(posedge clk) bc_errors == 0)
+  else $error("broadcast scoreboard mismatch");
 
   // APB access, zero or more wait states
   task automatic apb_access(input int side, input bit write, input logic [11:0] address,
@@ -482,15 +491,17 @@ module tb_b2b #(
     logic [31:0] rdata;
     logic        slverr;
     apb_access(side, 1'b1, address, data, rdata, slverr);
-    if (slverr) $fatal(1, "FAIL %s: APB write to %03h on side %0d answered PSLVERR", test_name,
-                       address, side);
+    if (slverr)
+      $fatal(
+          1, "FAIL %s: APB write to %03h on side %0d answered PSLVERR", test_name, address, side
+      );
   endtask
 
   task automatic apb_read(input int side, input logic [11:0] address, output logic [31:0] data);
     logic slverr;
     apb_access(side, 1'b0, address, 32'h0, data, slverr);
-    if (slverr) $fatal(1, "FAIL %s: APB read of %03h on side %0d answered PSLVERR", test_name,
-                       address, side);
+    if (slverr)
+      $fatal(1, "FAIL %s: APB read of %03h on side %0d answered PSLVERR", test_name, address, side);
   endtask
 
   // Test settings
@@ -585,7 +596,7 @@ module tb_b2b #(
         source[side][vc].fixed_length = fixed_length;
         source[side][vc].error_end_percent = error_end_percent;
         source[side][vc].packets_left += packets;
-        sink[1 - side][vc].ready_percent = ready_percent;
+        sink[1-side][vc].ready_percent = ready_percent;
       end
     end
   endtask
@@ -632,11 +643,12 @@ module tb_b2b #(
 
   task automatic report_links();
     for (int side = 0; side < 2; side++) begin
-      $display("RESULT %s: %s frames %0d, resent %0d, cut by SIF %0d, RETRY %0d, NACKs %0d, ACKs %0d, FCTs %0d, most outstanding %0d, restarts %0d, resumes %0d",
-               test_name, link[side].name, link[side].frames_new, link[side].frames_resent,
-               link[side].frames_abandoned, link[side].retries, link[side].nacks_seen,
-               link[side].acks_seen, link[side].fcts_seen, link[side].max_outstanding,
-               link[side].restarts, link[side].resumes);
+      $display(
+          "RESULT %s: %s frames %0d, resent %0d, cut by SIF %0d, RETRY %0d, NACKs %0d, ACKs %0d, FCTs %0d, most outstanding %0d, restarts %0d, resumes %0d",
+          test_name, link[side].name, link[side].frames_new, link[side].frames_resent,
+          link[side].frames_abandoned, link[side].retries, link[side].nacks_seen,
+          link[side].acks_seen, link[side].fcts_seen, link[side].max_outstanding,
+          link[side].restarts, link[side].resumes);
     end
     $display("RESULT %s: packets delivered A->B %0d, B->A %0d, cut %0d/%0d, lost %0d/%0d",
              test_name, scoreboard.delivered[A], scoreboard.delivered[B], scoreboard.cut_count[A],

@@ -37,184 +37,184 @@ module tb_formal_sva;
   logic                   rx_nack_event;
 
   gsl_retry_rx u_retry_rx (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_link_up         (rx_link_up),
-    .i_restart         (rx_restart),
-    .i_resume          (rx_resume),
-    .i_ack_frames      (3'd4),
-    .i_ack_timer       (16'd40),
-    .i_ack_on_sif      (1'b1),
-    .i_nack_repeat     (16'd30),
-    .i_frame_end       (rx_frame_end),
-    .i_frame_ok        (rx_frame_ok),
-    .i_frame_seq       (rx_frame_seq),
-    .i_frame_violation (1'b0),
-    .i_rx_error        (rx_rx_error),
-    .i_sif_valid       (rx_sif_valid),
-    .i_sif_seq         (rx_sif_seq),
-    .i_retry_valid     (rx_retry_valid),
-    .i_retry_pol       (rx_retry_pol),
-    .o_frame_accept    (rx_accept),
-    .o_nack_req        (rx_nack_req),
-    .o_nack_field      (rx_nack_field),
-    .i_nack_sent       (rx_nack_sent),
-    .o_ack_req         (rx_ack_req),
-    .o_ack_field       (rx_ack_field),
-    .i_ack_sent        (rx_ack_sent),
-    .o_last_good       (rx_last_good),
-    .o_polarity        (rx_polarity),
-    .o_error_state     (rx_error_state),
-    .o_nack_event      (rx_nack_event)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (rx_link_up),
+      .i_restart        (rx_restart),
+      .i_resume         (rx_resume),
+      .i_ack_frames     (3'd4),
+      .i_ack_timer      (16'd40),
+      .i_ack_on_sif     (1'b1),
+      .i_nack_repeat    (16'd30),
+      .i_frame_end      (rx_frame_end),
+      .i_frame_ok       (rx_frame_ok),
+      .i_frame_seq      (rx_frame_seq),
+      .i_frame_violation(1'b0),
+      .i_rx_error       (rx_rx_error),
+      .i_sif_valid      (rx_sif_valid),
+      .i_sif_seq        (rx_sif_seq),
+      .i_retry_valid    (rx_retry_valid),
+      .i_retry_pol      (rx_retry_pol),
+      .o_frame_accept   (rx_accept),
+      .o_nack_req       (rx_nack_req),
+      .o_nack_field     (rx_nack_field),
+      .i_nack_sent      (rx_nack_sent),
+      .o_ack_req        (rx_ack_req),
+      .o_ack_field      (rx_ack_field),
+      .i_ack_sent       (rx_ack_sent),
+      .o_last_good      (rx_last_good),
+      .o_polarity       (rx_polarity),
+      .o_error_state    (rx_error_state),
+      .o_nack_event     (rx_nack_event)
   );
 
   // MAC and a retry transmitter model
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0]  mac_vc_words;
-  logic [NUM_VC-1:0]                  mac_vc_has_end;
-  logic                               mac_fct_valid;
-  logic [VC_W-1:0]                    mac_fct_vc;
-  logic [FCT_COUNT_W-1:0]             mac_fct_count;
-  logic                               mac_release_valid;
-  logic [SLOT_W:0]                    mac_release_count;
-  logic [NUM_VC-1:0][SLOT_W:0]        mac_vc_outstanding;
-  logic                               mac_grant_open;
-  logic                               mac_restart;
-  logic                               mac_resync;
-  logic                               mac_grant_valid;
-  logic                               mac_grant_bcast;
-  logic [VC_W-1:0]                    mac_grant_vc;
-  logic [FRAME_LEN_W-1:0]             mac_grant_len;
-  logic [NUM_VC-1:0]                  mac_credit_ok;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0] mac_tx_credit;
+  logic [     NUM_VC-1:0][ VC_COUNT_W-1:0] mac_vc_words;
+  logic [     NUM_VC-1:0]                  mac_vc_has_end;
+  logic                                    mac_fct_valid;
+  logic [       VC_W-1:0]                  mac_fct_vc;
+  logic [FCT_COUNT_W-1:0]                  mac_fct_count;
+  logic                                    mac_release_valid;
+  logic [       SLOT_W:0]                  mac_release_count;
+  logic [     NUM_VC-1:0][       SLOT_W:0] mac_vc_outstanding;
+  logic                                    mac_grant_open;
+  logic                                    mac_restart;
+  logic                                    mac_resync;
+  logic                                    mac_grant_valid;
+  logic                                    mac_grant_bcast;
+  logic [       VC_W-1:0]                  mac_grant_vc;
+  logic [FRAME_LEN_W-1:0]                  mac_grant_len;
+  logic [     NUM_VC-1:0]                  mac_credit_ok;
+  logic [     NUM_VC-1:0][FCT_COUNT_W-1:0] mac_tx_credit;
 
   gsl_mac u_mac (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_link_up        (1'b1),
-    .i_restart        (mac_restart),
-    .i_resync         (mac_resync),
-    .i_vc_enable      ('1),
-    .i_vc_priority    ('0),
-    .i_vc_max_frame   ('0),
-    .i_wait_timeout   (16'd20),
-    .i_vc_bandwidth   ('0),
-    .i_sched_slots    (9'd256),
-    .i_sched_table    ('1),
-    .i_bc_tx_interval ('0),
-    .i_tick           (1'b0),
-    .o_next_slot_mask (),
-    .o_sched_slot     (),
-    .i_vc_words       (mac_vc_words),
-    .i_vc_has_end     (mac_vc_has_end),
-    .i_vc_age         ('0),
-    .i_bc_pending     (1'b0),
-    .i_fct_valid      (mac_fct_valid),
-    .i_fct_vc         (mac_fct_vc),
-    .i_fct_count      (mac_fct_count),
-    .i_release_valid  (mac_release_valid),
-    .i_release_count  (mac_release_count),
-    .i_vc_outstanding (mac_vc_outstanding),
-    .i_grant_open     (mac_grant_open),
-    .i_sdf_sent       (1'b0),
-    .i_sdf_first      (1'b0),
-    .i_sdf_bcast      (1'b0),
-    .i_sdf_vc         ('0),
-    .i_sdf_len        ('0),
-    .i_nack_taken     (1'b0),
-    .i_cancel_valid   (1'b0),
-    .i_cancel_vc      ('0),
-    .i_bw_word_valid  (1'b0),
-    .i_bw_word_vc     ('0),
-    .o_grant_valid    (mac_grant_valid),
-    .o_grant_bcast    (mac_grant_bcast),
-    .o_grant_vc       (mac_grant_vc),
-    .o_grant_len      (mac_grant_len),
-    .o_vc_credit_ok   (mac_credit_ok),
-    .o_tx_credit      (mac_tx_credit),
-    .o_vc_babbling    ()
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (1'b1),
+      .i_restart       (mac_restart),
+      .i_resync        (mac_resync),
+      .i_vc_enable     ('1),
+      .i_vc_priority   ('0),
+      .i_vc_max_frame  ('0),
+      .i_wait_timeout  (16'd20),
+      .i_vc_bandwidth  ('0),
+      .i_sched_slots   (9'd256),
+      .i_sched_table   ('1),
+      .i_bc_tx_interval('0),
+      .i_tick          (1'b0),
+      .o_next_slot_mask(),
+      .o_sched_slot    (),
+      .i_vc_words      (mac_vc_words),
+      .i_vc_has_end    (mac_vc_has_end),
+      .i_vc_age        ('0),
+      .i_bc_pending    (1'b0),
+      .i_fct_valid     (mac_fct_valid),
+      .i_fct_vc        (mac_fct_vc),
+      .i_fct_count     (mac_fct_count),
+      .i_release_valid (mac_release_valid),
+      .i_release_count (mac_release_count),
+      .i_vc_outstanding(mac_vc_outstanding),
+      .i_grant_open    (mac_grant_open),
+      .i_sdf_sent      (1'b0),
+      .i_sdf_first     (1'b0),
+      .i_sdf_bcast     (1'b0),
+      .i_sdf_vc        ('0),
+      .i_sdf_len       ('0),
+      .i_nack_taken    (1'b0),
+      .i_cancel_valid  (1'b0),
+      .i_cancel_vc     ('0),
+      .i_bw_word_valid (1'b0),
+      .i_bw_word_vc    ('0),
+      .o_grant_valid   (mac_grant_valid),
+      .o_grant_bcast   (mac_grant_bcast),
+      .o_grant_vc      (mac_grant_vc),
+      .o_grant_len     (mac_grant_len),
+      .o_vc_credit_ok  (mac_credit_ok),
+      .o_tx_credit     (mac_tx_credit),
+      .o_vc_babbling   ()
   );
 
   // VC receive buffer and a deframer model
-  logic                      vc_restart;
-  logic                      vc_resync;
-  logic                      vc_frame_start;
-  logic                      vc_frame_end;
-  logic                      vc_frame_accept;
-  logic                      vc_frame_abort;
-  logic                      vc_wr_valid;
-  gsl_word_t                 vc_wr_word;
-  logic [CODEWORD_W-1:0]     vc_wr_codeword;
-  logic                      vc_credit_avail;
-  logic [FCT_COUNT_W-1:0]    vc_fct_count;
-  logic                      vc_tvalid;
-  logic                      vc_tready;
-  logic [DATA_W-1:0]         vc_tdata;
-  logic [BYTES_PER_WORD-1:0] vc_tkeep;
-  logic                      vc_tlast;
-  logic                      vc_tuser;
-  logic                      vc_frame;
-  logic                      vc_packet;
-  logic                      vc_ecc_single;
-  logic                      vc_ecc_double;
+  logic                           vc_restart;
+  logic                           vc_resync;
+  logic                           vc_frame_start;
+  logic                           vc_frame_end;
+  logic                           vc_frame_accept;
+  logic                           vc_frame_abort;
+  logic                           vc_wr_valid;
+  gsl_word_t                      vc_wr_word;
+  logic      [    CODEWORD_W-1:0] vc_wr_codeword;
+  logic                           vc_credit_avail;
+  logic      [   FCT_COUNT_W-1:0] vc_fct_count;
+  logic                           vc_tvalid;
+  logic                           vc_tready;
+  logic      [        DATA_W-1:0] vc_tdata;
+  logic      [BYTES_PER_WORD-1:0] vc_tkeep;
+  logic                           vc_tlast;
+  logic                           vc_tuser;
+  logic                           vc_frame;
+  logic                           vc_packet;
+  logic                           vc_ecc_single;
+  logic                           vc_ecc_double;
 
   gsl_secded_enc u_enc (
-    .i_data     (vc_wr_word),
-    .o_codeword (vc_wr_codeword)
+      .i_data    (vc_wr_word),
+      .o_codeword(vc_wr_codeword)
   );
 
   gsl_vc_rx u_vc_rx (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_restart      (vc_restart),
-    .i_resync       (vc_resync),
-    .i_frame_start  (vc_frame_start),
-    .i_frame_end    (vc_frame_end),
-    .i_frame_accept (vc_frame_accept),
-    .i_frame_abort  (vc_frame_abort),
-    .i_wr_valid     (vc_wr_valid),
-    .i_wr_word      (vc_wr_word),
-    .i_wr_codeword  (vc_wr_codeword),
-    .o_credit_avail (vc_credit_avail),
-    .o_fct_count    (vc_fct_count),
-    .o_tvalid       (vc_tvalid),
-    .i_tready       (vc_tready),
-    .o_tdata        (vc_tdata),
-    .o_tkeep        (vc_tkeep),
-    .o_tlast        (vc_tlast),
-    .o_tuser        (vc_tuser),
-    .o_frame        (vc_frame),
-    .o_packet       (vc_packet),
-    .o_ecc_single   (vc_ecc_single),
-    .o_ecc_double   (vc_ecc_double)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (vc_restart),
+      .i_resync      (vc_resync),
+      .i_frame_start (vc_frame_start),
+      .i_frame_end   (vc_frame_end),
+      .i_frame_accept(vc_frame_accept),
+      .i_frame_abort (vc_frame_abort),
+      .i_wr_valid    (vc_wr_valid),
+      .i_wr_word     (vc_wr_word),
+      .i_wr_codeword (vc_wr_codeword),
+      .o_credit_avail(vc_credit_avail),
+      .o_fct_count   (vc_fct_count),
+      .o_tvalid      (vc_tvalid),
+      .i_tready      (vc_tready),
+      .o_tdata       (vc_tdata),
+      .o_tkeep       (vc_tkeep),
+      .o_tlast       (vc_tlast),
+      .o_tuser       (vc_tuser),
+      .o_frame       (vc_frame),
+      .o_packet      (vc_packet),
+      .o_ecc_single  (vc_ecc_single),
+      .o_ecc_double  (vc_ecc_double)
   );
 
   // Sender state for the retry receiver
-  logic                   snd_pol;
-  logic [SEQ_W-1:0]       snd_next;
-  int unsigned            nack_delay;
-  logic [SEQ_FIELD_W-1:0] nack_in_flight;
-  logic                   retry_due;
-  int unsigned            down_left;
-  logic                   down_resume;
+  logic                          snd_pol;
+  logic        [      SEQ_W-1:0] snd_next;
+  int unsigned                   nack_delay;
+  logic        [SEQ_FIELD_W-1:0] nack_in_flight;
+  logic                          retry_due;
+  int unsigned                   down_left;
+  logic                          down_resume;
 
   // Retry transmitter state for the MAC
-  logic [VC_W-1:0]           slot_vc[$];
-  int unsigned               vc_out[NUM_VC];
-  logic [FCT_COUNT_W-1:0]    vc_promised[NUM_VC];
-  int unsigned               vc_words[NUM_VC];
+  logic        [       VC_W-1:0] slot_vc          [     $];
+  int unsigned                   vc_out           [NUM_VC];
+  logic        [FCT_COUNT_W-1:0] vc_promised      [NUM_VC];
+  int unsigned                   vc_words         [NUM_VC];
 
   // Deframer state for the VC buffer
-  logic        df_open;
-  int unsigned df_left;
+  logic                          df_open;
+  int unsigned                   df_left;
 
   // Event counts
-  int unsigned accepts = 0;
-  int unsigned nacks = 0;
-  int unsigned switches = 0;
-  int unsigned grants = 0;
-  int unsigned full_windows = 0;
-  int unsigned commits = 0;
-  int unsigned beats = 0;
+  int unsigned                   accepts = 0;
+  int unsigned                   nacks = 0;
+  int unsigned                   switches = 0;
+  int unsigned                   grants = 0;
+  int unsigned                   full_windows = 0;
+  int unsigned                   commits = 0;
+  int unsigned                   beats = 0;
 
   // Drive the receiver with a sender that answers NACKs and corrupts some frames
   always_ff @(posedge i_clk) begin
@@ -278,7 +278,9 @@ module tb_formal_sva;
     end else if (retry_due) begin
       rx_retry_valid = 1'b1;
     end else begin
-      unique case ($urandom_range(0, 19))
+      unique case ($urandom_range(
+          0, 19
+      ))
         0, 1, 2, 3, 4: rx_frame_end = 1'b1;
         5: begin
           rx_frame_end = 1'b1;
@@ -310,7 +312,9 @@ module tb_formal_sva;
       mac_vc_outstanding[vc] = (SLOT_W + 1)'(vc_out[vc]);
     end
     if (i_rst_n) begin
-      unique case ($urandom_range(0, 29999))
+      unique case ($urandom_range(
+          0, 29999
+      ))
         0: mac_restart = 1'b1;
         1: mac_resync = 1'b1;
         default: ;

@@ -38,8 +38,8 @@ module tb_bc;
     longint cycle;
   } channel_t;
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
 
   initial clk = 1'b0;
@@ -72,35 +72,35 @@ module tb_bc;
   logic dropped;
 
   gsl_bc #(
-    .TIME_UNIT(TIME_UNIT),
-    .STAMP_W  (STAMP_W)
+      .TIME_UNIT(TIME_UNIT),
+      .STAMP_W  (STAMP_W)
   ) dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_restart        (restart),
-    .i_bc_min_interval(min_interval),
-    .i_bc_timeout     (timeout),
-    .i_bc_tx_tvalid   (tx_tvalid),
-    .o_bc_tx_tready   (tx_tready),
-    .i_bc_tx_tdata    (tx_tdata),
-    .i_bc_tx_tuser    (tx_tuser),
-    .o_bc_rx_tvalid   (rx_tvalid),
-    .i_bc_rx_tready   (rx_tready),
-    .o_bc_rx_tdata    (rx_tdata),
-    .o_bc_rx_tuser    (rx_tuser),
-    .o_tx_pending     (tx_pending),
-    .o_tx_field       (tx_field),
-    .i_grant          (grant),
-    .o_fill_data      (fill_data),
-    .i_fill_taken     (fill_taken),
-    .i_rx_valid       (link_valid),
-    .i_rx_data        (link_data),
-    .i_rx_field       (link_field),
-    .o_local_accepted (local_accepted),
-    .o_link_accepted  (link_accepted),
-    .o_local_rejected (local_rejected),
-    .o_link_rejected  (link_rejected),
-    .o_dropped        (dropped)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_restart        (restart),
+      .i_bc_min_interval(min_interval),
+      .i_bc_timeout     (timeout),
+      .i_bc_tx_tvalid   (tx_tvalid),
+      .o_bc_tx_tready   (tx_tready),
+      .i_bc_tx_tdata    (tx_tdata),
+      .i_bc_tx_tuser    (tx_tuser),
+      .o_bc_rx_tvalid   (rx_tvalid),
+      .i_bc_rx_tready   (rx_tready),
+      .o_bc_rx_tdata    (rx_tdata),
+      .o_bc_rx_tuser    (rx_tuser),
+      .o_tx_pending     (tx_pending),
+      .o_tx_field       (tx_field),
+      .i_grant          (grant),
+      .o_fill_data      (fill_data),
+      .i_fill_taken     (fill_taken),
+      .i_rx_valid       (link_valid),
+      .i_rx_data        (link_data),
+      .i_rx_field       (link_field),
+      .o_local_accepted (local_accepted),
+      .o_link_accepted  (link_accepted),
+      .o_local_rejected (local_rejected),
+      .o_link_rejected  (link_rejected),
+      .o_dropped        (dropped)
   );
 
   // Second unit at the default time unit and stamp width
@@ -127,32 +127,32 @@ module tb_bc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gsl_bc dut_wide (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_restart        (1'b0),
-    .i_bc_min_interval(TIMER_W'(2)),
-    .i_bc_timeout     (TIMER_W'(4)),
-    .i_bc_tx_tvalid   (wide_tx_tvalid),
-    .o_bc_tx_tready   (wide_tx_tready),
-    .i_bc_tx_tdata    (64'h0123_4567_89AB_CDEF),
-    .i_bc_tx_tuser    (wide_tx_tuser),
-    .o_bc_rx_tvalid   (wide_rx_tvalid),
-    .i_bc_rx_tready   (1'b1),
-    .o_bc_rx_tdata    (wide_rx_tdata),
-    .o_bc_rx_tuser    (wide_rx_tuser),
-    .o_tx_pending     (wide_pending),
-    .o_tx_field       (wide_field),
-    .i_grant          (wide_grant),
-    .o_fill_data      (wide_fill_data),
-    .i_fill_taken     (wide_fill_taken),
-    .i_rx_valid       (wide_link_valid),
-    .i_rx_data        (64'h0),
-    .i_rx_field       (wide_link_field),
-    .o_local_accepted (wide_events[0]),
-    .o_link_accepted  (wide_events[1]),
-    .o_local_rejected (wide_events[2]),
-    .o_link_rejected  (wide_events[3]),
-    .o_dropped        (wide_events[4])
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_restart        (1'b0),
+      .i_bc_min_interval(TIMER_W'(2)),
+      .i_bc_timeout     (TIMER_W'(4)),
+      .i_bc_tx_tvalid   (wide_tx_tvalid),
+      .o_bc_tx_tready   (wide_tx_tready),
+      .i_bc_tx_tdata    (64'h0123_4567_89AB_CDEF),
+      .i_bc_tx_tuser    (wide_tx_tuser),
+      .o_bc_rx_tvalid   (wide_rx_tvalid),
+      .i_bc_rx_tready   (1'b1),
+      .o_bc_rx_tdata    (wide_rx_tdata),
+      .o_bc_rx_tuser    (wide_rx_tuser),
+      .o_tx_pending     (wide_pending),
+      .o_tx_field       (wide_field),
+      .i_grant          (wide_grant),
+      .o_fill_data      (wide_fill_data),
+      .i_fill_taken     (wide_fill_taken),
+      .i_rx_valid       (wide_link_valid),
+      .i_rx_data        (64'h0),
+      .i_rx_field       (wide_link_field),
+      .o_local_accepted (wide_events[0]),
+      .o_link_accepted  (wide_events[1]),
+      .o_local_rejected (wide_events[2]),
+      .o_link_rejected  (wide_events[3]),
+      .o_dropped        (wide_events[4])
   );
 
   always @(posedge clk) begin
@@ -478,7 +478,7 @@ module tb_bc;
         if (item.port == PORT_LINK) begin
           if (link_decisions.size() == 0) break;
           overflow_now |= process_decision(
-            item, link_decisions.pop_front(), link_results.pop_front()
+              item, link_decisions.pop_front(), link_results.pop_front()
           );
         end else begin
           if (local_decisions.size() == 0) break;
@@ -546,9 +546,9 @@ module tb_bc;
         if (item.doomed) fail("corrupted broadcast delivered");
         if ((rx_tdata != item.data) || (rx_tuser != item.field)) begin
           fail(
-            $sformatf(
-            "delivered %03h %016h, expected %03h %016h", rx_tuser, rx_tdata, item.field, item.data
-            ));
+              $sformatf(
+              "delivered %03h %016h, expected %03h %016h", rx_tuser, rx_tdata, item.field, item.data
+              ));
         end
         rx_delivered++;
         count_delivered++;
@@ -625,9 +625,9 @@ module tb_bc;
 
   function automatic void report(string name);
     $display(
-      "  %s: %0d accepted, %0d rejected, %0d open by the time unit, %0d overflow drops, %0d ECC drops, %0d granted, %0d delivered",
-      name, count_accepted, count_rejected, count_uncertain, count_overflow, count_ecc,
-      count_granted, count_delivered);
+        "  %s: %0d accepted, %0d rejected, %0d open by the time unit, %0d overflow drops, %0d ECC drops, %0d granted, %0d delivered",
+        name, count_accepted, count_rejected, count_uncertain, count_overflow, count_ecc,
+        count_granted, count_delivered);
   endfunction
 
   // Directed tests
@@ -932,7 +932,7 @@ module tb_bc;
   task automatic test_rx_overflow();
     int start_count;
     $display(
-      "test receive overflow: a stalled sink keeps eight and the rest are dropped and counted");
+        "test receive overflow: a stalled sink keeps eight and the rest are dropped and counted");
     configure(200, 200);
     sink_rate   = 0;
     start_count = count_overflow;

@@ -67,13 +67,13 @@ module tb_framer;
   } expect_t;
 
   class frame_c;
-    int                     id;
-    bit                     bcast;
-    logic [VC_W-1:0]        vc;
-    logic [CTRL_FIELD_W-1:0] bfield;
-    logic [SEQ_FIELD_W-1:0] seq;
-    bit                     resent;
-    gsl_word_t              data[$];
+    int                           id;
+    bit                           bcast;
+    logic      [        VC_W-1:0] vc;
+    logic      [CTRL_FIELD_W-1:0] bfield;
+    logic      [ SEQ_FIELD_W-1:0] seq;
+    bit                           resent;
+    gsl_word_t                    data   [$];
   endclass
 
   typedef struct {
@@ -91,136 +91,136 @@ module tb_framer;
   always #5 clk = ~clk;
 
   // Framer ports
-  logic                    link_up;
-  logic                    pull;
-  gsl_word_t               fr_word;
-  logic                    busy;
-  logic                    nack_taken;
-  logic                    f_valid;
-  gsl_frame_item_e         f_kind;
-  gsl_word_t               f_word;
-  logic [SEQ_FIELD_W-1:0]  f_seq;
-  logic                    f_ready;
-  logic                    retry_req;
-  logic                    retry_pol;
-  logic                    retry_sent;
-  logic                    nack_req;
-  logic [SEQ_FIELD_W-1:0]  nack_field;
-  logic                    nack_sent;
-  logic                    ack_req;
-  logic [SEQ_FIELD_W-1:0]  ack_field;
-  logic                    ack_sent;
-  logic                    fct_req;
-  logic [VC_W-1:0]         fct_vc;
-  logic [FCT_COUNT_W-1:0]  fct_count;
-  logic                    fct_sent;
-  logic                    init_req;
-  logic [CTRL_FIELD_W-1:0] init_field;
-  logic                    init_sent;
-  logic [SEQ_FIELD_W-1:0]  last_sent;
+  logic                               link_up;
+  logic                               pull;
+  gsl_word_t                          fr_word;
+  logic                               busy;
+  logic                               nack_taken;
+  logic                               f_valid;
+  gsl_frame_item_e                    f_kind;
+  gsl_word_t                          f_word;
+  logic            [ SEQ_FIELD_W-1:0] f_seq;
+  logic                               f_ready;
+  logic                               retry_req;
+  logic                               retry_pol;
+  logic                               retry_sent;
+  logic                               nack_req;
+  logic            [ SEQ_FIELD_W-1:0] nack_field;
+  logic                               nack_sent;
+  logic                               ack_req;
+  logic            [ SEQ_FIELD_W-1:0] ack_field;
+  logic                               ack_sent;
+  logic                               fct_req;
+  logic            [        VC_W-1:0] fct_vc;
+  logic            [ FCT_COUNT_W-1:0] fct_count;
+  logic                               fct_sent;
+  logic                               init_req;
+  logic            [CTRL_FIELD_W-1:0] init_field;
+  logic                               init_sent;
+  logic            [ SEQ_FIELD_W-1:0] last_sent;
 
   // Deframer ports
-  gsl_word_t               d_word;
-  logic                    d_valid;
-  logic                    d_error;
-  logic                    o_wr_valid;
-  logic [VC_W-1:0]         o_wr_vc;
-  gsl_word_t               o_wr_word;
-  logic                    o_frame_start;
-  logic                    o_frame_end;
-  logic                    o_frame_ok;
-  logic                    o_frame_abort;
-  logic [SEQ_FIELD_W-1:0]  o_frame_seq;
-  logic [VC_W-1:0]         o_frame_vc;
-  logic                    o_frame_bcast;
-  logic [63:0]             o_bc_data;
-  logic [11:0]             o_bc_field;
-  logic                    o_rx_error;
-  logic                    o_sif_valid;
-  logic [SEQ_FIELD_W-1:0]  o_sif_seq;
-  logic                    o_retry_valid;
-  logic                    o_retry_pol;
-  logic                    o_ack_valid;
-  logic [SEQ_FIELD_W-1:0]  o_ack_seq;
-  logic                    o_nack_valid;
-  logic [SEQ_FIELD_W-1:0]  o_nack_field;
-  logic                    o_fct_valid;
-  logic [VC_W-1:0]         o_fct_vc;
-  logic [FCT_COUNT_W-1:0]  o_fct_count;
-  logic                    o_init_valid;
-  logic [CTRL_FIELD_W-1:0] o_init_field;
-  logic                    o_frame_crc_error;
-  logic                    o_frame_structure_error;
-  logic                    o_ctrl_crc_error;
+  gsl_word_t                          d_word;
+  logic                               d_valid;
+  logic                               d_error;
+  logic                               o_wr_valid;
+  logic            [        VC_W-1:0] o_wr_vc;
+  gsl_word_t                          o_wr_word;
+  logic                               o_frame_start;
+  logic                               o_frame_end;
+  logic                               o_frame_ok;
+  logic                               o_frame_abort;
+  logic            [ SEQ_FIELD_W-1:0] o_frame_seq;
+  logic            [        VC_W-1:0] o_frame_vc;
+  logic                               o_frame_bcast;
+  logic            [            63:0] o_bc_data;
+  logic            [            11:0] o_bc_field;
+  logic                               o_rx_error;
+  logic                               o_sif_valid;
+  logic            [ SEQ_FIELD_W-1:0] o_sif_seq;
+  logic                               o_retry_valid;
+  logic                               o_retry_pol;
+  logic                               o_ack_valid;
+  logic            [ SEQ_FIELD_W-1:0] o_ack_seq;
+  logic                               o_nack_valid;
+  logic            [ SEQ_FIELD_W-1:0] o_nack_field;
+  logic                               o_fct_valid;
+  logic            [        VC_W-1:0] o_fct_vc;
+  logic            [ FCT_COUNT_W-1:0] o_fct_count;
+  logic                               o_init_valid;
+  logic            [CTRL_FIELD_W-1:0] o_init_field;
+  logic                               o_frame_crc_error;
+  logic                               o_frame_structure_error;
+  logic                               o_ctrl_crc_error;
 
   gsl_framer u_framer (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_link_up     (link_up),
-    .i_pull        (pull),
-    .o_word        (fr_word),
-    .o_busy        (busy),
-    .i_frame_valid (f_valid),
-    .i_frame_kind  (f_kind),
-    .i_frame_word  (f_word),
-    .i_frame_seq   (f_seq),
-    .o_frame_ready (f_ready),
-    .i_nack_taken  (nack_taken),
-    .i_retry_req   (retry_req),
-    .i_retry_pol   (retry_pol),
-    .o_retry_sent  (retry_sent),
-    .i_nack_req    (nack_req),
-    .i_nack_field  (nack_field),
-    .o_nack_sent   (nack_sent),
-    .i_ack_req     (ack_req),
-    .i_ack_field   (ack_field),
-    .o_ack_sent    (ack_sent),
-    .i_fct_req     (fct_req),
-    .i_fct_vc      (fct_vc),
-    .i_fct_count   (fct_count),
-    .o_fct_sent    (fct_sent),
-    .i_init_req    (init_req),
-    .i_init_field  (init_field),
-    .o_init_sent   (init_sent),
-    .i_last_sent   (last_sent)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_link_up    (link_up),
+      .i_pull       (pull),
+      .o_word       (fr_word),
+      .o_busy       (busy),
+      .i_frame_valid(f_valid),
+      .i_frame_kind (f_kind),
+      .i_frame_word (f_word),
+      .i_frame_seq  (f_seq),
+      .o_frame_ready(f_ready),
+      .i_nack_taken (nack_taken),
+      .i_retry_req  (retry_req),
+      .i_retry_pol  (retry_pol),
+      .o_retry_sent (retry_sent),
+      .i_nack_req   (nack_req),
+      .i_nack_field (nack_field),
+      .o_nack_sent  (nack_sent),
+      .i_ack_req    (ack_req),
+      .i_ack_field  (ack_field),
+      .o_ack_sent   (ack_sent),
+      .i_fct_req    (fct_req),
+      .i_fct_vc     (fct_vc),
+      .i_fct_count  (fct_count),
+      .o_fct_sent   (fct_sent),
+      .i_init_req   (init_req),
+      .i_init_field (init_field),
+      .o_init_sent  (init_sent),
+      .i_last_sent  (last_sent)
   );
 
   gsl_deframer u_deframer (
-    .i_clk                   (clk),
-    .i_rst_n                 (rst_n),
-    .i_link_up               (link_up),
-    .i_word                  (d_word),
-    .i_valid                 (d_valid),
-    .i_error                 (d_error),
-    .o_wr_valid              (o_wr_valid),
-    .o_wr_vc                 (o_wr_vc),
-    .o_wr_word               (o_wr_word),
-    .o_frame_start           (o_frame_start),
-    .o_frame_end             (o_frame_end),
-    .o_frame_ok              (o_frame_ok),
-    .o_frame_abort           (o_frame_abort),
-    .o_frame_seq             (o_frame_seq),
-    .o_frame_vc              (o_frame_vc),
-    .o_frame_bcast           (o_frame_bcast),
-    .o_bc_data               (o_bc_data),
-    .o_bc_field              (o_bc_field),
-    .o_rx_error              (o_rx_error),
-    .o_sif_valid             (o_sif_valid),
-    .o_sif_seq               (o_sif_seq),
-    .o_retry_valid           (o_retry_valid),
-    .o_retry_pol             (o_retry_pol),
-    .o_ack_valid             (o_ack_valid),
-    .o_ack_seq               (o_ack_seq),
-    .o_nack_valid            (o_nack_valid),
-    .o_nack_field            (o_nack_field),
-    .o_fct_valid             (o_fct_valid),
-    .o_fct_vc                (o_fct_vc),
-    .o_fct_count             (o_fct_count),
-    .o_init_valid            (o_init_valid),
-    .o_init_field            (o_init_field),
-    .o_frame_crc_error       (o_frame_crc_error),
-    .o_frame_structure_error (o_frame_structure_error),
-    .o_ctrl_crc_error        (o_ctrl_crc_error)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_link_up              (link_up),
+      .i_word                 (d_word),
+      .i_valid                (d_valid),
+      .i_error                (d_error),
+      .o_wr_valid             (o_wr_valid),
+      .o_wr_vc                (o_wr_vc),
+      .o_wr_word              (o_wr_word),
+      .o_frame_start          (o_frame_start),
+      .o_frame_end            (o_frame_end),
+      .o_frame_ok             (o_frame_ok),
+      .o_frame_abort          (o_frame_abort),
+      .o_frame_seq            (o_frame_seq),
+      .o_frame_vc             (o_frame_vc),
+      .o_frame_bcast          (o_frame_bcast),
+      .o_bc_data              (o_bc_data),
+      .o_bc_field             (o_bc_field),
+      .o_rx_error             (o_rx_error),
+      .o_sif_valid            (o_sif_valid),
+      .o_sif_seq              (o_sif_seq),
+      .o_retry_valid          (o_retry_valid),
+      .o_retry_pol            (o_retry_pol),
+      .o_ack_valid            (o_ack_valid),
+      .o_ack_seq              (o_ack_seq),
+      .o_nack_valid           (o_nack_valid),
+      .o_nack_field           (o_nack_field),
+      .o_fct_valid            (o_fct_valid),
+      .o_fct_vc               (o_fct_vc),
+      .o_fct_count            (o_fct_count),
+      .o_init_valid           (o_init_valid),
+      .o_init_field           (o_init_field),
+      .o_frame_crc_error      (o_frame_crc_error),
+      .o_frame_structure_error(o_frame_structure_error),
+      .o_ctrl_crc_error       (o_ctrl_crc_error)
   );
 
   // CRC modules checked on their own
@@ -231,29 +231,29 @@ module tb_framer;
   logic [35:0] rand_crc_data;
   logic [15:0] rand_crc_out;
   logic [23:0] rand_crc8_data;
-  logic [7:0]  rand_crc8_out;
+  logic [ 7:0] rand_crc8_out;
 
   gsl_crc16 u_crc16_first (
-    .i_crc  (16'hFFFF),
-    .i_data (check_bits[71:36]),
-    .o_crc  (check_mid)
+      .i_crc (16'hFFFF),
+      .i_data(check_bits[71:36]),
+      .o_crc (check_mid)
   );
 
   gsl_crc16 u_crc16_second (
-    .i_crc  (check_mid),
-    .i_data (check_bits[35:0]),
-    .o_crc  (check_crc16)
+      .i_crc (check_mid),
+      .i_data(check_bits[35:0]),
+      .o_crc (check_crc16)
   );
 
   gsl_crc16 u_crc16_random (
-    .i_crc  (rand_crc_in),
-    .i_data (rand_crc_data),
-    .o_crc  (rand_crc_out)
+      .i_crc (rand_crc_in),
+      .i_data(rand_crc_data),
+      .o_crc (rand_crc_out)
   );
 
   gsl_crc8 u_crc8_random (
-    .i_data (rand_crc8_data),
-    .o_crc  (rand_crc8_out)
+      .i_data(rand_crc8_data),
+      .o_crc (rand_crc8_out)
   );
 
   // Test progress
@@ -265,10 +265,10 @@ module tb_framer;
   int          frames_bad;
   int          frames_aborted;
   int          retries;
-  int          ctrl_sent[tag_e];
+  int          ctrl_sent           [    tag_e];
   int          sif_seen;
   int          idle_in_frame;
-  int          injected[corrupt_e];
+  int          injected            [corrupt_e];
   int          detected;
   int          must_detect;
   int          init_withdrawn;
@@ -354,9 +354,9 @@ module tb_framer;
 
   // CRC checks against the specification's worked values
   task automatic check_crc_units();
-    gsl_word_t   words[$];
-    logic [15:0] crc;
-    frame_c      frame;
+    gsl_word_t        words [$];
+    logic      [15:0] crc;
+    frame_c           frame;
 
     phase = "crc";
     $display("[%0d] checking CRC references and CRC modules", cycle);
@@ -410,66 +410,65 @@ module tb_framer;
       end
       if (gsl_crc16_word(rand_crc_in, rand_crc_data) != rand_crc_out) fail("package CRC-16");
     end
-    $display("[%0d] CRC references match the worked values, modules match on 20000 vectors",
-             cycle);
+    $display("[%0d] CRC references match the worked values, modules match on 20000 vectors", cycle);
   endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus state
 
   // Frame source standing in for the retry transmitter
-  frame_c    history[$];
-  frame_c    cur;
-  int        cur_idx;
-  int        gap;
-  bit        resend_wait;
-  bit        retry_pol_state;
-  int        next_id;
-  logic [6:0] next_seq;
-  bit        source_on;
-  bit        retries_on;
-  bit        underrun_on;
-  bit        stall;
-  bit        presented;
-  int        max_gap;
+  frame_c               history          [$];
+  frame_c               cur;
+  int                   cur_idx;
+  int                   gap;
+  bit                   resend_wait;
+  bit                   retry_pol_state;
+  int                   next_id;
+  logic      [     6:0] next_seq;
+  bit                   source_on;
+  bit                   retries_on;
+  bit                   underrun_on;
+  bit                   stall;
+  bit                   presented;
+  int                   max_gap;
 
   // A processed NACK withdraws the frame items and asks for RETRY a few cycles later
-  int        nack_wait;
-  frame_c    nack_pick;
+  int                   nack_wait;
+  frame_c               nack_pick;
 
   // Control requesters
-  int        rate_nack;
-  int        rate_ack;
-  int        rate_fct;
-  int        rate_init;
+  int                   rate_nack;
+  int                   rate_ack;
+  int                   rate_fct;
+  int                   rate_init;
 
   // Pull pattern
-  int        row_phase;
-  bit        pull_on;
-  bit [3:0]  row_pulls;
-  int        lanes_fixed;
+  int                   row_phase;
+  bit                   pull_on;
+  bit        [     3:0] row_pulls;
+  int                   lanes_fixed;
 
   // Channel and corruption
-  chan_t     chan[$];
-  bit        corrupt_on;
-  int        corrupt_spacing;
-  int        delivered;
-  int        pending_detect;
-  int        pending_deadline;
-  corrupt_e  pending_kind;
-  tag_e      pending_tag;
-  bit        pending_end_seen;
-  int        moot_drops;
-  int        crc_collisions;
+  chan_t                chan             [$];
+  bit                   corrupt_on;
+  int                   corrupt_spacing;
+  int                   delivered;
+  int                   pending_detect;
+  int                   pending_deadline;
+  corrupt_e             pending_kind;
+  tag_e                 pending_tag;
+  bit                   pending_end_seen;
+  int                   moot_drops;
+  int                   crc_collisions;
 
   // Frames as taken onto the wire, for the content check
-  frame_c    wire_frames[$];
-  int        wire_match;
+  frame_c               wire_frames      [$];
+  int                   wire_match;
 
   // Deframer results being collected
-  bit        col_open;
-  logic [VC_W-1:0] col_vc;
-  gsl_word_t col_words[$];
+  bit                   col_open;
+  logic      [VC_W-1:0] col_vc;
+  gsl_word_t            col_words        [$];
 
   function automatic frame_c new_frame();
     frame_c frame;
@@ -482,7 +481,9 @@ module tb_framer;
     if (frame.bcast) begin
       len = 2;
     end else begin
-      case ($urandom_range(3, 0))
+      case ($urandom_range(
+          3, 0
+      ))
         0: len = 1;
         1: len = 64;
         default: len = $urandom_range(64, 1);
@@ -631,14 +632,16 @@ module tb_framer;
       end
 
       if (link_up && retries_on && !retry_req && !resend_wait && nack_wait < 0 &&
-          history.size() > 0 && $urandom_range(299, 0) == 0) begin
+          history.size() > 0 && $urandom_range(
+              299, 0
+          ) == 0) begin
         bit bcast_only;
         retry_pol_state = !retry_pol_state;
         bcast_only = ($urandom_range(3, 0) == 0);
         nack_pick = null;
         if (cur != null && $urandom_range(1, 0) == 0) nack_pick = cur;
         if (bcast_only) foreach (history[i]) if (history[i].bcast) nack_pick = history[i];
-        if (nack_pick == null) nack_pick = history[$urandom_range(history.size() - 1, 0)];
+        if (nack_pick == null) nack_pick = history[$urandom_range(history.size()-1, 0)];
         nack_taken = 1'b1;
         nack_wait = $urandom_range(6, 0);
         nack_gaps++;
@@ -657,8 +660,7 @@ module tb_framer;
       end
 
       // Run dry inside a frame, never at its START and never once an item is shown
-      stall = underrun_on && cur != null && cur_idx != 0 && !presented &&
-              $urandom_range(3, 0) == 0;
+      stall = underrun_on && cur != null && cur_idx != 0 && !presented && $urandom_range(3, 0) == 0;
       drive_frame_items();
 
       // Control word requests
@@ -687,7 +689,7 @@ module tb_framer;
     fct_drop = 1'b0;
     init_drop = 1'b0;
 
-  // Pull pattern, m words in each row of four cycles
+    // Pull pattern, m words in each row of four cycles
     if (row_phase == 0) begin
       int m;
       m = (lanes_fixed != 0) ? lanes_fixed : $urandom_range(4, 1);
@@ -714,14 +716,14 @@ module tb_framer;
   // ---------------------------------------------------------------------------
   // Framer reference model
 
-  gsl_word_t   m_word;
-  tag_e        m_last_tag;
-  bit          m_in_frame;
-  bit          m_resend_due;
-  bit          m_idle_open;
-  int          m_idle_count;
-  logic [15:0] m_crc;
-  bit          m_retry_owed;
+  gsl_word_t        m_word;
+  tag_e             m_last_tag;
+  bit               m_in_frame;
+  bit               m_resend_due;
+  bit               m_idle_open;
+  int               m_idle_count;
+  logic      [15:0] m_crc;
+  bit               m_retry_owed;
 
   function automatic void model_framer_reset();
     m_word = ref_ctrl(4'd0, 12'h000);
@@ -796,8 +798,8 @@ module tb_framer;
       T_END: begin
         if (!w_in_frame) fail("end word outside a frame on the wire");
         w_crc = ref_crc16_word(w_crc, ref_end(word.d[15:8], 16'h0));
-        if (word.d[31:16] != w_crc) fail($sformatf("CRC-16 on the wire %h, expected %h",
-                                                   word.d[31:16], w_crc));
+        if (word.d[31:16] != w_crc)
+          fail($sformatf("CRC-16 on the wire %h, expected %h", word.d[31:16], w_crc));
         w_in_frame = 1'b0;
       end
       T_RETRY: begin
@@ -936,7 +938,9 @@ module tb_framer;
 
     // Inject one corruption at a time
     if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up && tag == T_END &&
-        $urandom_range(3, 0) == 0) begin
+        $urandom_range(
+            3, 0
+        ) == 0) begin
       // Repeat an end word, so the copy arrives outside a frame
       item.corrupt = C_DUP;
       injected[C_DUP]++;
@@ -949,7 +953,9 @@ module tb_framer;
       pending_end_seen = 1'b0;
       must_detect++;
     end else if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up) begin
-      case ($urandom_range(2, 0))
+      case ($urandom_range(
+          2, 0
+      ))
         0: begin
           item.corrupt = C_FLIP;
           item.word = item.word ^ (36'h1 << $urandom_range(35, 0));
@@ -989,22 +995,22 @@ module tb_framer;
   // ---------------------------------------------------------------------------
   // Deframer reference model, from the specification's receive rules
 
-  rx_state_e   e_state;
-  int          e_count;
-  logic [VC_W-1:0] e_vc;
-  bit          e_bcast;
-  logic [15:0] e_crc;
-  logic [63:0] e_bc_data;
-  logic [11:0] e_bc_field;
+  rx_state_e            e_state;
+  int                   e_count;
+  logic      [VC_W-1:0] e_vc;
+  bit                   e_bcast;
+  logic      [    15:0] e_crc;
+  logic      [    63:0] e_bc_data;
+  logic      [    11:0] e_bc_field;
 
   // Word sampled by the deframer, and its expected results one cycle later, so the
   // outputs are compared two cycles after the word was delivered
-  bit          s1_valid;
-  gsl_word_t   s1_word;
-  bit          s1_error;
-  int          s1_index;
-  expect_t     s2;
-  int          s2_index;
+  bit                   s1_valid;
+  gsl_word_t            s1_word;
+  bit                   s1_error;
+  int                   s1_index;
+  expect_t              s2;
+  int                   s2_index;
 
   function automatic void model_deframer_reset();
     e_state = E_SKIP;
@@ -1027,16 +1033,16 @@ module tb_framer;
 
   function automatic expect_t model_deframer_step(input bit valid, input gsl_word_t word,
                                                   input bit lane_error, input bit up);
-    expect_t    e;
-    bit         is_ctrl;
-    bit         is_end;
-    bit         is_align;
-    bit         is_data;
-    bit         crc8_ok;
-    bit         error;
-    logic [3:0] kind;
-    logic [11:0] field;
-    int         limit;
+    expect_t        e;
+    bit             is_ctrl;
+    bit             is_end;
+    bit             is_align;
+    bit             is_data;
+    bit             crc8_ok;
+    bit             error;
+    logic    [ 3:0] kind;
+    logic    [11:0] field;
+    int             limit;
 
     e = '{default: 0};
     e.vc = e_vc;
@@ -1159,14 +1165,14 @@ module tb_framer;
   task automatic check_deframer(input expect_t e);
     if (o_wr_valid !== e.wr) fail($sformatf("write valid %b, expected %b", o_wr_valid, e.wr));
     if (e.wr && (o_wr_vc !== e.vc || o_wr_word !== e.word)) begin
-      fail($sformatf("write VC %0d word %h, expected VC %0d word %h", o_wr_vc, o_wr_word, e.vc,
-                     e.word));
+      fail($sformatf(
+           "write VC %0d word %h, expected VC %0d word %h", o_wr_vc, o_wr_word, e.vc, e.word));
     end
     if (o_frame_start !== e.start) fail("frame start");
     if (o_frame_end !== e.frame_end) fail("frame end");
     if (o_frame_abort !== e.abort) fail("frame abort");
-    if (o_rx_error !== e.rx_error) fail($sformatf("rx error %b, expected %b", o_rx_error,
-                                                  e.rx_error));
+    if (o_rx_error !== e.rx_error)
+      fail($sformatf("rx error %b, expected %b", o_rx_error, e.rx_error));
     if (o_sif_valid !== e.sif) fail("SIF dispatch");
     if (o_retry_valid !== e.retry) fail("RETRY dispatch");
     if (o_ack_valid !== e.ack) fail("ACK dispatch");
@@ -1179,13 +1185,25 @@ module tb_framer;
     if ((e.start || e.abort || e.frame_end) && o_frame_vc !== e.vc) fail("frame VC");
     if (e.frame_end && (o_frame_ok !== e.ok || o_frame_seq !== e.seq ||
                         o_frame_bcast !== e.bcast)) begin
-      fail($sformatf("frame end ok %b seq %h bcast %b, expected %b %h %b", o_frame_ok,
-                     o_frame_seq, o_frame_bcast, e.ok, e.seq, e.bcast));
+      fail($sformatf(
+           "frame end ok %b seq %h bcast %b, expected %b %h %b",
+           o_frame_ok,
+           o_frame_seq,
+           o_frame_bcast,
+           e.ok,
+           e.seq,
+           e.bcast
+           ));
     end
     if (e.frame_end && e.ok && e.bcast) begin
       if (o_bc_data !== e.bc_data || o_bc_field !== e.bc_field)
-        fail($sformatf("broadcast data %h field %h, expected %h %h", o_bc_data, o_bc_field,
-                       e.bc_data, e.bc_field));
+        fail($sformatf(
+             "broadcast data %h field %h, expected %h %h",
+             o_bc_data,
+             o_bc_field,
+             e.bc_data,
+             e.bc_field
+             ));
       bcast_checked++;
     end
     if (e.sif && o_sif_seq !== e.field[7:0]) fail("SIF field");
@@ -1226,7 +1244,9 @@ module tb_framer;
         if (frame.bcast == o_frame_bcast && frame.seq == o_frame_seq &&
             (o_frame_bcast ? (o_bc_field == frame.bfield &&
                               o_bc_data == {frame.data[1].d, frame.data[0].d}) :
-                             (col_open && frame.vc == col_vc && same_words(frame.data)))) begin
+                             (col_open && frame.vc == col_vc && same_words(
+                frame.data
+            )))) begin
           found = 1'b1;
           if (frame.bcast && frame.resent) bcast_resent++;
         end
@@ -1242,8 +1262,11 @@ module tb_framer;
         got.bcast = 1'b0;
         got.seq = o_frame_seq;
         got.data = col_words;
-        if (sent.seq == o_frame_seq && sent.vc == col_vc &&
-            ref_frame_crc(got) == ref_frame_crc(sent)) begin
+        if (sent.seq == o_frame_seq && sent.vc == col_vc && ref_frame_crc(
+                got
+            ) == ref_frame_crc(
+                sent
+            )) begin
           $display("[%0d] note: frame seq %h lost a word and kept its CRC-16 %h", cycle,
                    o_frame_seq, ref_frame_crc(sent));
           crc_collisions++;
@@ -1292,8 +1315,8 @@ module tb_framer;
       check_deframer(s2);
       check_accepted();
       if (pending_detect >= 0 && s2_index > pending_deadline) begin
-        fail($sformatf("corruption %s of a %s word not detected", pending_kind.name(),
-                       pending_tag.name()));
+        fail($sformatf(
+             "corruption %s of a %s word not detected", pending_kind.name(), pending_tag.name()));
       end
       s2 = model_deframer_step(s1_valid, s1_word, s1_error, link_up);
       s2_index = s1_index;
@@ -1387,8 +1410,14 @@ module tb_framer;
     rate_init = 1000000;
     wait_cycles(200);
 
-    expect_words = '{36'h1_6A0010BC, 36'h0_04030201, 36'h1_CCE600FC,
-                     36'h1_D70310BC, 36'hC_7C1C2211, 36'h1_09B585FC};
+    expect_words = '{
+        36'h1_6A0010BC,
+        36'h0_04030201,
+        36'h1_CCE600FC,
+        36'h1_D70310BC,
+        36'hC_7C1C2211,
+        36'h1_09B585FC
+    };
     for (int n = 0; n < 2; n++) begin
       @(negedge clk);
       frame = new();
@@ -1409,7 +1438,7 @@ module tb_framer;
   endtask
 
   // Words captured on the wire during the worked frames
-  gsl_word_t captured[$];
+  gsl_word_t captured   [$];
   bit        capture_on;
 
   task automatic wire_check_words(input gsl_word_t words[$]);
@@ -1556,8 +1585,9 @@ module tb_framer;
     end
     corrupt_on = 1'b0;
     while (pending_detect >= 0) @(negedge clk);
-    $display("[%0d] corruptions: %0d flipped, %0d lane errors, %0d dropped, %0d end words repeated,",
-             cycle, injected[C_FLIP], injected[C_ERROR], injected[C_DROP], injected[C_DUP]);
+    $display(
+        "[%0d] corruptions: %0d flipped, %0d lane errors, %0d dropped, %0d end words repeated,",
+        cycle, injected[C_FLIP], injected[C_ERROR], injected[C_DROP], injected[C_DUP]);
     $display("[%0d]   %0d of %0d detected", cycle, detected, must_detect);
     if (injected[C_DUP] == 0) fail("no end word repeated");
     $display("[%0d]   %0d dropped frame words were in frames aborted by RETRY, %0d CRC-16 misses",
@@ -1596,8 +1626,8 @@ module tb_framer;
     if (chan.size() > 0) fail("channel not drained");
     if (ack_moved == 0 || nack_withdrawn == 0) fail("no waiting ACK moved or NACK withdrawn");
     report("final");
-    $display("[%0d] %0d processed NACKs, %0d SIFs held back until RETRY, %0d busy pulls",
-             cycle, nack_gaps, sif_blocked, busy_pulls);
+    $display("[%0d] %0d processed NACKs, %0d SIFs held back until RETRY, %0d busy pulls", cycle,
+             nack_gaps, sif_blocked, busy_pulls);
     $display("[%0d] %0d broadcast frames checked at the deframer, %0d resent broadcasts accepted",
              cycle, bcast_checked, bcast_resent);
     if (sif_blocked == 0) fail("no SIF fell due between a processed NACK and its RETRY");

@@ -24,108 +24,108 @@ module tb_link_ctrl;
   always #5 clk = ~clk;
 
   // Side A and side B
-  logic                    enable [2];
-  logic                    soft_reset [2];
+  logic                    enable        [2];
+  logic                    soft_reset    [2];
   logic                    lanes_up;
-  logic                    init_valid [2];
+  logic                    init_valid    [2];
   logic [CTRL_FIELD_W-1:0] init_field_in [2];
-  logic                    violation [2];
-  logic [SEQ_FIELD_W-1:0]  last_good [2];
-  logic                    init_req [2];
-  logic [CTRL_FIELD_W-1:0] init_field_out [2];
-  logic                    init_sent [2];
-  logic                    link_up [2];
-  logic                    fresh [2];
-  logic                    restart [2];
-  logic                    resume [2];
-  logic [SEQ_FIELD_W-1:0]  resume_field [2];
-  logic                    resync [2];
-  logic [TIMER_W-1:0]      interval;
+  logic                    violation     [2];
+  logic [ SEQ_FIELD_W-1:0] last_good     [2];
+  logic                    init_req      [2];
+  logic [CTRL_FIELD_W-1:0] init_field_out[2];
+  logic                    init_sent     [2];
+  logic                    link_up       [2];
+  logic                    fresh         [2];
+  logic                    restart       [2];
+  logic                    resume        [2];
+  logic [ SEQ_FIELD_W-1:0] resume_field  [2];
+  logic                    resync        [2];
+  logic [     TIMER_W-1:0] interval;
 
   gsl_link_ctrl u_side_a (
-    .i_clk              (clk),
-    .i_rst_n            (rst_a_n),
-    .i_link_enable      (enable[0]),
-    .i_soft_reset       (soft_reset[0]),
-    .i_init_interval    (interval),
-    .i_lanes_up         (lanes_up),
-    .i_init_valid       (init_valid[0]),
-    .i_init_field       (init_field_in[0]),
-    .i_credit_violation (violation[0]),
-    .i_last_good        (last_good[0]),
-    .o_init_req         (init_req[0]),
-    .o_init_field       (init_field_out[0]),
-    .i_init_sent        (init_sent[0]),
-    .o_link_up          (link_up[0]),
-    .o_fresh            (fresh[0]),
-    .o_restart          (restart[0]),
-    .o_resume_valid     (resume[0]),
-    .o_resume_field     (resume_field[0]),
-    .o_resync           (resync[0])
+      .i_clk             (clk),
+      .i_rst_n           (rst_a_n),
+      .i_link_enable     (enable[0]),
+      .i_soft_reset      (soft_reset[0]),
+      .i_init_interval   (interval),
+      .i_lanes_up        (lanes_up),
+      .i_init_valid      (init_valid[0]),
+      .i_init_field      (init_field_in[0]),
+      .i_credit_violation(violation[0]),
+      .i_last_good       (last_good[0]),
+      .o_init_req        (init_req[0]),
+      .o_init_field      (init_field_out[0]),
+      .i_init_sent       (init_sent[0]),
+      .o_link_up         (link_up[0]),
+      .o_fresh           (fresh[0]),
+      .o_restart         (restart[0]),
+      .o_resume_valid    (resume[0]),
+      .o_resume_field    (resume_field[0]),
+      .o_resync          (resync[0])
   );
 
   gsl_link_ctrl u_side_b (
-    .i_clk              (clk),
-    .i_rst_n            (rst_b_n),
-    .i_link_enable      (enable[1]),
-    .i_soft_reset       (soft_reset[1]),
-    .i_init_interval    (interval),
-    .i_lanes_up         (lanes_up),
-    .i_init_valid       (init_valid[1]),
-    .i_init_field       (init_field_in[1]),
-    .i_credit_violation (violation[1]),
-    .i_last_good        (last_good[1]),
-    .o_init_req         (init_req[1]),
-    .o_init_field       (init_field_out[1]),
-    .i_init_sent        (init_sent[1]),
-    .o_link_up          (link_up[1]),
-    .o_fresh            (fresh[1]),
-    .o_restart          (restart[1]),
-    .o_resume_valid     (resume[1]),
-    .o_resume_field     (resume_field[1]),
-    .o_resync           (resync[1])
+      .i_clk             (clk),
+      .i_rst_n           (rst_b_n),
+      .i_link_enable     (enable[1]),
+      .i_soft_reset      (soft_reset[1]),
+      .i_init_interval   (interval),
+      .i_lanes_up        (lanes_up),
+      .i_init_valid      (init_valid[1]),
+      .i_init_field      (init_field_in[1]),
+      .i_credit_violation(violation[1]),
+      .i_last_good       (last_good[1]),
+      .o_init_req        (init_req[1]),
+      .o_init_field      (init_field_out[1]),
+      .i_init_sent       (init_sent[1]),
+      .o_link_up         (link_up[1]),
+      .o_fresh           (fresh[1]),
+      .o_restart         (restart[1]),
+      .o_resume_valid    (resume[1]),
+      .o_resume_field    (resume_field[1]),
+      .o_resync          (resync[1])
   );
 
   // Test state
-  int unsigned cycle;
-  string       phase;
-  int unsigned latency;
-  int          loss_percent;
-  int          max_send_delay;
-  init_msg_t   chan [2][$];
-  int          send_wait [2];
-  int          sent_count [2];
-  int          lost_count;
-  int          restarts [2];
-  int          resumes [2];
-  int          resyncs [2];
-  int          last_decision [2];
-  int          resync_bit_seen [2];
-  bit          tb_fresh [2];
-  int          scenario_count;
-  int          timeouts;
-  int unsigned lanes_up_cycle;
-  logic [SEQ_FIELD_W-1:0] last_good_start [2];
-  bit          block [2];
-  bit          block_ack [2];
-  logic [CTRL_FIELD_W-1:0] first_field [2];
-  int unsigned first_cycle [2];
-  logic [CTRL_FIELD_W-1:0] second_field [2];
-  int unsigned second_cycle [2];
-  bit          fresh_may_rise;
-  bit          words_blocked;
-  bit          trace;
-  int unsigned case_start;
-  int unsigned last_sent_cycle [2];
-  logic [CTRL_FIELD_W-1:0] last_sent_field [2];
-  logic [CTRL_FIELD_W-1:0] last_ack_field [2];
-  int          up_cycle [2];
-  bit          timeout_seen [2];
-  int          drop_next [2][2];
-  bit          restart_prev [2];
-  bit          resume_prev [2];
-  bit          resync_prev [2];
-  bit          link_up_prev [2];
+  int unsigned                    cycle;
+  string                          phase;
+  int unsigned                    latency;
+  int                             loss_percent;
+  int                             max_send_delay;
+  init_msg_t                      chan           [2] [$];
+  int                             send_wait      [2];
+  int                             sent_count     [2];
+  int                             lost_count;
+  int                             restarts       [2];
+  int                             resumes        [2];
+  int                             resyncs        [2];
+  int                             last_decision  [2];
+  int                             resync_bit_seen[2];
+  bit                             tb_fresh       [2];
+  int                             scenario_count;
+  int                             timeouts;
+  int unsigned                    lanes_up_cycle;
+  logic        [ SEQ_FIELD_W-1:0] last_good_start[2];
+  bit                             block          [2];
+  bit                             block_ack      [2];
+  logic        [CTRL_FIELD_W-1:0] first_field    [2];
+  int unsigned                    first_cycle    [2];
+  logic        [CTRL_FIELD_W-1:0] second_field   [2];
+  int unsigned                    second_cycle   [2];
+  bit                             fresh_may_rise;
+  bit                             words_blocked;
+  bit                             trace;
+  int unsigned                    case_start;
+  int unsigned                    last_sent_cycle[2];
+  logic        [CTRL_FIELD_W-1:0] last_sent_field[2];
+  logic        [CTRL_FIELD_W-1:0] last_ack_field [2];
+  int                             up_cycle       [2];
+  bit                             timeout_seen   [2];
+  int                             drop_next      [2] [2];
+  bit                             restart_prev   [2];
+  bit                             resume_prev    [2];
+  bit                             resync_prev    [2];
+  bit                             link_up_prev   [2];
 
   function automatic void fail(input string msg);
     $display("FAIL: cycle %0d phase %s: %s", cycle, phase, msg);
@@ -169,19 +169,19 @@ module tb_link_ctrl;
     end
   end
 
-  logic [CTRL_FIELD_W-1:0] sent_log [2][$];
+  logic [CTRL_FIELD_W-1:0] sent_log[2][$];
 
   // Word sent right after the count given
   function automatic logic [CTRL_FIELD_W-1:0] first_new_word(input int side, input int count);
     int back;
     back = sent_count[side] - count;
     if (back < 1 || back > sent_log[side].size()) return 'x;
-    return sent_log[side][sent_log[side].size() - back];
+    return sent_log[side][sent_log[side].size()-back];
   endfunction
 
   // Two requests may go close together (entering INIT and a time-out), then the interval
-  int unsigned send_time [2][3];
-  int          episode_sends [2];
+  int unsigned send_time    [2] [3];
+  int          episode_sends[2];
 
   function automatic void send_init(input int side, input logic [CTRL_FIELD_W-1:0] field);
     init_msg_t msg;
@@ -217,8 +217,9 @@ module tb_link_ctrl;
       if (trace) $display("[%0d] %s INIT %03h dropped", cycle, side ? "B" : "A", field);
       return;
     end
-    if (block[side] || (block_ack[side] && field[INIT_ACK_BIT]) ||
-        $urandom_range(99, 0) < loss_percent) begin
+    if (block[side] || (block_ack[side] && field[INIT_ACK_BIT]) || $urandom_range(
+            99, 0
+        ) < loss_percent) begin
       lost_count++;
       return;
     end
@@ -244,8 +245,12 @@ module tb_link_ctrl;
           last_decision[side] = 2;
           tb_fresh[side] = 1'b0;
           if (resume_field[side] !== last_good[1-side]) begin
-            fail($sformatf("side %0d resumes from %h, partner reported %h", side,
-                           resume_field[side], last_good[1-side]));
+            fail($sformatf(
+                 "side %0d resumes from %h, partner reported %h",
+                 side,
+                 resume_field[side],
+                 last_good[1-side]
+                 ));
           end
         end
         if (resync[side]) resyncs[side]++;
@@ -283,8 +288,10 @@ module tb_link_ctrl;
       link_up_prev[side] = link_up[side];
 
       // A reset or a new handshake may send at once again
-      if (side_reset(side) || soft_reset[side] || !lanes_up || violation[side] ||
-          !enable[side] || (link_up[side] && init_valid[side])) begin
+      if (side_reset(
+              side
+          ) || soft_reset[side] || !lanes_up || violation[side] || !enable[side] ||
+              (link_up[side] && init_valid[side])) begin
         episode_sends[side] = 0;
       end
     end
@@ -301,9 +308,9 @@ module tb_link_ctrl;
   task automatic expect_up(input string name, input int decision);
     int limit;
     int quiet_start;
-    int sent_before [2];
-    int restarts_before [2];
-    int resumes_before [2];
+    int sent_before[2];
+    int restarts_before[2];
+    int resumes_before[2];
     string how;
 
     phase = name;
@@ -345,8 +352,12 @@ module tb_link_ctrl;
     end
 
     if (last_decision[0] != decision || last_decision[1] != decision) begin
-      fail($sformatf("decisions A %0d B %0d, expected %0d (1 restart, 2 resume)",
-                     last_decision[0], last_decision[1], decision));
+      fail($sformatf(
+           "decisions A %0d B %0d, expected %0d (1 restart, 2 resume)",
+           last_decision[0],
+           last_decision[1],
+           decision
+           ));
     end
     scenario_count++;
     how = "resume";
@@ -406,9 +417,9 @@ module tb_link_ctrl;
   // Time-out that falls between an answer and the partner's answer, then a soft reset of the
   // side that went up first (protocol model counterexamples). Side "late" starts its exchange
   // late enough that its first request reaches side "early" just before the time-out of early.
-  task automatic crossing_case(input string name, input int early, input int late,
-                               input int lag, input bit reset_late, input int early_acks_lost);
-    int restarts_before [2];
+  task automatic crossing_case(input string name, input int early, input int late, input int lag,
+                               input bit reset_late, input int early_acks_lost);
+    int restarts_before[2];
     int resumes_before [2];
     int limit;
     phase = name;
@@ -444,13 +455,17 @@ module tb_link_ctrl;
     expect_up(name, 1);
     if (restarts[0] - restarts_before[0] != restarts[1] - restarts_before[1] ||
         resumes[0] != resumes_before[0] || resumes[1] != resumes_before[1]) begin
-      fail($sformatf("restarts A %0d B %0d, resumes A %0d B %0d: a side went up alone",
-                     restarts[0] - restarts_before[0], restarts[1] - restarts_before[1],
-                     resumes[0] - resumes_before[0], resumes[1] - resumes_before[1]));
+      fail($sformatf(
+           "restarts A %0d B %0d, resumes A %0d B %0d: a side went up alone",
+           restarts[0] - restarts_before[0],
+           restarts[1] - restarts_before[1],
+           resumes[0] - resumes_before[0],
+           resumes[1] - resumes_before[1]
+           ));
     end
     $display("[%0d] %s: restarts A %0d B %0d, time-outs A %0b B %0b", cycle, name,
-             restarts[0] - restarts_before[0], restarts[1] - restarts_before[1],
-             timeout_seen[0], timeout_seen[1]);
+             restarts[0] - restarts_before[0], restarts[1] - restarts_before[1], timeout_seen[0],
+             timeout_seen[1]);
     fresh_may_rise = 1'b0;
     max_send_delay = 4;
   endtask
@@ -512,8 +527,13 @@ module tb_link_ctrl;
       if (!second_field[side][INIT_ACK_BIT] ||
           second_field[side][ECHO_BIT] !== first_field[1-side][INIT_TOGGLE_BIT] ||
           second_cycle[side] > first_cycle[1-side] + latency + 8) begin
-        fail($sformatf("side %0d second INIT %h at %0d, partner first at %0d", side,
-                       second_field[side], second_cycle[side], first_cycle[1-side]));
+        fail($sformatf(
+             "side %0d second INIT %h at %0d, partner first at %0d",
+             side,
+             second_field[side],
+             second_cycle[side],
+             first_cycle[1-side]
+             ));
       end
     end
     if (resyncs[0] != 1 || resyncs[1] != 1) fail("no resync at the first link-up");
@@ -523,7 +543,8 @@ module tb_link_ctrl;
       crossing_case("answer before a time-out, then soft reset", 0, 1, 10, 1'b1, 0);
     end
     if (!$test$plusargs("counterexample_a")) begin
-      crossing_case("answer before a time-out, later request in flight", 1, 0, 2 * INTERVAL, 1'b0, 1);
+      crossing_case("answer before a time-out, later request in flight", 1, 0, 2 * INTERVAL, 1'b0,
+                    1);
     end
     if ($test$plusargs("counterexample_a") || $test$plusargs("counterexample_b")) begin
       $display("PASS: tb_link_ctrl");
@@ -567,7 +588,7 @@ module tb_link_ctrl;
     // Credit violation on each side
     for (int side = 0; side < 2; side++) begin
       int seen_before;
-      int resync_before [2];
+      int resync_before[2];
       latency = $urandom_range(60, 1);
       new_good_values();
       wait_cycles($urandom_range(200, 1));
@@ -618,7 +639,8 @@ module tb_link_ctrl;
       sent_b = sent_count[1];
       inject(1, word);
       wait_cycles(12);
-      if (!link_up[1] || sent_count[1] != sent_b + 1) fail("repeated acknowledge not answered once");
+      if (!link_up[1] || sent_count[1] != sent_b + 1)
+        fail("repeated acknowledge not answered once");
       if (!last_sent_field[1][INIT_ACK_BIT] || last_sent_field[1][ECHO_BIT] != toggle_a ||
           last_sent_field[1][INIT_TOGGLE_BIT] != toggle_b) begin
         fail($sformatf("answer %03h does not echo toggle %0b", last_sent_field[1], toggle_a));
@@ -648,8 +670,9 @@ module tb_link_ctrl;
       wait_cycles(12);
       if (link_up[1]) fail("new request did not end the UP state");
       if (sent_count[1] != sent_b + 2) fail("request and answer not sent at once on a new request");
-      if (first_new_word(1, sent_b)[INIT_ACK_BIT]) fail("first word after a new request is not a request");
-      if (first_new_word(1, sent_b)[INIT_TOGGLE_BIT] == toggle_b) begin
+      if (first_new_word(1, sent_b) [INIT_ACK_BIT])
+        fail("first word after a new request is not a request");
+      if (first_new_word(1, sent_b) [INIT_TOGGLE_BIT] == toggle_b) begin
         fail("toggle not flipped on entry after a handshake went up");
       end
       if (!last_sent_field[1][INIT_ACK_BIT] || last_sent_field[1][ECHO_BIT] == toggle_a) begin
@@ -661,8 +684,8 @@ module tb_link_ctrl;
     // Repeated INIT request ends a later exchange (protocol model counterexample)
     begin
       logic [CTRL_FIELD_W-1:0] old_ack;
-      int restarts_before [2];
-      int resumes_before [2];
+      int restarts_before[2];
+      int resumes_before[2];
       latency = 30;
       lanes_bounce();
       wait_both_up("counterexample setup");
@@ -715,8 +738,11 @@ module tb_link_ctrl;
       wait_cycles(8);
       if (sent_count[1] != sent_before + 1 || last_sent_field[1][INIT_ACK_BIT] ||
           last_sent_field[1][INIT_TOGGLE_BIT] != toggle) begin
-        fail($sformatf("word after a time-out %03h, expected one request with toggle %0b",
-                       last_sent_field[1], toggle));
+        fail($sformatf(
+             "word after a time-out %03h, expected one request with toggle %0b",
+             last_sent_field[1],
+             toggle
+             ));
       end
       $display("[%0d] INIT time-out: %0d cycles after entering INIT", cycle, hit_cycle - entry);
       block[0] = 1'b0;
@@ -726,7 +752,7 @@ module tb_link_ctrl;
 
     // Lost last acknowledge of a fresh side, recovered by its answers in UP
     begin
-      int restarts_before [2];
+      int restarts_before[2];
       latency = 25;
       wait_cycles(50);
       phase = "lost last acknowledge";
@@ -802,9 +828,9 @@ module tb_link_ctrl;
     for (int n = 0; n < 12; n++) begin
       latency = $urandom_range(150, 1);
       if (n % 3 == 2) begin
-        soft_reset[n % 2] = 1'b1;
+        soft_reset[n%2] = 1'b1;
         wait_cycles(1);
-        soft_reset[n % 2] = 1'b0;
+        soft_reset[n%2] = 1'b0;
       end else begin
         lanes_bounce();
       end

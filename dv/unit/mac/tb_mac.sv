@@ -11,208 +11,208 @@ module tb_mac;
   localparam int unsigned GRANT_DELAY = 3;
   localparam int unsigned FILL_DELAY = 3;
   localparam int unsigned BC_MARK = 99;
-  localparam int          COUNT_MAX = (1 << 23) - 1;
-  localparam int          COUNT_MIN = -(1 << 23);
+  localparam int COUNT_MAX = (1 << 23) - 1;
+  localparam int COUNT_MIN = -(1 << 23);
   localparam int unsigned ARRIVAL_RING = 1024;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                link_up;
-  logic                                restart;
-  logic                                resync;
-  logic [NUM_VC-1:0]                   vc_enable;
-  logic [NUM_VC-1:0][2:0]              vc_priority;
-  logic [NUM_VC-1:0][FRAME_LEN_W-1:0]  vc_max_frame;
-  logic [TIMER_W-1:0]                  wait_timeout;
-  logic                                tick;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0]   vc_words;
-  logic [NUM_VC-1:0]                   vc_has_end;
-  logic                                fct_valid;
-  logic [VC_W-1:0]                     fct_vc;
-  logic [FCT_COUNT_W-1:0]              fct_count;
-  logic                                release_valid;
-  logic [SLOT_W:0]                     release_count;
-  logic [NUM_VC-1:0][SLOT_W:0]         vc_outstanding;
-  logic                                grant_open;
-  logic                                grant_valid;
-  logic                                grant_bcast;
-  logic [VC_W-1:0]                     grant_vc;
-  logic [FRAME_LEN_W-1:0]              grant_len;
-  logic [NUM_VC-1:0]                   vc_credit_ok;
-  logic [NUM_VC-1:0][FCT_COUNT_W-1:0]  tx_credit;
-  logic                                sdf_sent;
-  logic                                sdf_first;
-  logic [VC_W-1:0]                     sdf_vc;
-  logic [NUM_VC-1:0][15:0]             vc_bandwidth;
-  logic [SCHED_SLOT_W:0]               sched_slots;
-  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] sched_table;
-  logic [TIMER_W-1:0]                  bc_tx_interval;
-  logic [NUM_VC-1:0]                   next_slot_mask;
-  logic [SCHED_SLOT_W-1:0]             sched_slot;
-  logic [NUM_VC-1:0][TIMER_W-1:0]      vc_age;
-  logic                                bc_pending;
-  logic                                nack_taken;
-  logic                                cancel_valid;
-  logic [VC_W-1:0]                     cancel_vc;
-  logic                                bw_word_valid;
-  logic [VC_W-1:0]                     bw_word_vc;
-  logic [NUM_VC-1:0]                   vc_babbling;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             link_up;
+  logic                                             restart;
+  logic                                             resync;
+  logic        [       NUM_VC-1:0]                  vc_enable;
+  logic        [       NUM_VC-1:0][            2:0] vc_priority;
+  logic        [       NUM_VC-1:0][FRAME_LEN_W-1:0] vc_max_frame;
+  logic        [      TIMER_W-1:0]                  wait_timeout;
+  logic                                             tick;
+  logic        [       NUM_VC-1:0][ VC_COUNT_W-1:0] vc_words;
+  logic        [       NUM_VC-1:0]                  vc_has_end;
+  logic                                             fct_valid;
+  logic        [         VC_W-1:0]                  fct_vc;
+  logic        [  FCT_COUNT_W-1:0]                  fct_count;
+  logic                                             release_valid;
+  logic        [         SLOT_W:0]                  release_count;
+  logic        [       NUM_VC-1:0][       SLOT_W:0] vc_outstanding;
+  logic                                             grant_open;
+  logic                                             grant_valid;
+  logic                                             grant_bcast;
+  logic        [         VC_W-1:0]                  grant_vc;
+  logic        [  FRAME_LEN_W-1:0]                  grant_len;
+  logic        [       NUM_VC-1:0]                  vc_credit_ok;
+  logic        [       NUM_VC-1:0][FCT_COUNT_W-1:0] tx_credit;
+  logic                                             sdf_sent;
+  logic                                             sdf_first;
+  logic        [         VC_W-1:0]                  sdf_vc;
+  logic        [       NUM_VC-1:0][           15:0] vc_bandwidth;
+  logic        [   SCHED_SLOT_W:0]                  sched_slots;
+  logic        [SCHED_ENTRIES-1:0][     NUM_VC-1:0] sched_table;
+  logic        [      TIMER_W-1:0]                  bc_tx_interval;
+  logic        [       NUM_VC-1:0]                  next_slot_mask;
+  logic        [ SCHED_SLOT_W-1:0]                  sched_slot;
+  logic        [       NUM_VC-1:0][    TIMER_W-1:0] vc_age;
+  logic                                             bc_pending;
+  logic                                             nack_taken;
+  logic                                             cancel_valid;
+  logic        [         VC_W-1:0]                  cancel_vc;
+  logic                                             bw_word_valid;
+  logic        [         VC_W-1:0]                  bw_word_vc;
+  logic        [       NUM_VC-1:0]                  vc_babbling;
 
   // Arrival cycle of each word, by word number modulo the ring
-  int unsigned arrival[NUM_VC][ARRIVAL_RING];
+  int unsigned                                      arrival               [ NUM_VC] [ARRIVAL_RING];
 
   // Schedule model, with the table and slot count of the previous cycle
-  int unsigned slot_model;
-  logic [SCHED_ENTRIES-1:0][NUM_VC-1:0] table_before;
-  int unsigned slots_before;
-  int unsigned tick_percent;
-  bit          tick_request;
-  int unsigned ticks_seen;
+  int unsigned                                      slot_model;
+  logic        [SCHED_ENTRIES-1:0][     NUM_VC-1:0] table_before;
+  int unsigned                                      slots_before;
+  int unsigned                                      tick_percent;
+  bit                                               tick_request;
+  int unsigned                                      ticks_seen;
 
   // Bandwidth counter model and the values the DUT shows two cycles later
-  int          bw_model[NUM_VC];
-  int          bw_seen[3][NUM_VC];
-  int unsigned bw_word_left;
-  int unsigned bw_word_owner;
-  bit          bw_request;
-  int unsigned bw_request_vc;
-  bit          bw_auto;
-  int          whole_history[HISTORY][NUM_VC];
+  int                                               bw_model              [ NUM_VC];
+  int                                               bw_seen               [      3] [      NUM_VC];
+  int unsigned                                      bw_word_left;
+  int unsigned                                      bw_word_owner;
+  bit                                               bw_request;
+  int unsigned                                      bw_request_vc;
+  bit                                               bw_auto;
+  int                                               whole_history         [HISTORY] [      NUM_VC];
 
   // Tick cancel of the newest grant, applied by the retry transmitter model
-  bit          cancel_auto;
-  bit          cancel_next;
-  int unsigned cancel_next_vc;
-  int unsigned cancel_next_len;
-  int unsigned cancels_total;
+  bit                                               cancel_auto;
+  bit                                               cancel_next;
+  int unsigned                                      cancel_next_vc;
+  int unsigned                                      cancel_next_len;
+  int unsigned                                      cancels_total;
 
   // Broadcast queue model
-  int unsigned bc_waiting;
-  int unsigned bc_grants;
-  int unsigned bc_last_port;
-  bit          bc_granted_before;
-  bit          bc_spaced_history[HISTORY];
-  bit          sched_history[HISTORY][NUM_VC];
-  bit          bc_pending_history[HISTORY];
+  int unsigned                                      bc_waiting;
+  int unsigned                                      bc_grants;
+  int unsigned                                      bc_last_port;
+  bit                                               bc_granted_before;
+  bit                                               bc_spaced_history     [HISTORY];
+  bit                                               sched_history         [HISTORY] [      NUM_VC];
+  bit                                               bc_pending_history    [HISTORY];
 
   // NACK model, with the frames it releases dropped from the lists in its own cycle
-  bit          nack_request;
-  int unsigned nack_release;
-  int unsigned release_late;
-  int unsigned charged_total[NUM_VC];
-  int unsigned fresh_model[NUM_VC];
+  bit                                               nack_request;
+  int unsigned                                      nack_release;
+  int unsigned                                      release_late;
+  int unsigned                                      charged_total         [ NUM_VC];
+  int unsigned                                      fresh_model           [ NUM_VC];
 
   // Buffer model, words written and granted per VC and packet end positions
-  int unsigned written[NUM_VC];
-  int unsigned taken[NUM_VC];
-  int unsigned ends[NUM_VC][$];
-  bit          saturate[NUM_VC];
-  int unsigned packet_words[NUM_VC];
+  int unsigned                                      written               [ NUM_VC];
+  int unsigned                                      taken                 [ NUM_VC];
+  int unsigned                                      ends                  [ NUM_VC] [           $];
+  bit                                               saturate              [ NUM_VC];
+  int unsigned                                      packet_words          [ NUM_VC];
 
   // Credit model
-  logic [FCT_COUNT_W-1:0] fct_model[NUM_VC];
-  logic [FCT_COUNT_W-1:0] granted_model[NUM_VC];
+  logic        [  FCT_COUNT_W-1:0]                  fct_model             [ NUM_VC];
+  logic        [  FCT_COUNT_W-1:0]                  granted_model         [ NUM_VC];
 
   // Resend model after a resync, charged frames in sequence order
-  int unsigned charged_left[NUM_VC];
-  int unsigned charged_started[NUM_VC];
-  int unsigned covered_cycles[NUM_VC];
-  int unsigned resend_vc[$];
-  bit          resend_first[$];
-  int unsigned resend_gap;
-  bit          resend_auto;
-  int unsigned resends_per_vc[NUM_VC];
-  bit          start_request;
-  int unsigned start_request_vc;
-  bit          start_request_first;
+  int unsigned                                      charged_left          [ NUM_VC];
+  int unsigned                                      charged_started       [ NUM_VC];
+  int unsigned                                      covered_cycles        [ NUM_VC];
+  int unsigned                                      resend_vc             [      $];
+  bit                                               resend_first          [      $];
+  int unsigned                                      resend_gap;
+  bit                                               resend_auto;
+  int unsigned                                      resends_per_vc        [ NUM_VC];
+  bit                                               start_request;
+  int unsigned                                      start_request_vc;
+  bit                                               start_request_first;
 
   // Send side and retry slot model
-  int unsigned sent_order[$];
-  int unsigned pending_len[$];
-  int unsigned pending_age[$];
-  int          words_left;
-  int unsigned outstanding;
-  int unsigned acked_order[$];
-  bit          auto_release;
-  int unsigned release_delay;
-  int unsigned release_timer[$];
-  int          open_mode;
+  int unsigned                                      sent_order            [      $];
+  int unsigned                                      pending_len           [      $];
+  int unsigned                                      pending_age           [      $];
+  int                                               words_left;
+  int unsigned                                      outstanding;
+  int unsigned                                      acked_order           [      $];
+  bit                                               auto_release;
+  int unsigned                                      release_delay;
+  int unsigned                                      release_timer         [      $];
+  int                                               open_mode;
 
   // One-shot requests from the tests
-  bit          fct_request;
-  int unsigned fct_request_vc;
-  int unsigned fct_request_count;
-  int unsigned release_request;
-  bit          resync_request;
-  bit          restart_request;
+  bit                                               fct_request;
+  int unsigned                                      fct_request_vc;
+  int unsigned                                      fct_request_count;
+  int unsigned                                      release_request;
+  bit                                               resync_request;
+  bit                                               restart_request;
 
   // History of what the DUT saw, index 0 is the current cycle
-  bit          eligible_history[HISTORY][NUM_VC];
-  int unsigned words_history[HISTORY][NUM_VC];
-  int unsigned limit_history[HISTORY][NUM_VC];
-  bit          open_history[HISTORY];
-  int unsigned priority_history[HISTORY][NUM_VC];
+  bit                                               eligible_history      [HISTORY] [      NUM_VC];
+  int unsigned                                      words_history         [HISTORY] [      NUM_VC];
+  int unsigned                                      limit_history         [HISTORY] [      NUM_VC];
+  bit                                               open_history          [HISTORY];
+  int unsigned                                      priority_history      [HISTORY] [      NUM_VC];
 
   // State as the DUT saw it in the previous cycle, the decision cycle
-  int          decision_credit[NUM_VC];
-  bit          decision_enable[NUM_VC];
-  int unsigned decision_outstanding;
-  bit          decision_none_waiting;
-  int unsigned last_grant_cycle[NUM_VC];
+  int                                               decision_credit       [ NUM_VC];
+  bit                                               decision_enable       [ NUM_VC];
+  int unsigned                                      decision_outstanding;
+  bit                                               decision_none_waiting;
+  int unsigned                                      last_grant_cycle      [ NUM_VC];
 
   // Results
-  int unsigned cycle;
-  int unsigned grants_total;
-  int unsigned grants_per_vc[NUM_VC];
-  int unsigned last_grant_len;
-  int unsigned last_grant_vc;
-  int unsigned grant_cycle;
+  int unsigned                                      cycle;
+  int unsigned                                      grants_total;
+  int unsigned                                      grants_per_vc         [ NUM_VC];
+  int unsigned                                      last_grant_len;
+  int unsigned                                      last_grant_vc;
+  int unsigned                                      grant_cycle;
 
   gsl_mac dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_link_up        (link_up),
-    .i_restart        (restart),
-    .i_resync         (resync),
-    .i_vc_enable      (vc_enable),
-    .i_vc_priority    (vc_priority),
-    .i_vc_max_frame   (vc_max_frame),
-    .i_wait_timeout   (wait_timeout),
-    .i_vc_bandwidth   (vc_bandwidth),
-    .i_sched_slots    (sched_slots),
-    .i_sched_table    (sched_table),
-    .i_bc_tx_interval (bc_tx_interval),
-    .i_tick           (tick),
-    .o_next_slot_mask (next_slot_mask),
-    .o_sched_slot     (sched_slot),
-    .i_vc_words       (vc_words),
-    .i_vc_has_end     (vc_has_end),
-    .i_vc_age         (vc_age),
-    .i_bc_pending     (bc_pending),
-    .i_fct_valid      (fct_valid),
-    .i_fct_vc         (fct_vc),
-    .i_fct_count      (fct_count),
-    .i_release_valid  (release_valid),
-    .i_release_count  (release_count),
-    .i_vc_outstanding (vc_outstanding),
-    .i_grant_open     (grant_open),
-    .i_sdf_sent       (sdf_sent),
-    .i_sdf_first      (sdf_first),
-    .i_sdf_bcast      (1'b0),
-    .i_sdf_vc         (sdf_vc),
-    .i_sdf_len        ('0),
-    .i_nack_taken     (nack_taken),
-    .i_cancel_valid   (cancel_valid),
-    .i_cancel_vc      (cancel_vc),
-    .i_bw_word_valid  (bw_word_valid),
-    .i_bw_word_vc     (bw_word_vc),
-    .o_grant_valid    (grant_valid),
-    .o_grant_bcast    (grant_bcast),
-    .o_grant_vc       (grant_vc),
-    .o_grant_len      (grant_len),
-    .o_vc_credit_ok   (vc_credit_ok),
-    .o_tx_credit      (tx_credit),
-    .o_vc_babbling    (vc_babbling)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_link_up       (link_up),
+      .i_restart       (restart),
+      .i_resync        (resync),
+      .i_vc_enable     (vc_enable),
+      .i_vc_priority   (vc_priority),
+      .i_vc_max_frame  (vc_max_frame),
+      .i_wait_timeout  (wait_timeout),
+      .i_vc_bandwidth  (vc_bandwidth),
+      .i_sched_slots   (sched_slots),
+      .i_sched_table   (sched_table),
+      .i_bc_tx_interval(bc_tx_interval),
+      .i_tick          (tick),
+      .o_next_slot_mask(next_slot_mask),
+      .o_sched_slot    (sched_slot),
+      .i_vc_words      (vc_words),
+      .i_vc_has_end    (vc_has_end),
+      .i_vc_age        (vc_age),
+      .i_bc_pending    (bc_pending),
+      .i_fct_valid     (fct_valid),
+      .i_fct_vc        (fct_vc),
+      .i_fct_count     (fct_count),
+      .i_release_valid (release_valid),
+      .i_release_count (release_count),
+      .i_vc_outstanding(vc_outstanding),
+      .i_grant_open    (grant_open),
+      .i_sdf_sent      (sdf_sent),
+      .i_sdf_first     (sdf_first),
+      .i_sdf_bcast     (1'b0),
+      .i_sdf_vc        (sdf_vc),
+      .i_sdf_len       ('0),
+      .i_nack_taken    (nack_taken),
+      .i_cancel_valid  (cancel_valid),
+      .i_cancel_vc     (cancel_vc),
+      .i_bw_word_valid (bw_word_valid),
+      .i_bw_word_vc    (bw_word_vc),
+      .o_grant_valid   (grant_valid),
+      .o_grant_bcast   (grant_bcast),
+      .o_grant_vc      (grant_vc),
+      .o_grant_len     (grant_len),
+      .o_vc_credit_ok  (vc_credit_ok),
+      .o_tx_credit     (tx_credit),
+      .o_vc_babbling   (vc_babbling)
   );
 
   // Clock and watchdog
@@ -268,7 +268,7 @@ module tb_mac;
 
   function automatic bit model_eligible(input int unsigned vc);
     return vc_enable[vc] && link_up && credit_of(vc) > 0 && full_or_end(vc) &&
-           sched_table[slot_model][vc];
+        sched_table[slot_model][vc];
   endfunction
 
   // Slot a tick selects, past the last slot in use back to zero
@@ -289,7 +289,7 @@ module tb_mac;
 
   function automatic int unsigned age_of(input int unsigned vc);
     if (buffered(vc) == 0) return 0;
-    return (cycle - arrival[vc][taken[vc] % ARRIVAL_RING]) % 65536;
+    return (cycle - arrival[vc][taken[vc]%ARRIVAL_RING]) % 65536;
   endfunction
 
   // Drive the inputs of this cycle from the models
@@ -402,11 +402,14 @@ module tb_mac;
         if (!eligible_history[age][other]) steady = 1'b0;
       end
       if (cycle - last_grant_cycle[other] <= RECENT_GRANT_CYCLES) steady = 1'b0;
-      if (steady && priority_history[GRANT_DELAY][other] > priority_history[GRANT_DELAY][vc])
-      begin
-        fail($sformatf("VC %0d (priority %0d) granted ahead of VC %0d (priority %0d)", vc,
-                       priority_history[GRANT_DELAY][vc], other,
-                       priority_history[GRANT_DELAY][other]));
+      if (steady && priority_history[GRANT_DELAY][other] > priority_history[GRANT_DELAY][vc]) begin
+        fail($sformatf(
+             "VC %0d (priority %0d) granted ahead of VC %0d (priority %0d)",
+             vc,
+             priority_history[GRANT_DELAY][vc],
+             other,
+             priority_history[GRANT_DELAY][other]
+             ));
       end
 
       // At equal priority the higher bandwidth counter wins
@@ -417,9 +420,13 @@ module tb_mac;
         end
       end
       if (steady) begin
-        fail($sformatf("VC %0d (counter %0d words) granted ahead of VC %0d (counter %0d words)",
-                       vc, whole_history[GRANT_DELAY][vc], other,
-                       whole_history[GRANT_DELAY][other]));
+        fail($sformatf(
+             "VC %0d (counter %0d words) granted ahead of VC %0d (counter %0d words)",
+             vc,
+             whole_history[GRANT_DELAY][vc],
+             other,
+             whole_history[GRANT_DELAY][other]
+             ));
       end
     end
   endtask
@@ -464,8 +471,13 @@ module tb_mac;
       fail($sformatf("schedule slot %0d, expected %0d", sched_slot, slot_model));
     end
     if (next_slot_mask !== table_before[slot_after(slot_model, slots_before)]) begin
-      fail($sformatf("next slot mask %h, expected %h", next_slot_mask,
-                     table_before[slot_after(slot_model, slots_before)]));
+      fail($sformatf(
+           "next slot mask %h, expected %h",
+           next_slot_mask,
+           table_before[slot_after(
+               slot_model, slots_before
+           )]
+           ));
     end
 
     // Check the bandwidth counters against the model two cycles back
@@ -475,34 +487,47 @@ module tb_mac;
     end
     if (bw_word_valid) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        bw_model[vc] = saturate_count(bw_model[vc] + int'(vc_bandwidth[vc]) -
-                                      ((vc == bw_word_vc) ? 65536 : 0));
+        bw_model[vc] = saturate_count(
+            bw_model[vc] + int'(vc_bandwidth[vc]) - ((vc == bw_word_vc) ? 65536 : 0));
       end
     end
     for (int vc = 0; vc < NUM_VC; vc++) begin
       bw_seen[0][vc] = bw_model[vc];
       if (int'($signed(dut.u_bandwidth.count_r[vc])) != bw_seen[2][vc]) begin
-        fail($sformatf("VC %0d bandwidth counter %0d, expected %0d", vc,
-                       $signed(dut.u_bandwidth.count_r[vc]), bw_seen[2][vc]));
+        fail($sformatf(
+             "VC %0d bandwidth counter %0d, expected %0d",
+             vc,
+             $signed(
+                 dut.u_bandwidth.count_r[vc]
+             ),
+             bw_seen[2][vc]
+             ));
       end
       if (vc_babbling[vc] !== (bw_seen[2][vc] == COUNT_MIN)) begin
-        fail($sformatf("VC %0d babbling %b with counter %0d", vc, vc_babbling[vc],
-                       bw_seen[2][vc]));
+        fail($sformatf("VC %0d babbling %b with counter %0d", vc, vc_babbling[vc], bw_seen[2][vc]));
       end
     end
 
     // Check the credit outputs
     for (int vc = 0; vc < NUM_VC; vc++) begin
       if (tx_credit[vc] !== fct_model[vc] - granted_model[vc]) begin
-        fail($sformatf("VC %0d credit %0d, expected %0d", vc, tx_credit[vc],
-                       FCT_COUNT_W'(fct_model[vc] - granted_model[vc])));
+        fail($sformatf(
+             "VC %0d credit %0d, expected %0d",
+             vc,
+             tx_credit[vc],
+             FCT_COUNT_W'(fct_model[vc] - granted_model[vc])
+             ));
       end
       // Credit ok never runs ahead of the next charged frame's cover, and follows it
       // within the three cycles of a registered output
       if (vc_credit_ok[vc] !== 1'b0 && !next_covered(vc)) begin
-        fail($sformatf("VC %0d credit ok with charged frame %0d of %0d not covered (FCT %0d)",
-                       vc, charged_started[vc] + 1, charged_started[vc] + charged_left[vc],
-                       fct_model[vc]));
+        fail($sformatf(
+             "VC %0d credit ok with charged frame %0d of %0d not covered (FCT %0d)",
+             vc,
+             charged_started[vc] + 1,
+             charged_started[vc] + charged_left[vc],
+             fct_model[vc]
+             ));
       end
       covered_cycles[vc] = next_covered(vc) ? covered_cycles[vc] + 1 : 0;
       if (vc_credit_ok[vc] !== 1'b1 && covered_cycles[vc] > 3) begin
@@ -549,7 +574,9 @@ module tb_mac;
       if (resend_vc.size() != 0) fail("test released a frame before its resend");
       repeat (release_request) begin
         if (acked_order.size() == 0) begin
-          $display("  sent %0d pending %0d acked %0d left %0d outstanding %0d grants %0d req %0d", sent_order.size(), pending_len.size(), acked_order.size(), words_left, outstanding, grants_total, release_request);
+          $display("  sent %0d pending %0d acked %0d left %0d outstanding %0d grants %0d req %0d",
+                   sent_order.size(), pending_len.size(), acked_order.size(), words_left,
+                   outstanding, grants_total, release_request);
           fail("test released more frames than were sent");
         end
         void'(acked_order.pop_front());
@@ -717,7 +744,7 @@ module tb_mac;
     // Producers keep saturated VCs full
     for (int vc = 0; vc < NUM_VC; vc++) begin
       if (saturate[vc] && buffered(vc) < VC_BUF_DEPTH) begin
-        arrival[vc][written[vc] % ARRIVAL_RING] = cycle + 1;
+        arrival[vc][written[vc]%ARRIVAL_RING] = cycle + 1;
         written[vc]++;
         if (packet_words[vc] != 0 && written[vc] % packet_words[vc] == 0) begin
           ends[vc].push_back(written[vc] - 1);
@@ -760,9 +787,8 @@ module tb_mac;
     send_fct(vc, (granted_model[vc] + credits) % 256);
   endtask
 
-  task automatic write_words(input int unsigned vc, input int unsigned count,
-                             input bit packet_end);
-    for (int n = 0; n < count; n++) arrival[vc][(written[vc] + n) % ARRIVAL_RING] = cycle;
+  task automatic write_words(input int unsigned vc, input int unsigned count, input bit packet_end);
+    for (int n = 0; n < count; n++) arrival[vc][(written[vc]+n)%ARRIVAL_RING] = cycle;
     written[vc] += count;
     if (packet_end) ends[vc].push_back(written[vc] - 1);
   endtask
@@ -802,7 +828,8 @@ module tb_mac;
     int unsigned grants_before;
     grants_before = grants_per_vc[vc];
     step(cycles);
-    if (grants_per_vc[vc] != grants_before) fail($sformatf("unexpected grant to VC %0d: %s", vc, why));
+    if (grants_per_vc[vc] != grants_before)
+      fail($sformatf("unexpected grant to VC %0d: %s", vc, why));
   endtask
 
   task automatic wait_grant(input int limit, input string why);
@@ -835,7 +862,7 @@ module tb_mac;
       resends_per_vc[vc]  = 0;
     end
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      bw_model[vc]      = 0;
+      bw_model[vc] = 0;
       for (int age = 0; age < 3; age++) bw_seen[age][vc] = 0;
       charged_total[vc] = 0;
       fresh_model[vc]   = 0;
@@ -885,7 +912,7 @@ module tb_mac;
     vc_enable       = '1;
     vc_priority     = '0;
     for (int vc = 0; vc < NUM_VC; vc++) vc_max_frame[vc] = 7'd64;
-    wait_timeout    = 16'd256;
+    wait_timeout = 16'd256;
     repeat (3) @(negedge clk);
     step(2);
     rst_n = 1'b1;
@@ -1182,7 +1209,8 @@ module tb_mac;
     send_fct(4, 3);
     step(3);
     if (vc_credit_ok[4] !== 1'b1) fail("credit ok low at zero credit");
-    if (resends_per_vc[4] != 3) fail($sformatf("%0d of 3 charged frames resent", resends_per_vc[4]));
+    if (resends_per_vc[4] != 3)
+      fail($sformatf("%0d of 3 charged frames resent", resends_per_vc[4]));
     expect_no_grant(200, "credit zero");
     send_fct(4, 5);
     step(400);
@@ -1294,7 +1322,8 @@ module tb_mac;
     for (int count = 85; count <= 255; count += 85) begin
       send_fct(7, count);
       while (grants_per_vc[7] < count) begin
-        if (cycle > start + 30_000) fail($sformatf("%0d grants on FCT %0d", grants_per_vc[7], count));
+        if (cycle > start + 30_000)
+          fail($sformatf("%0d grants on FCT %0d", grants_per_vc[7], count));
         step();
       end
     end
@@ -1432,7 +1461,8 @@ module tb_mac;
     $display("  ten slots, %0d grants, %0d cancels, slot now %0d", grants_total, cancels_total,
              sched_slot);
     if (sched_slot !== 8'd2) fail("slot after ten ticks of four slots");
-    for (int vc = 4; vc < NUM_VC; vc++) if (grants_per_vc[vc] != 0) fail("VC outside every slot granted");
+    for (int vc = 4; vc < NUM_VC; vc++)
+      if (grants_per_vc[vc] != 0) fail("VC outside every slot granted");
 
     // A tick held for three cycles counts three ticks
     tick_for(3);

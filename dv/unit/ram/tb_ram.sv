@@ -25,68 +25,68 @@ module tb_ram;
   // Flop and macro sized instances
   logic                           small_wr_en;
   logic [$clog2(SMALL_DEPTH)-1:0] small_wr_addr;
-  logic [CODEWORD_W-1:0]          small_wr_data;
+  logic [         CODEWORD_W-1:0] small_wr_data;
   logic                           small_rd_en;
   logic [$clog2(SMALL_DEPTH)-1:0] small_rd_addr;
-  logic [CODEWORD_W-1:0]          small_rd_data;
+  logic [         CODEWORD_W-1:0] small_rd_data;
 
   logic                           large_wr_en;
   logic [$clog2(LARGE_DEPTH)-1:0] large_wr_addr;
-  logic [CODEWORD_W-1:0]          large_wr_data;
+  logic [         CODEWORD_W-1:0] large_wr_data;
   logic                           large_rd_en;
   logic [$clog2(LARGE_DEPTH)-1:0] large_rd_addr;
-  logic [CODEWORD_W-1:0]          large_rd_data;
+  logic [         CODEWORD_W-1:0] large_rd_data;
 
   gsl_ram_1r1w #(
-    .DEPTH (SMALL_DEPTH),
-    .WIDTH (CODEWORD_W)
+      .DEPTH(SMALL_DEPTH),
+      .WIDTH(CODEWORD_W)
   ) u_small (
-    .i_clk     (clk),
-    .i_wr_en   (small_wr_en),
-    .i_wr_addr (small_wr_addr),
-    .i_wr_data (small_wr_data),
-    .i_rd_en   (small_rd_en),
-    .i_rd_addr (small_rd_addr),
-    .o_rd_data (small_rd_data)
+      .i_clk    (clk),
+      .i_wr_en  (small_wr_en),
+      .i_wr_addr(small_wr_addr),
+      .i_wr_data(small_wr_data),
+      .i_rd_en  (small_rd_en),
+      .i_rd_addr(small_rd_addr),
+      .o_rd_data(small_rd_data)
   );
 
   gsl_ram_1r1w #(
-    .DEPTH (LARGE_DEPTH),
-    .WIDTH (CODEWORD_W)
+      .DEPTH(LARGE_DEPTH),
+      .WIDTH(CODEWORD_W)
   ) u_large (
-    .i_clk     (clk),
-    .i_wr_en   (large_wr_en),
-    .i_wr_addr (large_wr_addr),
-    .i_wr_data (large_wr_data),
-    .i_rd_en   (large_rd_en),
-    .i_rd_addr (large_rd_addr),
-    .o_rd_data (large_rd_data)
+      .i_clk    (clk),
+      .i_wr_en  (large_wr_en),
+      .i_wr_addr(large_wr_addr),
+      .i_wr_data(large_wr_data),
+      .i_rd_en  (large_rd_en),
+      .i_rd_addr(large_rd_addr),
+      .o_rd_data(large_rd_data)
   );
 
   // SECDED pair
-  logic [WORD_W-1:0]     enc_data;
+  logic [    WORD_W-1:0] enc_data;
   logic [CODEWORD_W-1:0] enc_codeword;
   logic                  dec_in_valid;
   logic [CODEWORD_W-1:0] dec_in_codeword;
   logic                  dec_valid;
-  logic [WORD_W-1:0]     dec_data;
+  logic [    WORD_W-1:0] dec_data;
   logic                  dec_single;
   logic                  dec_double;
 
   gsl_secded_enc u_enc (
-    .i_data     (enc_data),
-    .o_codeword (enc_codeword)
+      .i_data    (enc_data),
+      .o_codeword(enc_codeword)
   );
 
   gsl_secded_dec u_dec (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_valid    (dec_in_valid),
-    .i_codeword (dec_in_codeword),
-    .o_valid    (dec_valid),
-    .o_data     (dec_data),
-    .o_single   (dec_single),
-    .o_double   (dec_double)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_valid   (dec_in_valid),
+      .i_codeword(dec_in_codeword),
+      .o_valid   (dec_valid),
+      .o_data    (dec_data),
+      .o_single  (dec_single),
+      .o_double  (dec_double)
   );
 
   function automatic logic [CODEWORD_W-1:0] random_word();
@@ -95,18 +95,18 @@ module tb_ram;
 
   // Random traffic against a reference array, checking the one-cycle latency and the hold
   task automatic run_ram(input bit use_macro);
-    logic [CODEWORD_W-1:0] model[LARGE_DEPTH];
-    logic                  model_known[LARGE_DEPTH];
-    logic [CODEWORD_W-1:0] expected;
-    logic                  expected_known;
-    int unsigned           depth;
-    int unsigned           wr_addr;
-    int unsigned           rd_addr;
-    int unsigned           checks;
-    logic                  do_write;
-    logic                  do_read;
-    logic [CODEWORD_W-1:0] wr_data;
-    logic [CODEWORD_W-1:0] rd_data;
+    logic        [CODEWORD_W-1:0] model          [LARGE_DEPTH];
+    logic                         model_known    [LARGE_DEPTH];
+    logic        [CODEWORD_W-1:0] expected;
+    logic                         expected_known;
+    int unsigned                  depth;
+    int unsigned                  wr_addr;
+    int unsigned                  rd_addr;
+    int unsigned                  checks;
+    logic                         do_write;
+    logic                         do_read;
+    logic        [CODEWORD_W-1:0] wr_data;
+    logic        [CODEWORD_W-1:0] rd_data;
 
     depth          = use_macro ? LARGE_DEPTH : SMALL_DEPTH;
     checks         = 0;
@@ -166,12 +166,12 @@ module tb_ram;
 
   // Exhaustive single-bit and random double-bit errors
   task automatic run_secded();
-    logic [WORD_W-1:0]     data;
-    logic [CODEWORD_W-1:0] codeword;
-    int unsigned           first;
-    int unsigned           second;
-    int                    singles;
-    int                    doubles;
+    logic        [    WORD_W-1:0] data;
+    logic        [CODEWORD_W-1:0] codeword;
+    int unsigned                  first;
+    int unsigned                  second;
+    int                           singles;
+    int                           doubles;
 
     singles = 0;
     doubles = 0;

@@ -32,51 +32,51 @@ module tb_regs;
     kind_e       kind;
   } reg_desc_t;
 
-  logic        clk;
-  logic        rst_n;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
-  logic        pready;
-  logic [31:0] prdata;
-  logic        pslverr;
-  gsl_cfg_t    cfg;
-  gsl_status_t status;
-  gsl_events_t events;
-  logic        irq;
+  logic               clk;
+  logic               rst_n;
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic        [11:0] paddr;
+  logic        [31:0] pwdata;
+  logic        [ 3:0] pstrb;
+  logic        [ 2:0] pprot;
+  logic               pready;
+  logic        [31:0] prdata;
+  logic               pslverr;
+  gsl_cfg_t           cfg;
+  gsl_status_t        status;
+  gsl_events_t        events;
+  logic               irq;
 
-  reg_desc_t   regs[$];
-  int          reg_at[logic [11:0]];
-  logic [31:0] shadow[logic [11:0]];
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned soft_reset_pulses;
-  gsl_events_t access_events;
-  logic        access_pulse;
-  logic [31:0] pending_irq;
-  gsl_events_t pending_pulse;
+  reg_desc_t          regs              [$];
+  int                 reg_at            [logic [11:0]];
+  logic        [31:0] shadow            [logic [11:0]];
+  int unsigned        cycle;
+  int unsigned        errors;
+  int unsigned        soft_reset_pulses;
+  gsl_events_t        access_events;
+  logic               access_pulse;
+  logic        [31:0] pending_irq;
+  gsl_events_t        pending_pulse;
 
   gsl_regs dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_apb_psel    (psel),
-    .i_apb_penable (penable),
-    .i_apb_pwrite  (pwrite),
-    .i_apb_paddr   (paddr),
-    .i_apb_pwdata  (pwdata),
-    .i_apb_pstrb   (pstrb),
-    .i_apb_pprot   (pprot),
-    .o_apb_pready  (pready),
-    .o_apb_prdata  (prdata),
-    .o_apb_pslverr (pslverr),
-    .o_cfg         (cfg),
-    .i_status      (status),
-    .i_events      (events),
-    .o_irq         (irq)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_apb_psel   (psel),
+      .i_apb_penable(penable),
+      .i_apb_pwrite (pwrite),
+      .i_apb_paddr  (paddr),
+      .i_apb_pwdata (pwdata),
+      .i_apb_pstrb  (pstrb),
+      .i_apb_pprot  (pprot),
+      .o_apb_pready (pready),
+      .o_apb_prdata (prdata),
+      .o_apb_pslverr(pslverr),
+      .o_cfg        (cfg),
+      .i_status     (status),
+      .i_events     (events),
+      .o_irq        (irq)
   );
 
   // Clock and watchdog
@@ -161,13 +161,13 @@ module tb_regs;
     end
     for (int vc = 0; vc < 8; vc++) begin
       for (int kind = 0; kind < 7; kind++) begin
-        add_reg($sformatf("VC%0d_STAT%0d", vc, kind), 12'h300 + 12'(32 * vc + 4 * kind),
-                32'h0, 32'h0, K_COUNTER);
+        add_reg($sformatf("VC%0d_STAT%0d", vc, kind), 12'h300 + 12'(32 * vc + 4 * kind), 32'h0,
+                32'h0, K_COUNTER);
       end
     end
     for (int word = 0; word < 64; word++) begin
-      add_reg($sformatf("SCHEDULE%0d", word), 12'h400 + 12'(4 * word), 32'hFFFF_FFFF,
-              32'hFFFF_FFFF, K_RW);
+      add_reg($sformatf("SCHEDULE%0d", word), 12'h400 + 12'(4 * word), 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+              K_RW);
     end
   endtask
 
@@ -184,7 +184,7 @@ module tb_regs;
 
   task automatic shadow_write(input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe);
-    reg_desc_t   desc;
+    reg_desc_t desc;
     logic [31:0] value;
     if (!reg_at.exists(addr)) return;
     desc = regs[reg_at[addr]];
@@ -393,16 +393,17 @@ module tb_regs;
     apb_read(addr, data, error);
     if (error) fail($sformatf("%s: read %h gave PSLVERR", where, addr));
     if (data !== expected) begin
-      fail($sformatf("%s: %s (%h) read %h, expected %h", where, regs[reg_at[addr]].name,
-                     addr, data, expected));
+      fail($sformatf(
+           "%s: %s (%h) read %h, expected %h", where, regs[reg_at[addr]].name, addr, data, expected
+           ));
     end
   endtask
 
   // Read a counter and compare it with a value worked out by hand
   task automatic expect_count(input logic [11:0] addr, input logic [31:0] value,
                               input string where);
-    if (shadow[addr] !== value) fail($sformatf("%s: model holds %h, expected %h", where,
-                                               shadow[addr], value));
+    if (shadow[addr] !== value)
+      fail($sformatf("%s: model holds %h, expected %h", where, shadow[addr], value));
     check_read(addr, where);
   endtask
 
@@ -551,7 +552,8 @@ module tb_regs;
   endtask
 
   task automatic clear_counters();
-    foreach (regs[i]) if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, $urandom, 4'($urandom), 1'b0);
+    foreach (regs[i])
+      if (regs[i].kind == K_COUNTER) apb_write(regs[i].addr, $urandom, 4'($urandom), 1'b0);
   endtask
 
   // Load a counter directly, to reach saturation in reasonable time
@@ -604,8 +606,8 @@ module tb_regs;
       if (waits > 2) fail("access after reset never completed");
     end
     if (waits != 1 || pslverr || prdata !== 32'h104) begin
-      fail($sformatf("access phase in first cycle: waits %0d error %b data %h",
-                     waits, pslverr, prdata));
+      fail($sformatf(
+           "access phase in first cycle: waits %0d error %b data %h", waits, pslverr, prdata));
     end
     @(negedge clk);
     psel    = 1'b0;
@@ -653,11 +655,12 @@ module tb_regs;
   endtask
 
   task automatic test_strobes();
-    int          index;
-    logic [3:0]  strobe;
+    int         index;
+    logic [3:0] strobe;
     $display("test byte strobes: 600 random partial writes");
     for (int n = 0; n < 600; n++) begin
-      do index = $urandom_range(regs.size() - 1);
+      do
+      index = $urandom_range(regs.size() - 1);
       while (!(regs[index].kind inside {K_RW, K_CTRL, K_LANE_COUNT, K_SLOTS, K_MAX_FRAME}));
       strobe = 4'($urandom);
       apb_write(regs[index].addr, $urandom, strobe, 1'b0);
@@ -836,15 +839,13 @@ module tb_regs;
   task automatic test_random_events();
     gsl_events_t pulse;
     int          index;
-    $display("test random events: %0d cycles of events on any counters",
-             RANDOM_EVENT_CYCLES);
+    $display("test random events: %0d cycles of events on any counters", RANDOM_EVENT_CYCLES);
     for (int n = 0; n < RANDOM_EVENT_CYCLES; n++) begin
       pulse = '0;
       for (int b = 0; b < $bits(gsl_events_t); b++) pulse[b] = ($urandom_range(3) == 0);
       if ($urandom_range(15) == 0) pulse = '1;
       if ($urandom_range(7) == 0) begin
-        do index = $urandom_range(regs.size() - 1);
-        while (regs[index].kind != K_COUNTER);
+        do index = $urandom_range(regs.size() - 1); while (regs[index].kind != K_COUNTER);
         access_events = pulse;
         access_pulse  = 1'b1;
         if ($urandom_range(1) == 0) begin
@@ -901,7 +902,9 @@ module tb_regs;
       9: pulse.link_restart = 1'b1;
       10: pulse.credit_resync = 1'b1;
       11: begin
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: pulse.bc_local_rejected = 1'b1;
           1: pulse.bc_link_rejected = 1'b1;
           default: pulse.bc_dropped = 1'b1;
@@ -1055,8 +1058,7 @@ module tb_regs;
 
   task automatic test_mid_traffic_reset();
     $display("test reset in mid traffic");
-    repeat (50) apb_write(regs[$urandom_range(regs.size() - 1)].addr, $urandom, 4'hF,
-                          1'b0);
+    repeat (50) apb_write(regs[$urandom_range(regs.size()-1)].addr, $urandom, 4'hF, 1'b0);
     pulse_events(counter_pulse(12'h300, 1), 3);
     @(negedge clk);
     psel    = 1'b1;

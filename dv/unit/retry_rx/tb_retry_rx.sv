@@ -3,8 +3,7 @@
 module tb_retry_rx;
   import gsl_pkg::*;
 
-  timeunit 1ns;
-  timeprecision 100ps;
+  timeunit 1ns; timeprecision 100ps;
 
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned HOLDOFF = NACK_HOLDOFF_CYCLES;
@@ -21,10 +20,10 @@ module tb_retry_rx;
   logic                   link_up;
   logic                   restart;
   logic                   resume;
-  logic [2:0]             ack_frames;
-  logic [TIMER_W-1:0]     ack_timer;
+  logic [            2:0] ack_frames;
+  logic [    TIMER_W-1:0] ack_timer;
   logic                   ack_on_sif;
-  logic [TIMER_W-1:0]     nack_repeat;
+  logic [    TIMER_W-1:0] nack_repeat;
   logic                   frame_end;
   logic                   frame_ok;
   logic [SEQ_FIELD_W-1:0] frame_seq;
@@ -47,35 +46,35 @@ module tb_retry_rx;
   logic                   nack_event;
 
   gsl_retry_rx u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_link_up         (link_up),
-    .i_restart         (restart),
-    .i_resume          (resume),
-    .i_ack_frames      (ack_frames),
-    .i_ack_timer       (ack_timer),
-    .i_ack_on_sif      (ack_on_sif),
-    .i_nack_repeat     (nack_repeat),
-    .i_frame_end       (frame_end),
-    .i_frame_ok        (frame_ok),
-    .i_frame_seq       (frame_seq),
-    .i_frame_violation (frame_violation),
-    .i_rx_error        (rx_error),
-    .i_sif_valid       (sif_valid),
-    .i_sif_seq         (sif_seq),
-    .i_retry_valid     (retry_valid),
-    .i_retry_pol       (retry_pol),
-    .o_frame_accept    (frame_accept),
-    .o_nack_req        (nack_req),
-    .o_nack_field      (nack_field),
-    .i_nack_sent       (nack_sent),
-    .o_ack_req         (ack_req),
-    .o_ack_field       (ack_field),
-    .i_ack_sent        (ack_sent),
-    .o_last_good       (last_good),
-    .o_polarity        (polarity),
-    .o_error_state     (error_state),
-    .o_nack_event      (nack_event)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_link_up        (link_up),
+      .i_restart        (restart),
+      .i_resume         (resume),
+      .i_ack_frames     (ack_frames),
+      .i_ack_timer      (ack_timer),
+      .i_ack_on_sif     (ack_on_sif),
+      .i_nack_repeat    (nack_repeat),
+      .i_frame_end      (frame_end),
+      .i_frame_ok       (frame_ok),
+      .i_frame_seq      (frame_seq),
+      .i_frame_violation(frame_violation),
+      .i_rx_error       (rx_error),
+      .i_sif_valid      (sif_valid),
+      .i_sif_seq        (sif_seq),
+      .i_retry_valid    (retry_valid),
+      .i_retry_pol      (retry_pol),
+      .o_frame_accept   (frame_accept),
+      .o_nack_req       (nack_req),
+      .o_nack_field     (nack_field),
+      .i_nack_sent      (nack_sent),
+      .o_ack_req        (ack_req),
+      .o_ack_field      (ack_field),
+      .i_ack_sent       (ack_sent),
+      .o_last_good      (last_good),
+      .o_polarity       (polarity),
+      .o_error_state    (error_state),
+      .o_nack_event     (nack_event)
   );
 
   // Framer model: takes a waiting NACK first, then an ACK
@@ -92,30 +91,30 @@ module tb_retry_rx;
     M_SWITCHED
   } m_state_e;
 
-  m_state_e         m_state;
-  bit               m_q;
-  bit [SEQ_W-1:0]   m_g;
-  bit               m_nack_pending;
-  bit [7:0]         m_nack_field;
-  bit               m_sent_pol;
-  int               m_sent_cycle;
-  int               m_repeat_due;
-  bit               m_ack_pending;
-  int               m_unacked;
-  bit               m_timing;
-  int               m_timer_due;
-  bit               m_episode_last;
-  int               errors;
-  int               checks;
+  m_state_e             m_state;
+  bit                   m_q;
+  bit       [SEQ_W-1:0] m_g;
+  bit                   m_nack_pending;
+  bit       [      7:0] m_nack_field;
+  bit                   m_sent_pol;
+  int                   m_sent_cycle;
+  int                   m_repeat_due;
+  bit                   m_ack_pending;
+  int                   m_unacked;
+  bit                   m_timing;
+  int                   m_timer_due;
+  bit                   m_episode_last;
+  int                   errors;
+  int                   checks;
 
   // Counters for the report
-  int accepted_count;
-  int episode_count;
-  int nack_sent_count;
-  int ack_sent_count;
-  int repeat_count;
-  int holdoff_wait_count;
-  int resume_count;
+  int                   accepted_count;
+  int                   episode_count;
+  int                   nack_sent_count;
+  int                   ack_sent_count;
+  int                   repeat_count;
+  int                   holdoff_wait_count;
+  int                   resume_count;
 
   task automatic model_reset();
     m_state        = M_NORMAL;
@@ -164,13 +163,16 @@ module tb_retry_rx;
       // Outputs
       if (frame_accept !== accept) fail($sformatf("accept %0b expected %0b", frame_accept, accept));
       if (polarity !== m_q) fail("polarity");
-      if (last_good !== {m_q, m_g}) fail($sformatf("last good %h expected %h", last_good, {m_q, m_g}));
+      if (last_good !== {m_q, m_g})
+        fail($sformatf("last good %h expected %h", last_good, {m_q, m_g}));
       if (error_state !== (m_state != M_NORMAL)) fail("error state");
       if (nack_req !== (m_nack_pending && !model_held_off()))
-        fail($sformatf("NACK request %0b expected %0b", nack_req, m_nack_pending && !model_held_off()));
+        fail($sformatf(
+             "NACK request %0b expected %0b", nack_req, m_nack_pending && !model_held_off()));
       if (nack_req && (nack_field !== m_nack_field))
         fail($sformatf("NACK field %h expected %h", nack_field, m_nack_field));
-      if (ack_req !== m_ack_pending) fail($sformatf("ACK request %0b expected %0b", ack_req, m_ack_pending));
+      if (ack_req !== m_ack_pending)
+        fail($sformatf("ACK request %0b expected %0b", ack_req, m_ack_pending));
       if (ack_req && (ack_field !== {1'b0, m_g})) fail("ACK field");
       if (nack_event !== m_episode_last) fail("NACK event pulse");
       if (m_nack_pending && model_held_off()) holdoff_wait_count++;
@@ -331,11 +333,28 @@ module tb_retry_rx;
         rx_error    = 1'b1;
       end
     end else if (pick < garbage_percent) begin
-      case ($urandom_range(0, 4))
-        0: begin frame_end = 1'b1; frame_ok = 1'b1; frame_seq = 8'($urandom_range(0, 255)); end
-        1: begin sif_valid = 1'b1; sif_seq = 8'($urandom_range(0, 255)); end
-        2: begin retry_valid = 1'b1; retry_pol = $urandom_range(0, 1) == 1; end
-        3: begin frame_end = 1'b1; frame_ok = 1'b1; frame_seq = {s_p, s_next}; frame_violation = 1'b1; end
+      case ($urandom_range(
+          0, 4
+      ))
+        0: begin
+          frame_end = 1'b1;
+          frame_ok = 1'b1;
+          frame_seq = 8'($urandom_range(0, 255));
+        end
+        1: begin
+          sif_valid = 1'b1;
+          sif_seq = 8'($urandom_range(0, 255));
+        end
+        2: begin
+          retry_valid = 1'b1;
+          retry_pol = $urandom_range(0, 1) == 1;
+        end
+        3: begin
+          frame_end = 1'b1;
+          frame_ok = 1'b1;
+          frame_seq = {s_p, s_next};
+          frame_violation = 1'b1;
+        end
         default: rx_error = 1'b1;
       endcase
     end else if (pick < event_percent) begin
@@ -540,8 +559,8 @@ module tb_retry_rx;
         seen = 1'b1;
       end
     end
-    expect_true(seen && (t1 - t0 == 100),
-                $sformatf("ACK request %0d cycles after the frame, timer 100", t1 - t0));
+    expect_true(seen && (t1 - t0 == 100), $sformatf(
+                "ACK request %0d cycles after the frame, timer 100", t1 - t0));
     ack_timer = TIMER_W'(ACK_TIMER_DEFAULT);
 
     // ACK on a matching SIF
@@ -590,7 +609,8 @@ module tb_retry_rx;
     send_retry(1'b0);
     send_frame(1'b0, 7'd30);
     wait_nack(t1);
-    expect_true(t1 - t0 >= int'(HOLDOFF), $sformatf("second episode NACK %0d cycles after the first", t1 - t0));
+    expect_true(t1 - t0 >= int'(HOLDOFF), $sformatf(
+                "second episode NACK %0d cycles after the first", t1 - t0));
     send_retry(1'b1);
     send_frame(1'b1, 7'd8);
     expect_true(!error_state && last_good == 8'h88, "recovered on frame 8");
@@ -646,8 +666,9 @@ module tb_retry_rx;
     frame_violation = 1'b1;
     @(negedge clk);
     clear_inputs();
-    expect_true(episode_count == t1 + 1 && last_good == 8'h0A,
-                $sformatf("credit violation rejects the frame (%0d episodes, G %h)", episode_count - t1, last_good));
+    expect_true(
+        episode_count == t1 + 1 && last_good == 8'h0A, $sformatf(
+        "credit violation rejects the frame (%0d episodes, G %h)", episode_count - t1, last_good));
 
     // Link down keeps the state and the pending NACK
     $display("[%0d] test: link down freezes the receiver", cycle);
@@ -765,9 +786,9 @@ module tb_retry_rx;
       upset(1, copy, 0);
       send_frame(1'b0, 7'(11 + 2 * copy));
       send_frame(1'b0, 7'(12 + 2 * copy));
-      expect_true(accepted_count == t0 + 2 && !error_state,
-                  $sformatf("copy %0d: frames %0d and %0d accepted, no NACK", copy, 11 + 2 * copy,
-                            12 + 2 * copy));
+      expect_true(
+          accepted_count == t0 + 2 && !error_state, $sformatf(
+          "copy %0d: frames %0d and %0d accepted, no NACK", copy, 11 + 2 * copy, 12 + 2 * copy));
     end
 
     // The hang case: bit 6 of G flips, so NACK(74) would fall outside the sender's window
@@ -796,10 +817,11 @@ module tb_retry_rx;
     expect_true(!error_state && polarity == 1'b1, "NORMAL with the new Q after a matching SIF");
     t0 = episode_count;
     send_frame(1'b0, 7'd4);
-    expect_true(episode_count == t0 + 1 && error_state && polarity == 1'b0 &&
-                nack_field == 8'h83, "old-polarity frame in NORMAL starts an episode with NACK(1, 3)");
+    expect_true(episode_count == t0 + 1 && error_state && polarity == 1'b0 && nack_field == 8'h83,
+                "old-polarity frame in NORMAL starts an episode with NACK(1, 3)");
     send_frame(1'b0, 7'd4);
-    expect_true(!error_state && last_good == 8'h04, "the old-polarity sender's frame 4 is then accepted");
+    expect_true(!error_state && last_good == 8'h04,
+                "the old-polarity sender's frame 4 is then accepted");
 
     // Protocol model counterexample: hold-off removed. A new episode's NACK must not
     // overtake the repeat of the old one, so it waits out the hold-off after that repeat.
@@ -815,8 +837,8 @@ module tb_retry_rx;
     send_retry(1'b1);
     send_error();
     wait_nack(t2);
-    expect_true(t2 - t1 >= int'(HOLDOFF) && nack_field == 8'h83,
-                $sformatf("NACK(1, 3) sent %0d cycles after the repeat of NACK(0, 3)", t2 - t1));
+    expect_true(t2 - t1 >= int'(HOLDOFF) && nack_field == 8'h83, $sformatf(
+                "NACK(1, 3) sent %0d cycles after the repeat of NACK(0, 3)", t2 - t1));
     nack_repeat = 16'd200;
 
     // Random upsets of each tripled register in mid traffic, checked against the model
@@ -835,9 +857,12 @@ module tb_retry_rx;
     random_mode = 1'b0;
     clear_inputs();
     step(10);
-    expect_true(upset_count == 400 && accepted_count - t1 > 2_000 && episode_count > t2,
-                $sformatf("%0d upsets, %0d frames accepted, %0d episodes, model agrees",
-                          upset_count, accepted_count - t1, episode_count - t2));
+    expect_true(upset_count == 400 && accepted_count - t1 > 2_000 && episode_count > t2, $sformatf(
+                "%0d upsets, %0d frames accepted, %0d episodes, model agrees",
+                upset_count,
+                accepted_count - t1,
+                episode_count - t2
+                ));
 
     step(10);
     $display("tb_retry_rx: %0d cycles, %0d checks, %0d failures", cycle, checks, errors);

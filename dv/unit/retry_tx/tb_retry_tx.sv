@@ -3,8 +3,7 @@
 module tb_retry_tx;
   import gsl_pkg::*;
 
-  timeunit 1ns;
-  timeprecision 100ps;
+  timeunit 1ns; timeprecision 100ps;
 
   localparam int unsigned MAX_CYCLES = 600_000;
   localparam int unsigned MAX_FRAMES = 1 << 16;
@@ -20,114 +19,114 @@ module tb_retry_tx;
   always #1 clk = ~clk;
 
   // DUT ports
-  logic                                  link_up;
-  logic                                  restart;
-  logic                                  resume_valid;
-  logic [SEQ_FIELD_W-1:0]                resume_field;
-  logic                                  resync;
-  logic [NUM_VC-1:0]                     vc_credit_ok;
-  logic                                  grant_valid;
-  logic                                  grant_bcast;
-  logic [VC_W-1:0]                       grant_vc;
-  logic [FRAME_LEN_W-1:0]                grant_len;
-  logic [BC_USER_W-1:0]                  grant_bc_field;
-  logic                                  fill_valid;
-  gsl_word_t                             fill_word;
-  logic                                  fill_last;
-  logic                                  ack_valid;
-  logic [SEQ_FIELD_W-1:0]                ack_seq;
-  logic                                  nack_valid;
-  logic [SEQ_FIELD_W-1:0]                nack_field;
-  logic [NUM_LANES-1:0]                  fast_nack_valid;
-  logic [NUM_LANES-1:0][SEQ_FIELD_W-1:0] fast_nack_field;
-  logic                                  tick;
-  logic [NUM_VC-1:0]                     next_slot_mask;
-  logic                                  frame_valid;
-  gsl_frame_item_e                       frame_kind;
-  gsl_word_t                             frame_word;
-  logic [SEQ_FIELD_W-1:0]                frame_seq;
-  logic                                  frame_ready;
-  logic                                  retry_req;
-  logic                                  retry_pol;
-  logic                                  retry_sent;
-  logic [SEQ_FIELD_W-1:0]                last_sent;
-  logic                                  nack_taken;
-  logic                                  grant_open;
-  logic                                  release_valid;
-  logic [SLOT_W:0]                       release_count;
-  logic [NUM_VC-1:0][SLOT_W:0]           vc_outstanding;
-  logic                                  sdf_sent;
-  logic                                  sdf_first;
-  logic                                  sdf_bcast;
-  logic [VC_W-1:0]                       sdf_vc;
-  logic [FRAME_LEN_W-1:0]                sdf_len;
-  logic                                  cancel_valid;
-  logic [VC_W-1:0]                       cancel_vc;
-  logic                                  bw_word_valid;
-  logic [VC_W-1:0]                       bw_word_vc;
-  logic                                  polarity;
-  logic [SLOT_W:0]                       outstanding;
-  logic                                  nack_received;
-  logic [2:0]                            nack_ignored;
-  logic                                  frame_resent;
-  logic                                  ecc_single;
-  logic                                  ecc_double;
+  logic                                               link_up;
+  logic                                               restart;
+  logic                                               resume_valid;
+  logic            [SEQ_FIELD_W-1:0]                  resume_field;
+  logic                                               resync;
+  logic            [     NUM_VC-1:0]                  vc_credit_ok;
+  logic                                               grant_valid;
+  logic                                               grant_bcast;
+  logic            [       VC_W-1:0]                  grant_vc;
+  logic            [FRAME_LEN_W-1:0]                  grant_len;
+  logic            [  BC_USER_W-1:0]                  grant_bc_field;
+  logic                                               fill_valid;
+  gsl_word_t                                          fill_word;
+  logic                                               fill_last;
+  logic                                               ack_valid;
+  logic            [SEQ_FIELD_W-1:0]                  ack_seq;
+  logic                                               nack_valid;
+  logic            [SEQ_FIELD_W-1:0]                  nack_field;
+  logic            [  NUM_LANES-1:0]                  fast_nack_valid;
+  logic            [  NUM_LANES-1:0][SEQ_FIELD_W-1:0] fast_nack_field;
+  logic                                               tick;
+  logic            [     NUM_VC-1:0]                  next_slot_mask;
+  logic                                               frame_valid;
+  gsl_frame_item_e                                    frame_kind;
+  gsl_word_t                                          frame_word;
+  logic            [SEQ_FIELD_W-1:0]                  frame_seq;
+  logic                                               frame_ready;
+  logic                                               retry_req;
+  logic                                               retry_pol;
+  logic                                               retry_sent;
+  logic            [SEQ_FIELD_W-1:0]                  last_sent;
+  logic                                               nack_taken;
+  logic                                               grant_open;
+  logic                                               release_valid;
+  logic            [       SLOT_W:0]                  release_count;
+  logic            [     NUM_VC-1:0][       SLOT_W:0] vc_outstanding;
+  logic                                               sdf_sent;
+  logic                                               sdf_first;
+  logic                                               sdf_bcast;
+  logic            [       VC_W-1:0]                  sdf_vc;
+  logic            [FRAME_LEN_W-1:0]                  sdf_len;
+  logic                                               cancel_valid;
+  logic            [       VC_W-1:0]                  cancel_vc;
+  logic                                               bw_word_valid;
+  logic            [       VC_W-1:0]                  bw_word_vc;
+  logic                                               polarity;
+  logic            [       SLOT_W:0]                  outstanding;
+  logic                                               nack_received;
+  logic            [            2:0]                  nack_ignored;
+  logic                                               frame_resent;
+  logic                                               ecc_single;
+  logic                                               ecc_double;
 
   gsl_retry_tx u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_link_up         (link_up),
-    .i_restart         (restart),
-    .i_resume_valid    (resume_valid),
-    .i_resume_field    (resume_field),
-    .i_resync          (resync),
-    .i_vc_credit_ok    (vc_credit_ok),
-    .i_grant_valid     (grant_valid),
-    .i_grant_bcast     (grant_bcast),
-    .i_grant_vc        (grant_vc),
-    .i_grant_len       (grant_len),
-    .i_grant_bc_field  (grant_bc_field),
-    .i_fill_valid      (fill_valid),
-    .i_fill_word       (fill_word),
-    .i_fill_last       (fill_last),
-    .i_ack_valid       (ack_valid),
-    .i_ack_seq         (ack_seq),
-    .i_nack_valid      (nack_valid),
-    .i_nack_field      (nack_field),
-    .i_fast_nack_valid (fast_nack_valid),
-    .i_fast_nack_field (fast_nack_field),
-    .i_tick            (tick),
-    .i_next_slot_mask  (next_slot_mask),
-    .o_frame_valid     (frame_valid),
-    .o_frame_kind      (frame_kind),
-    .o_frame_word      (frame_word),
-    .o_frame_seq       (frame_seq),
-    .i_frame_ready     (frame_ready),
-    .o_retry_req       (retry_req),
-    .o_retry_pol       (retry_pol),
-    .i_retry_sent      (retry_sent),
-    .o_last_sent       (last_sent),
-    .o_nack_taken      (nack_taken),
-    .o_grant_open      (grant_open),
-    .o_release_valid   (release_valid),
-    .o_release_count   (release_count),
-    .o_vc_outstanding  (vc_outstanding),
-    .o_sdf_sent        (sdf_sent),
-    .o_sdf_first       (sdf_first),
-    .o_sdf_bcast       (sdf_bcast),
-    .o_sdf_vc          (sdf_vc),
-    .o_sdf_len         (sdf_len),
-    .o_cancel_valid    (cancel_valid),
-    .o_cancel_vc       (cancel_vc),
-    .o_bw_word_valid   (bw_word_valid),
-    .o_bw_word_vc      (bw_word_vc),
-    .o_polarity        (polarity),
-    .o_outstanding     (outstanding),
-    .o_nack_received   (nack_received),
-    .o_nack_ignored    (nack_ignored),
-    .o_frame_resent    (frame_resent),
-    .o_ecc_single      (ecc_single),
-    .o_ecc_double      (ecc_double)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_link_up        (link_up),
+      .i_restart        (restart),
+      .i_resume_valid   (resume_valid),
+      .i_resume_field   (resume_field),
+      .i_resync         (resync),
+      .i_vc_credit_ok   (vc_credit_ok),
+      .i_grant_valid    (grant_valid),
+      .i_grant_bcast    (grant_bcast),
+      .i_grant_vc       (grant_vc),
+      .i_grant_len      (grant_len),
+      .i_grant_bc_field (grant_bc_field),
+      .i_fill_valid     (fill_valid),
+      .i_fill_word      (fill_word),
+      .i_fill_last      (fill_last),
+      .i_ack_valid      (ack_valid),
+      .i_ack_seq        (ack_seq),
+      .i_nack_valid     (nack_valid),
+      .i_nack_field     (nack_field),
+      .i_fast_nack_valid(fast_nack_valid),
+      .i_fast_nack_field(fast_nack_field),
+      .i_tick           (tick),
+      .i_next_slot_mask (next_slot_mask),
+      .o_frame_valid    (frame_valid),
+      .o_frame_kind     (frame_kind),
+      .o_frame_word     (frame_word),
+      .o_frame_seq      (frame_seq),
+      .i_frame_ready    (frame_ready),
+      .o_retry_req      (retry_req),
+      .o_retry_pol      (retry_pol),
+      .i_retry_sent     (retry_sent),
+      .o_last_sent      (last_sent),
+      .o_nack_taken     (nack_taken),
+      .o_grant_open     (grant_open),
+      .o_release_valid  (release_valid),
+      .o_release_count  (release_count),
+      .o_vc_outstanding (vc_outstanding),
+      .o_sdf_sent       (sdf_sent),
+      .o_sdf_first      (sdf_first),
+      .o_sdf_bcast      (sdf_bcast),
+      .o_sdf_vc         (sdf_vc),
+      .o_sdf_len        (sdf_len),
+      .o_cancel_valid   (cancel_valid),
+      .o_cancel_vc      (cancel_vc),
+      .o_bw_word_valid  (bw_word_valid),
+      .o_bw_word_vc     (bw_word_vc),
+      .o_polarity       (polarity),
+      .o_outstanding    (outstanding),
+      .o_nack_received  (nack_received),
+      .o_nack_ignored   (nack_ignored),
+      .o_frame_resent   (frame_resent),
+      .o_ecc_single     (ecc_single),
+      .o_ecc_double     (ecc_double)
   );
 
   // Failures
@@ -149,80 +148,80 @@ module tb_retry_tx;
   endfunction
 
   // Frames granted since the last restart
-  int             frame_vc[MAX_FRAMES];
-  int             frame_len[MAX_FRAMES];
-  bit             frame_bcast[MAX_FRAMES];
-  bit [11:0]      frame_field[MAX_FRAMES];
-  gsl_word_t      frame_data[MAX_FRAMES][MAX_FRAME_WORDS];
-  int             seq_frame[128];
-  int             next_id;
-  int             epoch_base;
+  int                     frame_vc            [MAX_FRAMES];
+  int                     frame_len           [MAX_FRAMES];
+  bit                     frame_bcast         [MAX_FRAMES];
+  bit        [      11:0] frame_field         [MAX_FRAMES];
+  gsl_word_t              frame_data          [MAX_FRAMES] [MAX_FRAME_WORDS];
+  int                     seq_frame           [       128];
+  int                     next_id;
+  int                     epoch_base;
 
   // MAC model
-  int             mac_free;
-  bit             mac_enable;
-  bit             mac_bcast;
-  int             mac_len_mode;
-  bit [NUM_VC-1:0] mac_vc_mask;
-  int             grants;
-  int             grant_queue[$];
+  int                     mac_free;
+  bit                     mac_enable;
+  bit                     mac_bcast;
+  int                     mac_len_mode;
+  bit        [NUM_VC-1:0] mac_vc_mask;
+  int                     grants;
+  int                     grant_queue         [         $];
 
   // VC bank model
-  int             bank_id;
-  int             bank_index;
-  int             bank_header;
-  int             bank_wait;
-  bit             bank_stray;
-  gsl_word_t      stray_word;
-  bit             stray_last;
-  int             strays;
+  int                     bank_id;
+  int                     bank_index;
+  int                     bank_header;
+  int                     bank_wait;
+  bit                     bank_stray;
+  gsl_word_t              stray_word;
+  bit                     stray_last;
+  int                     strays;
 
   // Framer model
-  int             lanes;
-  bit             pull;
-  bit             in_frame;
-  bit             after_retry;
-  bit             after_retry_only;
-  bit             after_retry_ready;
-  bit             retry_owed;
-  bit             retry_only_expected;
-  int             hold_cycle;
-  bit             idle_open;
-  int             idle_count;
-  int             bubbles;
-  int             retries_sent;
-  int             sif_count;
-  bit [SEQ_W-1:0] tb_high;
-  bit             tb_high_valid;
-  bit [SEQ_W-1:0] tb_last_start;
-  bit             pending_sdf_check;
-  bit [SEQ_W-1:0] pending_sdf_seq;
-  bit             pending_sdf_first;
+  int                     lanes;
+  bit                     pull;
+  bit                     in_frame;
+  bit                     after_retry;
+  bit                     after_retry_only;
+  bit                     after_retry_ready;
+  bit                     retry_owed;
+  bit                     retry_only_expected;
+  int                     hold_cycle;
+  bit                     idle_open;
+  int                     idle_count;
+  int                     bubbles;
+  int                     retries_sent;
+  int                     sif_count;
+  bit        [ SEQ_W-1:0] tb_high;
+  bit                     tb_high_valid;
+  bit        [ SEQ_W-1:0] tb_last_start;
+  bit                     pending_sdf_check;
+  bit        [ SEQ_W-1:0] pending_sdf_seq;
+  bit                     pending_sdf_first;
 
   assign frame_ready = pull && frame_valid && !retry_req && link_up;
   assign retry_sent  = pull && retry_req && link_up;
 
   // Partner receiver model
-  bit             p_q;
-  bit [SEQ_W-1:0] p_g;
-  int             p_state;
-  bit             p_in_frame;
-  bit             p_bad;
-  gsl_word_t      p_start;
-  gsl_word_t      p_words[$];
-  int             p_unacked;
-  int             p_timer_due;
-  bit             p_nack_pending;
-  bit [7:0]       p_nack_field;
-  int             p_repeat_due;
-  bit             p_sent_pol;
-  int             p_sent_cycle;
-  int             p_expected_id;
-  int             p_delivered;
-  int             p_episodes;
-  bit             p_ack_hold;
-  int             corrupt_per_mille;
-  bit             corrupt_next_resent;
+  bit                    p_q;
+  bit        [SEQ_W-1:0] p_g;
+  int                    p_state;
+  bit                    p_in_frame;
+  bit                    p_bad;
+  gsl_word_t             p_start;
+  gsl_word_t             p_words             [$];
+  int                    p_unacked;
+  int                    p_timer_due;
+  bit                    p_nack_pending;
+  bit        [      7:0] p_nack_field;
+  int                    p_repeat_due;
+  bit                    p_sent_pol;
+  int                    p_sent_cycle;
+  int                    p_expected_id;
+  int                    p_delivered;
+  int                    p_episodes;
+  bit                    p_ack_hold;
+  int                    corrupt_per_mille;
+  bit                    corrupt_next_resent;
 
   // Reverse channel: deframer path in order, fast path copies of NACKs
   typedef struct {
@@ -232,79 +231,79 @@ module tb_retry_tx;
     int       lane;
   } rev_t;
 
-  rev_t           rev_slow[$];
-  rev_t           rev_fast[$];
-  int             rev_latency;
-  int             rev_spread;
-  int             loss_per_mille;
-  int             stale_acks;
-  int             nacks_delivered;
+  rev_t                    rev_slow              [         $];
+  rev_t                    rev_fast              [         $];
+  int                      rev_latency;
+  int                      rev_spread;
+  int                      loss_per_mille;
+  int                      stale_acks;
+  int                      nacks_delivered;
 
   // Packet mode, in which frames carry whole packets and the partner's VC receive side is
   // modelled from the specification's packet rules
-  bit             pkt_mode;
-  int             pkt_plan[NUM_VC][$];
-  int             pkt_left[NUM_VC];
-  int             pkt_next[NUM_VC];
-  int             word_pkt[MAX_FRAMES][MAX_FRAME_WORDS];
-  int             word_pos[MAX_FRAMES][MAX_FRAME_WORDS];
-  int             exp_len[NUM_VC][$];
-  bit             exp_err[NUM_VC][$];
-  int unsigned    exp_hash[NUM_VC][$];
-  int             exp_number[NUM_VC][$];
-  bit             exp_cut[NUM_VC][$];
-  int             rx_len[NUM_VC];
-  int unsigned    rx_hash[NUM_VC];
-  bit             rx_open[NUM_VC];
-  int             rx_got_len[NUM_VC][$];
-  bit             rx_got_err[NUM_VC][$];
-  int unsigned    rx_got_hash[NUM_VC][$];
-  int             rx_empty;
+  bit                      pkt_mode;
+  int                      pkt_plan              [    NUM_VC] [              $];
+  int                      pkt_left              [    NUM_VC];
+  int                      pkt_next              [    NUM_VC];
+  int                      word_pkt              [MAX_FRAMES] [MAX_FRAME_WORDS];
+  int                      word_pos              [MAX_FRAMES] [MAX_FRAME_WORDS];
+  int                      exp_len               [    NUM_VC] [              $];
+  bit                      exp_err               [    NUM_VC] [              $];
+  int unsigned             exp_hash              [    NUM_VC] [              $];
+  int                      exp_number            [    NUM_VC] [              $];
+  bit                      exp_cut               [    NUM_VC] [              $];
+  int                      rx_len                [    NUM_VC];
+  int unsigned             rx_hash               [    NUM_VC];
+  bit                      rx_open               [    NUM_VC];
+  int                      rx_got_len            [    NUM_VC] [              $];
+  bit                      rx_got_err            [    NUM_VC] [              $];
+  int unsigned             rx_got_hash           [    NUM_VC] [              $];
+  int                      rx_empty;
 
   // Polarity in the previous cycle
-  bit             prev_polarity;
-  bit             prev_relink;
+  bit                      prev_polarity;
+  bit                      prev_relink;
 
   // Tick model
-  int             tick_delay;
-  int             tick_due;
-  int             tick_rate;
-  bit             tb_cancel_due;
-  int             tb_cancel_vc;
-  int             cancels;
-  int             ticks_sent;
+  int                      tick_delay;
+  int                      tick_due;
+  int                      tick_rate;
+  bit                      tb_cancel_due;
+  int                      tb_cancel_vc;
+  int                      cancels;
+  int                      ticks_sent;
 
   // Bandwidth words expected in the next cycle
-  bit             wire_first;
-  bit             wire_bcast;
-  int             wire_vc;
-  int             wire_id;
-  int             wire_index;
-  bit             bw_due;
-  int             bw_due_vc;
-  int             bw_words;
-  int             bcast_resends;
+  bit                      wire_first;
+  bit                      wire_bcast;
+  int                      wire_vc;
+  int                      wire_id;
+  int                      wire_index;
+  bit                      bw_due;
+  int                      bw_due_vc;
+  int                      bw_words;
+  int                      bcast_resends;
 
   // Sender-side bookkeeping
-  bit [SEQ_W-1:0] tb_acked;
-  int             released;
-  int             nack_ignored_count;
-  int             nack_received_count;
-  int             resent_count;
-  int             ecc_errors;
+  bit          [SEQ_W-1:0] tb_acked;
+  int                      released;
+  int                      nack_ignored_count;
+  int                      nack_received_count;
+  int                      resent_count;
+  int                      ecc_errors;
 
   // NACK acceptance to RETRY request over the whole run
-  int             take_cycle;
-  int             accept_to_retry_max;
-  int             accept_to_retry_count;
-  int             ecc_single_count;
-  int             ecc_double_count;
+  int                      take_cycle;
+  int                      accept_to_retry_max;
+  int                      accept_to_retry_count;
+  int                      ecc_single_count;
+  int                      ecc_double_count;
 
   // Timing measurement
-  int             t_nack_in;
-  int             t_retry_req;
-  int             t_resent_start;
-  bit             measuring;
+  int                      t_nack_in;
+  int                      t_retry_req;
+  int                      t_resent_start;
+  bit                      measuring;
 
   // Reset every model for a restart of the link
   task automatic models_restart();
@@ -404,7 +403,7 @@ module tb_retry_tx;
     gsl_word_t word;
     if (pkt_left[vc] == 0) begin
       pkt_left[vc] = (pkt_plan[vc].size() != 0) ? pkt_plan[vc].pop_front() :
-                     int'($urandom_range(1, 90));
+          int'($urandom_range(1, 90));
       exp_len[vc].push_back(0);
       exp_err[vc].push_back(1'b0);
       exp_hash[vc].push_back(32'd2166136261);
@@ -424,7 +423,7 @@ module tb_retry_tx;
     if (!exp_cut[vc][$]) begin
       exp_len[vc][$] += (pkt_left[vc] == 1) ? 2 : 4;
       for (int b = 0; b < ((pkt_left[vc] == 1) ? 2 : 4); b++)
-        exp_hash[vc][$] = hash_byte(exp_hash[vc][$], word.d[8*b+:8]);
+      exp_hash[vc][$] = hash_byte(exp_hash[vc][$], word.d[8*b+:8]);
     end
     pkt_left[vc]--;
     return word;
@@ -519,10 +518,17 @@ module tb_retry_tx;
         end
         if (rx_got_len[vc][0] != exp_len[vc][0] || rx_got_err[vc][0] != exp_err[vc][0] ||
             rx_got_hash[vc][0] != exp_hash[vc][0])
-          fail($sformatf("%s: VC %0d packet %0d has %0d bytes error %0b, expected %0d bytes error %0b%s",
-                         label, vc, exp_number[vc][0], rx_got_len[vc][0], rx_got_err[vc][0],
-                         exp_len[vc][0], exp_err[vc][0],
-                         rx_got_hash[vc][0] != exp_hash[vc][0] ? ", bytes differ" : ""));
+          fail($sformatf(
+               "%s: VC %0d packet %0d has %0d bytes error %0b, expected %0d bytes error %0b%s",
+               label,
+               vc,
+               exp_number[vc][0],
+               rx_got_len[vc][0],
+               rx_got_err[vc][0],
+               exp_len[vc][0],
+               exp_err[vc][0],
+               rx_got_hash[vc][0] != exp_hash[vc][0] ? ", bytes differ" : ""
+               ));
         if (exp_err[vc][0]) cut++;
         packets++;
         void'(rx_got_len[vc].pop_front());
@@ -535,8 +541,13 @@ module tb_retry_tx;
         void'(exp_cut[vc].pop_front());
       end
     end
-    expect_true(packets > 0, $sformatf("%s: %0d packets delivered as expected, %0d cut with EEP, %0d empty packets dropped",
-                                       label, packets, cut, rx_empty));
+    expect_true(packets > 0, $sformatf(
+                "%s: %0d packets delivered as expected, %0d cut with EEP, %0d empty packets dropped",
+                label,
+                packets,
+                cut,
+                rx_empty
+                ));
   endtask
 
   // Check a frame the partner accepts against the grant record
@@ -544,8 +555,8 @@ module tb_retry_tx;
     int id;
     id = seq_frame[seq];
     if (id != p_expected_id) begin
-      fail($sformatf("delivered frame %0d with sequence %0d, expected frame %0d", id, seq,
-                     p_expected_id));
+      fail($sformatf(
+           "delivered frame %0d with sequence %0d, expected frame %0d", id, seq, p_expected_id));
       return;
     end
     if (p_start !== gsl_ctrl_word(frame_bcast[id] ? CW_SBF : CW_SDF, frame_field[id]))
@@ -703,8 +714,8 @@ module tb_retry_tx;
 
       // Slot accounting of the MAC against the outstanding count
       if (mac_free + int'(grant_valid) != RETRY_SLOTS - int'(outstanding))
-        fail($sformatf("free %0d + grant %0d against outstanding %0d", mac_free, grant_valid,
-                       outstanding));
+        fail($sformatf(
+             "free %0d + grant %0d against outstanding %0d", mac_free, grant_valid, outstanding));
       if (int'(outstanding) > RETRY_SLOTS) fail("more than 16 outstanding");
       if (last_sent[7] !== polarity) fail("SIF polarity differs from P");
       if (retry_req && (retry_pol !== polarity)) fail("RETRY polarity differs from P");
@@ -727,15 +738,25 @@ module tb_retry_tx;
 
       // Check the bandwidth word one cycle after a data word of a first transmission
       if (bw_word_valid !== bw_due || (bw_due && (int'(bw_word_vc) != bw_due_vc)))
-        fail($sformatf("bandwidth word %0b VC %0d, expected %0b VC %0d", bw_word_valid,
-                       bw_word_vc, bw_due, bw_due_vc));
+        fail($sformatf(
+             "bandwidth word %0b VC %0d, expected %0b VC %0d",
+             bw_word_valid,
+             bw_word_vc,
+             bw_due,
+             bw_due_vc
+             ));
       if (bw_word_valid) bw_words++;
       bw_due = 1'b0;
 
       // Check the cancel one cycle after the tick that the model says cancels
       if (cancel_valid !== tb_cancel_due || (tb_cancel_due && (int'(cancel_vc) != tb_cancel_vc)))
-        fail($sformatf("cancel %0b VC %0d, expected %0b VC %0d", cancel_valid, cancel_vc,
-                       tb_cancel_due, tb_cancel_vc));
+        fail($sformatf(
+             "cancel %0b VC %0d, expected %0b VC %0d",
+             cancel_valid,
+             cancel_vc,
+             tb_cancel_due,
+             tb_cancel_vc
+             ));
       tb_cancel_due = 1'b0;
       if (tick) begin
         int newest;
@@ -772,12 +793,12 @@ module tb_retry_tx;
         for (int v = 0; v < NUM_VC; v++) count[v] = 0;
         for (int s = 1; s <= int'(outstanding); s++) begin
           int id;
-          id = seq_frame[7'(tb_acked + 7'(s))];
+          id = seq_frame[7'(tb_acked+7'(s))];
           if (id >= 0 && !frame_bcast[id]) count[frame_vc[id]]++;
         end
         for (int v = 0; v < NUM_VC; v++)
-            if (int'(vc_outstanding[v]) != count[v])
-              fail($sformatf("VC %0d outstanding %0d expected %0d", v, vc_outstanding[v], count[v]));
+        if (int'(vc_outstanding[v]) != count[v])
+          fail($sformatf("VC %0d outstanding %0d expected %0d", v, vc_outstanding[v], count[v]));
       end
 
       // Grant pacing: at most one granted frame waits to start
@@ -789,8 +810,7 @@ module tb_retry_tx;
       if (pull && link_up) begin
         if (retry_req) begin
           if (!retry_owed) fail("RETRY without a processed NACK");
-          if (!retry_only_expected && !frame_valid && vc_credit_ok == '1 &&
-              cycle - hold_cycle > 4)
+          if (!retry_only_expected && !frame_valid && vc_credit_ok == '1 && cycle - hold_cycle > 4)
             fail("RETRY with the resend neither ready nor waiting for credit");
           retries_sent++;
           after_retry       = 1'b1;
@@ -869,7 +889,7 @@ module tb_retry_tx;
   // Drive inputs at the falling edge
   always @(negedge clk) begin
     if (rst_n) begin
-      int lane_hits[NUM_LANES];
+      int lane_hits [NUM_LANES];
       bit slow_done;
 
       // Pull pattern of the multi-lane transmitter
@@ -895,7 +915,9 @@ module tb_retry_tx;
           end else begin
             ack_valid = 1'b1;
             ack_seq   = word.field;
-            if (seq_span(tb_acked, word.field[6:0]) > int'(outstanding) || word.field[6:0] == tb_acked)
+            if (seq_span(
+                    tb_acked, word.field[6:0]
+                ) > int'(outstanding) || word.field[6:0] == tb_acked)
               stale_acks++;
           end
         end
@@ -935,7 +957,8 @@ module tb_retry_tx;
         grants--;
         // Let the bank send one more word of the cancelled frame now and then, as it may
         if (bank_id == id) begin
-          bank_stray = (bank_wait == 0) && (bank_index < frame_len[id]) && ($urandom_range(0, 1) == 0);
+          bank_stray = (bank_wait == 0) && (bank_index < frame_len[id]) &&
+              ($urandom_range(0, 1) == 0);
           if (bank_stray) begin
             stray_word = frame_data[id][bank_index];
             stray_last = bank_index == frame_len[id] - 1;
@@ -947,7 +970,9 @@ module tb_retry_tx;
         if (pkt_mode) fail("cancel in packet mode");
       end
       if (mac_enable && grant_open && mac_free > 0 && !restart && !resume_valid && link_up && !tick &&
-          next_id < int'(MAX_FRAMES) && $urandom_range(0, 3) != 0) begin
+          next_id < int'(MAX_FRAMES) && $urandom_range(
+              0, 3
+          ) != 0) begin
         int id;
         int vc;
         id = next_id;
@@ -1022,11 +1047,13 @@ module tb_retry_tx;
       step();
     end
     if (cycle - start >= limit) begin
-      fail($sformatf("not drained: delivered %0d of %0d, outstanding %0d", p_expected_id, next_id,
-                     outstanding));
-      $display("  partner state %0d Q %0b G %0d pending NACK %0b; P %0b last sent %h retry %0b valid %0b kind %0d in frame %0b acked %0d",
-               p_state, p_q, p_g, p_nack_pending, polarity, last_sent, retry_req, frame_valid,
-               frame_kind, in_frame, tb_acked);
+      fail($sformatf(
+           "not drained: delivered %0d of %0d, outstanding %0d", p_expected_id, next_id, outstanding
+           ));
+      $display(
+          "  partner state %0d Q %0b G %0d pending NACK %0b; P %0b last sent %h retry %0b valid %0b kind %0d in frame %0b acked %0d",
+          p_state, p_q, p_g, p_nack_pending, polarity, last_sent, retry_req, frame_valid,
+          frame_kind, in_frame, tb_acked);
     end
   endtask
 
@@ -1109,7 +1136,7 @@ module tb_retry_tx;
                ((nack_stage == 1) ? (wire_id == id) :
                                     (wire_id > id && !wire_bcast && wire_vc == vc))) &&
              cycle - start < 3000)
-        step();
+      step();
       if (cycle - start >= 3000) fail($sformatf("%s: NACK point not reached", label));
       partner_error();
     end
@@ -1245,11 +1272,15 @@ module tb_retry_tx;
     partner_error();
     step(60);
     measuring = 1'b0;
-    expect_true(t_nack_in > 0 && t_retry_req > 0 && t_resent_start > 0,
-                $sformatf("%s: NACK in at %0d, RETRY requested +%0d, resent START +%0d cycles",
-                          label, t_nack_in, t_retry_req - t_nack_in, t_resent_start - t_nack_in));
-    expect_true(bubbles == bubbles_before,
-                $sformatf("%s: no idle word inside the resent frame", label));
+    expect_true(t_nack_in > 0 && t_retry_req > 0 && t_resent_start > 0, $sformatf(
+                "%s: NACK in at %0d, RETRY requested +%0d, resent START +%0d cycles",
+                label,
+                t_nack_in,
+                t_retry_req - t_nack_in,
+                t_resent_start - t_nack_in
+                ));
+    expect_true(bubbles == bubbles_before, $sformatf(
+                "%s: no idle word inside the resent frame", label));
     mac_enable = 1'b0;
     wait_drained();
   endtask
@@ -1381,7 +1412,8 @@ module tb_retry_tx;
     step(400);
     mac_enable = 1'b0;
     wait_drained();
-    expect_true(retries_sent - count_before == 2, $sformatf("%0d RETRYs for two episodes", retries_sent - count_before));
+    expect_true(retries_sent - count_before == 2, $sformatf(
+                "%0d RETRYs for two episodes", retries_sent - count_before));
 
     // Stale-polarity NACK and ACK behind the acknowledged point
     $display("[%0d] test: stale NACK and old ACK ignored", cycle);
@@ -1394,7 +1426,8 @@ module tb_retry_tx;
     count_before = nack_ignored_count;
     deliver_nack_now({!polarity, p_g}, 2);
     step(3);
-    expect_true(nack_ignored_count == count_before + 1 && !retry_req, "NACK of the other polarity ignored");
+    expect_true(nack_ignored_count == count_before + 1 && !retry_req,
+                "NACK of the other polarity ignored");
     p_ack_hold = 1'b0;
     partner_send_ack();
     step(rev_latency + rev_spread + 5);
@@ -1428,9 +1461,11 @@ module tb_retry_tx;
       count_before = int'(outstanding);
       nack_with_ack(7'(p_g - 1'b1), gap);
       step(3);
-      expect_true(released - t0 == count_before && outstanding == 0,
-                  $sformatf("NACK released %0d frames, the ACK %0s after it released none",
-                            released - t0, gap == 0 ? "in the same cycle" : "one cycle"));
+      expect_true(released - t0 == count_before && outstanding == 0, $sformatf(
+                  "NACK released %0d frames, the ACK %0s after it released none",
+                  released - t0,
+                  gap == 0 ? "in the same cycle" : "one cycle"
+                  ));
       p_ack_hold = 1'b0;
       mac_enable = 1'b1;
       step(300);
@@ -1468,7 +1503,7 @@ module tb_retry_tx;
         t0 = cycle;
         while ((p_expected_id != next_id || grant_queue.size() != 0 || bank_id >= 0 || in_frame) &&
                cycle - t0 < 5000)
-          step();
+        step();
       end
       expect_release = int'(outstanding);
       if (variant == 2) begin
@@ -1500,25 +1535,36 @@ module tb_retry_tx;
       end
       @(negedge clk);
       step(3);
-      expect_true(t_take >= 0 && t_request == t_take,
-                  $sformatf("variant %0d: RETRY requested with the NACK's processing (%0s)",
-                            variant,
-                            t_request < 0 ? "none" : $sformatf("+%0d", t_request - t_take)));
-      expect_true(polarity == !pol_before && last_sent == {!pol_before, good} &&
+      expect_true(t_take >= 0 && t_request == t_take, $sformatf(
+                  "variant %0d: RETRY requested with the NACK's processing (%0s)",
+                  variant,
+                  t_request < 0 ? "none" : $sformatf(
+                      "+%0d", t_request - t_take
+                  )
+                  ));
+      expect_true(
+          polarity == !pol_before && last_sent == {!pol_before, good} &&
                   tb_acked == good && released - released_before == expect_release,
-                  $sformatf("variant %0d: P flipped, S and A set to n, %0d frames released",
-                            variant, released - released_before));
+          $sformatf(
+          "variant %0d: P flipped, S and A set to n, %0d frames released",
+          variant,
+          released - released_before
+          ));
       if (variant == 2) begin
-        expect_true(retries_sent == retry_before && frame_valid && frame_kind == FI_START &&
-                    outstanding == 1, "RETRY waits for a pull ahead of the granted frame");
+        expect_true(
+            retries_sent == retry_before && frame_valid && frame_kind == FI_START &&
+                    outstanding == 1,
+            "RETRY waits for a pull ahead of the granted frame");
         lanes = 4;
       end
       step(100);
-      expect_true(retries_sent == retry_before + 1 && resent_count == resent_before,
-                  $sformatf("variant %0d: one RETRY, nothing resent", variant));
-      expect_true(p_state == 0 && p_delivered == delivered_before + int'(variant == 2),
-                  $sformatf("variant %0d: partner back in NORMAL%0s", variant,
-                            variant == 2 ? " and the waiting frame delivered with the new P" : ""));
+      expect_true(retries_sent == retry_before + 1 && resent_count == resent_before, $sformatf(
+                  "variant %0d: one RETRY, nothing resent", variant));
+      expect_true(p_state == 0 && p_delivered == delivered_before + int'(variant == 2), $sformatf(
+                  "variant %0d: partner back in NORMAL%0s",
+                  variant,
+                  variant == 2 ? " and the waiting frame delivered with the new P" : ""
+                  ));
       p_ack_hold = 1'b0;
       partner_send_ack();
       wait_drained();
@@ -1545,7 +1591,8 @@ module tb_retry_tx;
     end
     mac_enable = 1'b0;
     wait_drained();
-    expect_true(next_id > 300, $sformatf("%0d frames through the window, sequence wrapped", next_id));
+    expect_true(next_id > 300, $sformatf("%0d frames through the window, sequence wrapped", next_id
+                ));
 
     // Fifteen outstanding and two VCs eligible together
     $display("[%0d] test: fifteen outstanding, two grants attempted", cycle);
@@ -1596,8 +1643,7 @@ module tb_retry_tx;
     mac_enable = 1'b0;
     wait_drained();
     expect_true(errors == 0, "delivery exactly once across resumes");
-    expect_true(retries_sent == count_before,
-                "link-up with resume: no RETRY in six resumes");
+    expect_true(retries_sent == count_before, "link-up with resume: no RETRY in six resumes");
 
     // Link-up with resume: release up to G, set A, E and S to G, set P to Q and resend G+1
     // to H with no RETRY. The link drops with a frame on the wire, then with a RETRY owed
@@ -1639,9 +1685,8 @@ module tb_retry_tx;
       good            = p_g;
       retry_before    = retries_sent;
       released_before = released;
-      expect_true(seq_span(tb_acked, good) < seq_span(tb_acked, tb_high),
-                  $sformatf("round %0d: frames after G = %0d up to H = %0d to resend", round, good,
-                            tb_high));
+      expect_true(seq_span(tb_acked, good) < seq_span(tb_acked, tb_high), $sformatf(
+                  "round %0d: frames after G = %0d up to H = %0d to resend", round, good, tb_high));
       @(negedge clk);
       resume_valid = 1'b1;
       resume_field = {q, good};
@@ -1650,8 +1695,11 @@ module tb_retry_tx;
       resume_valid = 1'b0;
       step(2);
       expect_true(polarity == q && last_sent == {q, good} && tb_acked == good && !retry_req,
-                  $sformatf("round %0d: P to Q, S and A to G, %0d frames released, no RETRY", round,
-                            released - released_before));
+                  $sformatf(
+                  "round %0d: P to Q, S and A to G, %0d frames released, no RETRY",
+                  round,
+                  released - released_before
+                  ));
       link_up = 1'b1;
       lanes = 4;
       t_start = -1;
@@ -1660,16 +1708,17 @@ module tb_retry_tx;
         @(posedge clk);
         if (sdf_sent) begin
           t_start = cycle;
-          expect_true(!sdf_first && tb_last_start == 7'(good + 1),
-                      $sformatf("round %0d: first frame after the resume is the resend of %0d",
-                                round, tb_last_start));
+          expect_true(
+              !sdf_first && tb_last_start == 7'(good + 1), $sformatf(
+              "round %0d: first frame after the resume is the resend of %0d", round, tb_last_start
+              ));
         end
       end
       if (t_start < 0) fail("no frame after the resume");
       @(negedge clk);
       step(300);
-      expect_true(retries_sent == retry_before && p_state == 0,
-                  $sformatf("round %0d: no RETRY after the resume, partner in NORMAL", round));
+      expect_true(retries_sent == retry_before && p_state == 0, $sformatf(
+                  "round %0d: no RETRY after the resume, partner in NORMAL", round));
       mac_enable = 1'b0;
       p_ack_hold = 1'b0;
       partner_send_ack();
@@ -1725,7 +1774,10 @@ module tb_retry_tx;
       int t_take;
       int t_request;
       t0 = cycle;
-      while (!(in_frame && p_in_frame && gsl_ctrl_type(p_start) == CW_SDF) && cycle - t0 < 5000) step();
+      while (!(in_frame && p_in_frame && gsl_ctrl_type(
+          p_start
+      ) == CW_SDF) && cycle - t0 < 5000)
+      step();
       held_vc = int'(gsl_ctrl_field(p_start));
       mac_vc_mask = ~(NUM_VC'(1) << held_vc);
       vc_credit_ok[held_vc] = 1'b0;
@@ -1740,17 +1792,23 @@ module tb_retry_tx;
       t_request    = -1;
       for (int i = 0; i < 600; i++) begin
         @(posedge clk);
-        if (frame_valid && frame_ready && frame_kind == FI_START &&
-            gsl_ctrl_type(frame_word) == CW_SDF && gsl_ctrl_field(frame_word) == 12'(held_vc))
+        if (frame_valid && frame_ready && frame_kind == FI_START && gsl_ctrl_type(
+                frame_word
+            ) == CW_SDF && gsl_ctrl_field(
+                frame_word
+            ) == 12'(held_vc))
           vc_pops++;
         if (nack_received && t_take < 0) t_take = cycle;
         if (retry_req && t_take >= 0 && t_request < 0) t_request = cycle;
       end
-      expect_true(vc_pops == 0,
-                  $sformatf("resend of VC %0d waits while the credit is short", held_vc));
-      expect_true(t_take >= 0 && t_request == t_take && retries_sent == retry_before + 1,
-                  $sformatf("RETRY requested with the NACK's processing (%0s) and sent once",
-                            t_request < 0 ? "none" : $sformatf("+%0d", t_request - t_take)));
+      expect_true(vc_pops == 0, $sformatf(
+                  "resend of VC %0d waits while the credit is short", held_vc));
+      expect_true(t_take >= 0 && t_request == t_take && retries_sent == retry_before + 1, $sformatf(
+                  "RETRY requested with the NACK's processing (%0s) and sent once",
+                  t_request < 0 ? "none" : $sformatf(
+                      "+%0d", t_request - t_take
+                  )
+                  ));
       expect_true(sif_count > sif_before && p_state == 0,
                   "idle frames follow the RETRY and the partner returns to NORMAL on SIF");
       @(negedge clk);
@@ -1760,8 +1818,11 @@ module tb_retry_tx;
       vc_pops = 0;
       for (int i = 0; i < 100; i++) begin
         @(posedge clk);
-        if (frame_valid && frame_ready && frame_kind == FI_START &&
-            gsl_ctrl_type(frame_word) == CW_SDF && gsl_ctrl_field(frame_word) == 12'(held_vc))
+        if (frame_valid && frame_ready && frame_kind == FI_START && gsl_ctrl_type(
+                frame_word
+            ) == CW_SDF && gsl_ctrl_field(
+                frame_word
+            ) == 12'(held_vc))
           vc_pops++;
       end
       expect_true(retries_sent == t0 && vc_pops != 0,
@@ -1777,7 +1838,8 @@ module tb_retry_tx;
     rev_latency = 10;
     rev_spread = 5;
     ecc_case(1);
-    expect_true(ecc_single_count == 1 && ecc_double_count == 0, "single error corrected and counted");
+    expect_true(ecc_single_count == 1 && ecc_double_count == 0,
+                "single error corrected and counted");
     $display("[%0d] test: double-bit upset cuts its packet at the receiver", cycle);
     pkt_mode = 1'b1;
     count_before = ecc_double_count;
@@ -1786,8 +1848,8 @@ module tb_retry_tx;
     cut_case("upset in the first word of a packet", 1, '{30, 20}, 30, 0);
     cut_case("resend of the upset frame after a NACK", 6, '{30, 80, 20}, 40, 1);
     cut_case("resend of the continuation frame after a NACK", 3, '{30, 80, 20}, 40, 2);
-    expect_true(ecc_double_count - count_before >= 6,
-                $sformatf("%0d uncorrectable reads counted", ecc_double_count - count_before));
+    expect_true(ecc_double_count - count_before >= 6, $sformatf(
+                "%0d uncorrectable reads counted", ecc_double_count - count_before));
     pkt_mode = 1'b0;
     for (int v = 0; v < NUM_VC; v++) begin
       pkt_left[v] = 0;
@@ -1870,9 +1932,11 @@ module tb_retry_tx;
         mac_enable = 1'b0;
       end
       wait_drained();
-      expect_true(cancelled > 0 && kept > 0 && errors == 0,
-                  $sformatf("%0d grants cancelled, %0d kept once the SDF was taken, frames after each cancel delivered in order",
-                            cancelled, kept));
+      expect_true(cancelled > 0 && kept > 0 && errors == 0, $sformatf(
+                  "%0d grants cancelled, %0d kept once the SDF was taken, frames after each cancel delivered in order",
+                  cancelled,
+                  kept
+                  ));
     end
 
     // Send random ticks and masks over traffic with NACKs and resends
@@ -1892,11 +1956,15 @@ module tb_retry_tx;
       next_slot_mask    = '1;
       corrupt_per_mille = 0;
       wait_drained(40_000);
-      expect_true(cancels > cancels_before && strays > 0 && errors == 0,
-                  $sformatf("%0d ticks, %0d cancels, %0d stray fill words after a cancel, every frame delivered once and in order",
-                            ticks_sent, cancels - cancels_before, strays));
+      expect_true(cancels > cancels_before && strays > 0 && errors == 0, $sformatf(
+                  "%0d ticks, %0d cancels, %0d stray fill words after a cancel, every frame delivered once and in order",
+                  ticks_sent,
+                  cancels - cancels_before,
+                  strays
+                  ));
     end
-    expect_true(bw_words > 0, $sformatf("%0d bandwidth words, each checked in its cycle", bw_words));
+    expect_true(bw_words > 0, $sformatf("%0d bandwidth words, each checked in its cycle", bw_words
+                ));
 
     // Random traffic with corruption, loss, duplicates and reordering
     $display("[%0d] test: random traffic with faults", cycle);
@@ -1912,13 +1980,14 @@ module tb_retry_tx;
       mac_enable        = 1'b0;
       corrupt_per_mille = 0;
       wait_drained(40_000);
-      $display("[%0d]   phase %0d lanes %0d: delivered %0d, episodes %0d, RETRYs %0d, resent %0d, ignored NACKs %0d, stale ACKs %0d, bubbles %0d",
-               cycle, phase, lanes, p_delivered, p_episodes, retries_sent, resent_count,
-               nack_ignored_count, stale_acks, bubbles);
+      $display(
+          "[%0d]   phase %0d lanes %0d: delivered %0d, episodes %0d, RETRYs %0d, resent %0d, ignored NACKs %0d, stale ACKs %0d, bubbles %0d",
+          cycle, phase, lanes, p_delivered, p_episodes, retries_sent, resent_count,
+          nack_ignored_count, stale_acks, bubbles);
     end
     loss_per_mille = 0;
-    expect_true(bcast_resends > 0,
-                $sformatf("%0d broadcast frames resent after a NACK and delivered once", bcast_resends));
+    expect_true(bcast_resends > 0, $sformatf(
+                "%0d broadcast frames resent after a NACK and delivered once", bcast_resends));
 
     // Single upsets of every tripled register in mid traffic with errors
     $display("[%0d] test: single upsets of the tripled registers", cycle);
@@ -1934,8 +2003,7 @@ module tb_retry_tx;
       mac_enable        = 1'b1;
       for (int round = 0; round < 2 * int'(UPSET_TARGETS); round++) begin
         step(int'($urandom_range(20, 400)));
-        upset(round % int'(UPSET_TARGETS), int'($urandom_range(0, 2)),
-              int'($urandom_range(0, 7)));
+        upset(round % int'(UPSET_TARGETS), int'($urandom_range(0, 2)), int'($urandom_range(0, 7)));
       end
       mac_enable        = 1'b0;
       corrupt_per_mille = 0;
@@ -1943,10 +2011,15 @@ module tb_retry_tx;
       $display("[%0d]   phase %0d lanes %0d: %0d upsets, delivered %0d, episodes %0d", cycle,
                phase, lanes, upset_count, p_delivered, p_episodes);
     end
-    expect_true(upset_count == 8 * int'(UPSET_TARGETS) && p_delivered - t0 > 300 &&
+    expect_true(
+        upset_count == 8 * int'(UPSET_TARGETS) && p_delivered - t0 > 300 &&
                 p_episodes > count_before && errors == 0,
-                $sformatf("%0d upsets, %0d frames delivered once and in order, %0d episodes",
-                          upset_count, p_delivered - t0, p_episodes - count_before));
+        $sformatf(
+        "%0d upsets, %0d frames delivered once and in order, %0d episodes",
+        upset_count,
+        p_delivered - t0,
+        p_episodes - count_before
+        ));
 
     // Restart in mid traffic
     $display("[%0d] test: restart in mid traffic", cycle);
@@ -1964,10 +2037,12 @@ module tb_retry_tx;
 
     $display("tb_retry_tx: NACK acceptance to RETRY request at most %0d cycles over %0d retries",
              accept_to_retry_max, accept_to_retry_count);
-    expect_true(accept_to_retry_max == 1, "RETRY requested in the cycle after the NACK is accepted");
-    $display("tb_retry_tx: %0d cycles, %0d frames granted, %0d delivered, %0d RETRYs, %0d resent, %0d NACKs processed, %0d ignored, %0d ECC reports",
-             cycle, grants, p_delivered, retries_sent, resent_count, nack_received_count,
-             nack_ignored_count, ecc_errors);
+    expect_true(accept_to_retry_max == 1,
+                "RETRY requested in the cycle after the NACK is accepted");
+    $display(
+        "tb_retry_tx: %0d cycles, %0d frames granted, %0d delivered, %0d RETRYs, %0d resent, %0d NACKs processed, %0d ignored, %0d ECC reports",
+        cycle, grants, p_delivered, retries_sent, resent_count, nack_received_count,
+        nack_ignored_count, ecc_errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;

@@ -19,11 +19,11 @@ module tb_vc;
 
   // Packet and its expected delivery
   class packet_c;
-    int          id;
-    byte unsigned data[$];
-    bit          user;
-    int          error_kind;
-    int          error_word;
+    int           id;
+    byte unsigned data       [$];
+    bit           user;
+    int           error_kind;
+    int           error_word;
   endclass
 
   localparam int ERROR_NONE = 0;
@@ -35,7 +35,7 @@ module tb_vc;
   class frame_c;
     int        id;
     int        vc;
-    gsl_word_t words[$];
+    gsl_word_t words     [$];
     bit        rogue;
     bit        sent_once;
   endclass
@@ -49,152 +49,152 @@ module tb_vc;
   always #5 clk = ~clk;
 
   // Transmit bank ports
-  logic [NUM_VC-1:0]                     tx_tvalid;
-  logic [NUM_VC-1:0]                     tx_tready;
-  logic [NUM_VC-1:0][DATA_W-1:0]         tx_tdata;
-  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] tx_tkeep;
-  logic [NUM_VC-1:0]                     tx_tlast;
-  logic [NUM_VC-1:0]                     tx_tuser;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0]     vc_words;
-  logic [NUM_VC-1:0]                     vc_has_end;
-  logic                                  grant_valid;
-  logic                                  grant_bcast;
-  logic [VC_W-1:0]                       grant_vc;
-  logic [FRAME_LEN_W-1:0]                grant_len;
-  logic                                  fill_valid;
-  gsl_word_t                             fill_word;
-  logic                                  fill_last;
-  logic                                  sdf_sent;
-  logic                                  sdf_first;
-  logic                                  sdf_bcast;
-  logic [VC_W-1:0]                       sdf_vc;
-  logic [NUM_VC-1:0]                     tx_packet;
-  logic [NUM_VC-1:0]                     tx_ecc_single;
-  logic [NUM_VC-1:0]                     tx_ecc_double;
-  logic [NUM_VC-1:0][TIMER_W-1:0]        vc_age;
-  logic                                  cancel_valid;
-  logic [VC_W-1:0]                       cancel_vc;
-  logic [BC_DATA_W-1:0]                  bc_fill_data;
-  logic                                  bc_fill_taken;
+  logic      [     NUM_VC-1:0]                     tx_tvalid;
+  logic      [     NUM_VC-1:0]                     tx_tready;
+  logic      [     NUM_VC-1:0][        DATA_W-1:0] tx_tdata;
+  logic      [     NUM_VC-1:0][BYTES_PER_WORD-1:0] tx_tkeep;
+  logic      [     NUM_VC-1:0]                     tx_tlast;
+  logic      [     NUM_VC-1:0]                     tx_tuser;
+  logic      [     NUM_VC-1:0][    VC_COUNT_W-1:0] vc_words;
+  logic      [     NUM_VC-1:0]                     vc_has_end;
+  logic                                            grant_valid;
+  logic                                            grant_bcast;
+  logic      [       VC_W-1:0]                     grant_vc;
+  logic      [FRAME_LEN_W-1:0]                     grant_len;
+  logic                                            fill_valid;
+  gsl_word_t                                       fill_word;
+  logic                                            fill_last;
+  logic                                            sdf_sent;
+  logic                                            sdf_first;
+  logic                                            sdf_bcast;
+  logic      [       VC_W-1:0]                     sdf_vc;
+  logic      [     NUM_VC-1:0]                     tx_packet;
+  logic      [     NUM_VC-1:0]                     tx_ecc_single;
+  logic      [     NUM_VC-1:0]                     tx_ecc_double;
+  logic      [     NUM_VC-1:0][       TIMER_W-1:0] vc_age;
+  logic                                            cancel_valid;
+  logic      [       VC_W-1:0]                     cancel_vc;
+  logic      [  BC_DATA_W-1:0]                     bc_fill_data;
+  logic                                            bc_fill_taken;
 
   // Receive bank ports
-  logic                                  link_up;
-  logic                                  restart;
-  logic                                  resync;
-  logic                                  wr_valid;
-  logic [VC_W-1:0]                       wr_vc;
-  gsl_word_t                             wr_word;
-  logic                                  frame_start;
-  logic [VC_W-1:0]                       frame_vc;
-  logic                                  frame_bcast;
-  logic                                  frame_end;
-  logic                                  frame_abort;
-  logic                                  frame_accept;
-  logic                                  frame_violation;
-  logic [NUM_VC-1:0]                     rx_tvalid;
-  logic [NUM_VC-1:0]                     rx_tready;
-  logic [NUM_VC-1:0][DATA_W-1:0]         rx_tdata;
-  logic [NUM_VC-1:0][BYTES_PER_WORD-1:0] rx_tkeep;
-  logic [NUM_VC-1:0]                     rx_tlast;
-  logic [NUM_VC-1:0]                     rx_tuser;
-  logic                                  fct_req;
-  logic [VC_W-1:0]                       fct_vc;
-  logic [FCT_COUNT_W-1:0]                fct_count;
-  logic                                  fct_sent;
-  logic [NUM_VC-1:0]                     rx_frame;
-  logic [NUM_VC-1:0]                     rx_packet;
-  logic [NUM_VC-1:0]                     credit_violation;
-  logic [NUM_VC-1:0]                     rx_ecc_single;
-  logic [NUM_VC-1:0]                     rx_ecc_double;
+  logic                                            link_up;
+  logic                                            restart;
+  logic                                            resync;
+  logic                                            wr_valid;
+  logic      [       VC_W-1:0]                     wr_vc;
+  gsl_word_t                                       wr_word;
+  logic                                            frame_start;
+  logic      [       VC_W-1:0]                     frame_vc;
+  logic                                            frame_bcast;
+  logic                                            frame_end;
+  logic                                            frame_abort;
+  logic                                            frame_accept;
+  logic                                            frame_violation;
+  logic      [     NUM_VC-1:0]                     rx_tvalid;
+  logic      [     NUM_VC-1:0]                     rx_tready;
+  logic      [     NUM_VC-1:0][        DATA_W-1:0] rx_tdata;
+  logic      [     NUM_VC-1:0][BYTES_PER_WORD-1:0] rx_tkeep;
+  logic      [     NUM_VC-1:0]                     rx_tlast;
+  logic      [     NUM_VC-1:0]                     rx_tuser;
+  logic                                            fct_req;
+  logic      [       VC_W-1:0]                     fct_vc;
+  logic      [FCT_COUNT_W-1:0]                     fct_count;
+  logic                                            fct_sent;
+  logic      [     NUM_VC-1:0]                     rx_frame;
+  logic      [     NUM_VC-1:0]                     rx_packet;
+  logic      [     NUM_VC-1:0]                     credit_violation;
+  logic      [     NUM_VC-1:0]                     rx_ecc_single;
+  logic      [     NUM_VC-1:0]                     rx_ecc_double;
 
   gsl_vc_tx_bank u_tx (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_restart     (restart),
-    .i_tvalid      (tx_tvalid),
-    .o_tready      (tx_tready),
-    .i_tdata       (tx_tdata),
-    .i_tkeep       (tx_tkeep),
-    .i_tlast       (tx_tlast),
-    .i_tuser       (tx_tuser),
-    .o_vc_words    (vc_words),
-    .o_vc_has_end  (vc_has_end),
-    .i_grant_valid (grant_valid),
-    .i_grant_bcast (grant_bcast),
-    .i_grant_vc    (grant_vc),
-    .i_grant_len   (grant_len),
-    .o_vc_age      (vc_age),
-    .i_cancel_valid (cancel_valid),
-    .i_cancel_vc   (cancel_vc),
-    .i_bc_fill_data (bc_fill_data),
-    .o_bc_fill_taken (bc_fill_taken),
-    .o_fill_valid  (fill_valid),
-    .o_fill_word   (fill_word),
-    .o_fill_last   (fill_last),
-    .i_sdf_sent    (sdf_sent),
-    .i_sdf_first   (sdf_first),
-    .i_sdf_bcast   (sdf_bcast),
-    .i_sdf_vc      (sdf_vc),
-    .o_packet      (tx_packet),
-    .o_ecc_single  (tx_ecc_single),
-    .o_ecc_double  (tx_ecc_double)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_restart      (restart),
+      .i_tvalid       (tx_tvalid),
+      .o_tready       (tx_tready),
+      .i_tdata        (tx_tdata),
+      .i_tkeep        (tx_tkeep),
+      .i_tlast        (tx_tlast),
+      .i_tuser        (tx_tuser),
+      .o_vc_words     (vc_words),
+      .o_vc_has_end   (vc_has_end),
+      .i_grant_valid  (grant_valid),
+      .i_grant_bcast  (grant_bcast),
+      .i_grant_vc     (grant_vc),
+      .i_grant_len    (grant_len),
+      .o_vc_age       (vc_age),
+      .i_cancel_valid (cancel_valid),
+      .i_cancel_vc    (cancel_vc),
+      .i_bc_fill_data (bc_fill_data),
+      .o_bc_fill_taken(bc_fill_taken),
+      .o_fill_valid   (fill_valid),
+      .o_fill_word    (fill_word),
+      .o_fill_last    (fill_last),
+      .i_sdf_sent     (sdf_sent),
+      .i_sdf_first    (sdf_first),
+      .i_sdf_bcast    (sdf_bcast),
+      .i_sdf_vc       (sdf_vc),
+      .o_packet       (tx_packet),
+      .o_ecc_single   (tx_ecc_single),
+      .o_ecc_double   (tx_ecc_double)
   );
 
   gsl_vc_rx_bank u_rx (
-    .i_clk              (clk),
-    .i_rst_n            (rst_n),
-    .i_link_up          (link_up),
-    .i_restart          (restart),
-    .i_resync           (resync),
-    .i_wr_valid         (wr_valid),
-    .i_wr_vc            (wr_vc),
-    .i_wr_word          (wr_word),
-    .i_frame_start      (frame_start),
-    .i_frame_vc         (frame_vc),
-    .i_frame_bcast      (frame_bcast),
-    .i_frame_end        (frame_end),
-    .i_frame_abort      (frame_abort),
-    .i_frame_accept     (frame_accept),
-    .o_frame_violation  (frame_violation),
-    .o_tvalid           (rx_tvalid),
-    .i_tready           (rx_tready),
-    .o_tdata            (rx_tdata),
-    .o_tkeep            (rx_tkeep),
-    .o_tlast            (rx_tlast),
-    .o_tuser            (rx_tuser),
-    .o_fct_req          (fct_req),
-    .o_fct_vc           (fct_vc),
-    .o_fct_count        (fct_count),
-    .i_fct_sent         (fct_sent),
-    .o_frame            (rx_frame),
-    .o_packet           (rx_packet),
-    .o_credit_violation (credit_violation),
-    .o_ecc_single       (rx_ecc_single),
-    .o_ecc_double       (rx_ecc_double)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_link_up         (link_up),
+      .i_restart         (restart),
+      .i_resync          (resync),
+      .i_wr_valid        (wr_valid),
+      .i_wr_vc           (wr_vc),
+      .i_wr_word         (wr_word),
+      .i_frame_start     (frame_start),
+      .i_frame_vc        (frame_vc),
+      .i_frame_bcast     (frame_bcast),
+      .i_frame_end       (frame_end),
+      .i_frame_abort     (frame_abort),
+      .i_frame_accept    (frame_accept),
+      .o_frame_violation (frame_violation),
+      .o_tvalid          (rx_tvalid),
+      .i_tready          (rx_tready),
+      .o_tdata           (rx_tdata),
+      .o_tkeep           (rx_tkeep),
+      .o_tlast           (rx_tlast),
+      .o_tuser           (rx_tuser),
+      .o_fct_req         (fct_req),
+      .o_fct_vc          (fct_vc),
+      .o_fct_count       (fct_count),
+      .i_fct_sent        (fct_sent),
+      .o_frame           (rx_frame),
+      .o_packet          (rx_packet),
+      .o_credit_violation(credit_violation),
+      .o_ecc_single      (rx_ecc_single),
+      .o_ecc_double      (rx_ecc_double)
   );
 
   // Scoreboard state
-  packet_c     packets[NUM_VC][$];
-  packet_c     expected[NUM_VC][$];
-  int          word_packet[NUM_VC][$];
-  int          word_index[NUM_VC][$];
-  bit          word_end[NUM_VC][$];
-  int          packet_first[NUM_VC][$];
-  int          packet_last[NUM_VC][$];
-  int          accepted_words[NUM_VC];
-  int          released_words[NUM_VC];
-  bit          restart_request;
-  bit          restart_done;
-  int          delivered;
-  int          total_packets;
-  int          single_events;
-  int          double_events;
-  int          violation_events;
-  int          tx_doubles_done;
-  int          rx_doubles_done;
-  bit          violation_done;
-  bit          violation_phase;
-  bit [NUM_VC-1:0] stall;
+  packet_c              packets          [NUM_VC] [$];
+  packet_c              expected         [NUM_VC] [$];
+  int                   word_packet      [NUM_VC] [$];
+  int                   word_index       [NUM_VC] [$];
+  bit                   word_end         [NUM_VC] [$];
+  int                   packet_first     [NUM_VC] [$];
+  int                   packet_last      [NUM_VC] [$];
+  int                   accepted_words   [NUM_VC];
+  int                   released_words   [NUM_VC];
+  bit                   restart_request;
+  bit                   restart_done;
+  int                   delivered;
+  int                   total_packets;
+  int                   single_events;
+  int                   double_events;
+  int                   violation_events;
+  int                   tx_doubles_done;
+  int                   rx_doubles_done;
+  bit                   violation_done;
+  bit                   violation_phase;
+  bit      [NUM_VC-1:0] stall;
 
   // Make a packet and its link words
   task automatic make_packet(input int vc, input int id);
@@ -207,7 +207,7 @@ module tb_vc;
     pick      = $urandom_range(0, 99);
     if (pick < 40) begin
       case ($urandom_range(
-        0, 5
+          0, 5
       ))
         0: length = 1;
         1: length = 3;
@@ -239,9 +239,9 @@ module tb_vc;
 
   // Link word that the packet mapping gives for one word of a packet
   function automatic gsl_word_t packet_word(input packet_c packet, input int index);
-    gsl_word_t   word;
-    int          remaining;
-    logic [7:0]  code;
+    gsl_word_t       word;
+    int              remaining;
+    logic      [7:0] code;
     remaining = packet.data.size() - 4 * index;
     code      = packet.user ? CODE_EEP : CODE_EOP;
     word.k    = '0;
@@ -264,8 +264,8 @@ module tb_vc;
 
   // Transmit stream drivers
   int tx_packet_index[NUM_VC];
-  int tx_byte_index[NUM_VC];
-  int tx_gap_percent[NUM_VC];
+  int tx_byte_index  [NUM_VC];
+  int tx_gap_percent [NUM_VC];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,8 +284,8 @@ module tb_vc;
           valid_now = 1'b0;
         end
         if (!valid_now && (tx_packet_index[vc] < packets[vc].size()) && ($urandom_range(
-            0, 99
-          ) >= tx_gap_percent[vc])) begin
+                0, 99
+            ) >= tx_gap_percent[vc])) begin
           automatic int remaining;
           packet    = packets[vc][tx_packet_index[vc]];
           remaining = packet.data.size() - tx_byte_index[vc];
@@ -378,10 +378,10 @@ module tb_vc;
   localparam int unsigned FCT_REFRESH_SLACK = 64;
 
   logic fct_take_r;
-  int   fct_seen[NUM_VC];
-  int   fct_gap[NUM_VC];
-  int   fct_lost;
-  int   fct_longest_gap;
+  int fct_seen[NUM_VC];
+  int fct_gap[NUM_VC];
+  int fct_lost;
+  int fct_longest_gap;
 
   assign fct_sent = fct_req && fct_take_r && !resync;
 
@@ -414,51 +414,51 @@ module tb_vc;
 
   // Broadcast payloads in grant order, and the tick cancel model
   localparam int unsigned CANCEL_OFFSETS = 12;
-  logic [BC_DATA_W-1:0] bc_payloads[$];
-  logic [BC_DATA_W-1:0] bc_unread[$];
-  int          bc_fills;
-  int          bc_taken_pulses;
-  int          grant_id;
-  int          newest_id;
-  int          cancel_id;
-  int          cancel_grant_cycle;
-  int          cancels;
-  int          cancel_dropped_words;
-  bit          cancel_offset_seen[CANCEL_OFFSETS];
-  int          cancels_mid_fill;
-  int          cancels_after_fill;
-  int          grant_position[NUM_VC];
-  int          arrival[NUM_VC][$];
-  int          age_checks;
-  int          cancel_last_cycle;
-  int          newest_grant_cycle;
-  int          last_change[NUM_VC];
+  logic   [BC_DATA_W-1:0] bc_payloads             [             $];
+  logic   [BC_DATA_W-1:0] bc_unread               [             $];
+  int                     bc_fills;
+  int                     bc_taken_pulses;
+  int                     grant_id;
+  int                     newest_id;
+  int                     cancel_id;
+  int                     cancel_grant_cycle;
+  int                     cancels;
+  int                     cancel_dropped_words;
+  bit                     cancel_offset_seen      [CANCEL_OFFSETS];
+  int                     cancels_mid_fill;
+  int                     cancels_after_fill;
+  int                     grant_position          [        NUM_VC];
+  int                     arrival                 [        NUM_VC] [$];
+  int                     age_checks;
+  int                     cancel_last_cycle;
+  int                     newest_grant_cycle;
+  int                     last_change             [        NUM_VC];
 
-  grant_t      grants[$];
-  frame_c      link_queue[$];
-  frame_c      filling;
-  int          granted[NUM_VC];
-  int          max_frame[NUM_VC];
-  int          waited[NUM_VC];
-  int          masked[NUM_VC];
-  int          fill_words_pending;
-  int          fill_position[NUM_VC];
-  int          words_checked;
-  int          fill_last_cycle;
-  int          fill_max_latency;
-  int          round_robin;
-  int          frames_sent;
-  int          frames_rejected;
-  int          frames_aborted;
-  int          early_releases;
+  grant_t                 grants                  [             $];
+  frame_c                 link_queue              [             $];
+  frame_c                 filling;
+  int                     granted                 [        NUM_VC];
+  int                     max_frame               [        NUM_VC];
+  int                     waited                  [        NUM_VC];
+  int                     masked                  [        NUM_VC];
+  int                     fill_words_pending;
+  int                     fill_position           [        NUM_VC];
+  int                     words_checked;
+  int                     fill_last_cycle;
+  int                     fill_max_latency;
+  int                     round_robin;
+  int                     frames_sent;
+  int                     frames_rejected;
+  int                     frames_aborted;
+  int                     early_releases;
 
-  frame_c      sending;
-  int          send_index;
-  int          send_state;
-  bit          rogue_request;
-  bit          resync_request;
-  bit          violation_seen_in_frame;
-  bit          sdf_driven;
+  frame_c                 sending;
+  int                     send_index;
+  int                     send_state;
+  bit                     rogue_request;
+  bit                     resync_request;
+  bit                     violation_seen_in_frame;
+  bit                     sdf_driven;
 
   localparam int SEND_IDLE = 0;
   localparam int SEND_DATA = 1;
@@ -737,7 +737,7 @@ module tb_vc;
         last_change[vc] = cycle;
       end
       if (cycle - cancel_grant_cycle < CANCEL_OFFSETS) begin
-        cancel_offset_seen[cycle - cancel_grant_cycle] = 1'b1;
+        cancel_offset_seen[cycle-cancel_grant_cycle] = 1'b1;
       end
       cancels++;
       cancel_last_cycle = cycle;
@@ -779,17 +779,17 @@ module tb_vc;
       // No grant goes with a cancel
     end else if ((fill_words_pending <= LOOKAHEAD_WORDS) && (link_queue.size() < LINK_QUEUE_FRAMES) &&
           (grants.size() < 2) && ($urandom_range(
-        0, 3
-      ) != 0)) begin
+            0, 3
+        ) != 0)) begin
       for (int offset = 1; offset <= NUM_VC; offset++) begin
         automatic int vc = (round_robin + offset) % NUM_VC;
         automatic int words = int'(vc_words[vc]);
         if ((masked[vc] == 0) && (words > 0) && (credit(
-            vc
-          ) >= 1) && (credit(
-            vc
-          ) <= 127) &&
-            ((words >= max_frame[vc]) || vc_has_end[vc] || (waited[vc] > WAIT_LIMIT))) begin
+                vc
+            ) >= 1) && (credit(
+                vc
+            ) <= 127) &&
+                ((words >= max_frame[vc]) || vc_has_end[vc] || (waited[vc] > WAIT_LIMIT))) begin
           automatic grant_t grant;
           grant.id          = grant_id++;
           grant.bcast       = 1'b0;
@@ -801,7 +801,7 @@ module tb_vc;
           newest_id          = grant.id;
           newest_grant_cycle = cycle;
           grant_position[vc] += grant.len;
-          last_change[vc]    = cycle;
+          last_change[vc] = cycle;
           grant_valid <= 1'b1;
           grant_vc    <= VC_W'(vc);
           grant_len   <= FRAME_LEN_W'(grant.len);
@@ -854,10 +854,10 @@ module tb_vc;
           end
           $display("[%0d] credit resynchronization", cycle);
         end else if ((link_queue.size() != 0) && (link_queue[0].id != cancel_id) && credit_ok(
-            link_queue[0].vc
-          ) && ($urandom_range(
-            0, 3
-          ) != 0)) begin
+                link_queue[0].vc
+            ) && ($urandom_range(
+                0, 3
+            ) != 0)) begin
           sending = link_queue.pop_front();
         end else if ($urandom_range(0, 99) == 0) begin
           // Broadcast frame, ignored by the VC buffers
@@ -940,8 +940,11 @@ module tb_vc;
 
     // Start a frame on the link while its fill is still streaming, as cut-through does
     if (!sdf_driven && (filling != null) && !filling.sent_once && (filling.vc >= 0) &&
-        (filling.id != cancel_id) && ($urandom_range(0, 3) == 0) && !unsent_before(filling.vc))
-    begin
+        (filling.id != cancel_id) && ($urandom_range(
+            0, 3
+        ) == 0) && !unsent_before(
+            filling.vc
+        )) begin
       sdf_driven = 1'b1;
       sdf_sent  <= 1'b1;
       sdf_first <= 1'b1;
@@ -965,11 +968,11 @@ module tb_vc;
   endfunction
 
   // Bit-error injection straight into the RAM arrays
-  logic                  inject_valid;
-  logic                  inject_rx;
-  int                    inject_vc;
-  int                    inject_address;
-  logic [63:0]           inject_mask;
+  logic                              inject_valid;
+  logic                              inject_rx;
+  int                                inject_vc;
+  int                                inject_address;
+  logic [      63:0]                 inject_mask;
   logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_stream_ptr;
   logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_write_ptr;
   logic [NUM_VC-1:0]                 tx_write;
@@ -1010,10 +1013,10 @@ module tb_vc;
     end
   end
 
-  int tx_write_abs[NUM_VC];
-  int rx_read_abs[NUM_VC];
-  int tx_flip_abs[NUM_VC];
-  int rx_flip_abs[NUM_VC];
+  int tx_write_abs [NUM_VC];
+  int rx_read_abs  [NUM_VC];
+  int tx_flip_abs  [NUM_VC];
+  int rx_flip_abs  [NUM_VC];
   int single_flips;
 
   function automatic packet_c find_packet(input int vc, input int id);
@@ -1035,7 +1038,7 @@ module tb_vc;
         if (on_rx) region = int'(rx_commit_ptr[vc] - rx_read_ptr[vc]) & 9'h1FF;
         else region = int'(tx_write_ptr[vc] - tx_stream_ptr[vc]) & 9'h1FF;
         make_double = ($urandom_range(0, on_rx ? 3 : 9) == 0) && (cycle < DOUBLE_LAST_CYCLE) &&
-          (on_rx ? (rx_doubles_done < RX_DOUBLES) : (tx_doubles_done < TX_DOUBLES));
+            (on_rx ? (rx_doubles_done < RX_DOUBLES) : (tx_doubles_done < TX_DOUBLES));
         if (region > 3) begin
           offset   = $urandom_range(2, region - 1);
           position = on_rx ? (rx_read_abs[vc] + offset) : (tx_write_abs[vc] - region + offset);
@@ -1123,10 +1126,10 @@ module tb_vc;
       end
       if (violation_phase) begin
         if ((credit(
-            VIOLATION_VC
-          ) == 0) && (in_flight(
-            VIOLATION_VC
-          ) == 0) && rx_credit_zero[VIOLATION_VC] && !(fct_req && (fct_vc == VIOLATION_VC))) begin
+                VIOLATION_VC
+            ) == 0) && (in_flight(
+                VIOLATION_VC
+            ) == 0) && rx_credit_zero[VIOLATION_VC] && !(fct_req && (fct_vc == VIOLATION_VC))) begin
           stable_cycles++;
         end else begin
           stable_cycles = 0;
@@ -1263,8 +1266,9 @@ module tb_vc;
              violation_events);
     $display("Frames started while still filling %0d", early_releases);
     $display("Broadcast fills %0d, payloads taken %0d", bc_fills, bc_taken_pulses);
-    $display("Cancels %0d (%0d mid-fill, %0d after the fill), %0d words dropped in the cancel cycle",
-             cancels, cancels_mid_fill, cancels_after_fill, cancel_dropped_words);
+    $display(
+        "Cancels %0d (%0d mid-fill, %0d after the fill), %0d words dropped in the cancel cycle",
+        cancels, cancels_mid_fill, cancels_after_fill, cancel_dropped_words);
     $display("Wait ages checked %0d", age_checks);
     for (int offset = 2; offset < CANCEL_OFFSETS; offset++) begin
       if (!cancel_offset_seen[offset]) begin
