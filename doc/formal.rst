@@ -4,33 +4,38 @@ Formal proofs
 Four blocks carry SymbiYosys proofs of the retry and credit invariants: the
 retry receiver (``gsl_retry_rx``), the MAC grant stage (``gsl_mac``), one VC
 receive buffer (``gsl_vc_rx``) and the retry transmitter (``gsl_retry_tx``).
-None of them has size parameters, so every proof runs on the full-size RTL.
-Three are unbounded proofs. The retry transmitter is too large for that in the
-time allowed and is checked to a stated depth.
+All four proofs are unbounded. The first three run on the full-size RTL. The
+retry transmitter takes its window, slot size and sequence width as
+parameters, and its proof runs at a reduced size (see `Retry transmitter`_).
 
 Each block has a harness in ``formal/`` that instantiates the unchanged RTL,
 constrains its inputs to what its neighbours can legally drive, keeps a few
 ghost registers written from the specification, and states every property as
 an immediate assertion. The RTL is read with ``read_slang -D SYNTHESIS``, so
 the RTL's own concurrent assertions are left out of the proofs. The main
-properties also exist as concurrent SVA assertions in
-``formal/gsl_formal_sva.sv``, bound into the RTL module with ``bind``, so that
-you can add the file to any Verilator build. The bind file's
-``a_cancel_no_fill`` stands for both cancel fill properties of the harness.
-The helper assertions (``a_open_frame``, ``a_all_promised``,
-``a_idle_rewound``, ``a_cut_alone``, ``a_fct_match``, ``a_granted_match``)
-and ``a_accept_polarity``, ``a_promises``, ``a_committed_inside``,
-``a_accept_in_promise``, ``a_newest_counted``, ``a_bcast_waiting`` and
-``a_cancel_unstarted`` are in the harnesses only.
+properties of the first three blocks also exist as concurrent SVA assertions
+in ``formal/gsl_formal_sva.sv``, bound into the RTL module with ``bind``, so
+that you can add the file to any Verilator build. The retry transmitter's
+properties are written as concurrent SVA at the end of ``gsl_retry_tx``
+itself, with the same names, so they run in its unit test and in every
+top-level test. The helper assertions (``a_open_frame``, ``a_all_promised``,
+``a_idle_rewound``, ``a_cut_alone``, ``a_fct_match``, ``a_granted_match`` and
+the retry transmitter's ``h_*``) and ``a_accept_polarity``, ``a_promises``,
+``a_committed_inside``, ``a_accept_in_promise``, ``a_newest_counted``,
+``a_bcast_waiting``, ``a_outstanding`` and ``a_cancel_unstarted`` are in the
+harnesses only.
 
 Running the proofs
 ------------------
 
-You run every proof with ``make -C formal``. Each ``.sby`` script has a proof
-task and a cover task, and the target fails unless every task reports PASS. A
+You run every proof with ``make formal`` or ``make -C formal``. Each ``.sby``
+script has a proof task and a cover task (the retry transmitter has a second
+cover task, ``window``), and the target fails unless every task reports PASS. A
 failed assertion, an unreached cover statement, an induction that does not
-close (UNKNOWN), an error or the 300-second limit of a task fails the target.
-Work directories are written to ``build/formal/``.
+close (UNKNOWN), an error or the time limit of a task fails the target. The
+limit is 300 seconds, and 600 seconds for the retry transmitter proof. Work
+directories are written to ``formal/`` in the build folder (``build/formal/``
+unless you pass ``BUILD``).
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +43,7 @@ Work directories are written to ``build/formal/``.
    * - Target
      - What it does
    * - ``make -C formal``
-     - Runs all eight proof and cover tasks
+     - Runs all nine proof and cover tasks, two at a time
    * - ``make -C formal retry_rx.prove``
      - Runs one task (``<block>.<task>``)
    * - ``make -C formal lint``
@@ -57,13 +62,11 @@ frames, 50 NACKs, 20 switches, 1,000 grants, 100 cycles with no free slot and
 Results
 -------
 
-The run times below were measured with ``make -C formal`` on a shared machine.
-The eight tasks took 148 seconds in all. With other jobs running on the same
-machine an earlier run took 4 minutes 25 seconds, the longest task (the MAC
-cover) 121 seconds. Those times predate the tick and cancel inputs of the
-MAC and retry transmitter harnesses and the MAC's broadcast and NACK inputs.
-Both tasks of each of these two blocks pass with the new inputs and
-properties, but their times have not been measured again.
+The run times below were measured with ``make BUILD=build-formal formal``
+on a shared machine with a load average near 20 on its 8 cores. The nine
+tasks ran two at a time and took 5 minutes 18 seconds in all. The longest
+were the MAC cover (228 s) and the retry transmitter proof (197 s), and the
+makefile now starts both first.
 
 .. list-table::
    :header-rows: 1
@@ -77,23 +80,23 @@ properties, but their times have not been measured again.
    * - ``gsl_retry_rx``
      - ``abc pdr``
      - proved
-     - 18 s, 9 s
+     - 54 s, 19 s
      - 60
    * - ``gsl_mac``
      - ``smtbmc yices``, 4-induction
      - proved
-     - 3 s, 72 s
+     - 16 s, 228 s
      - 64
    * - ``gsl_vc_rx``
      - ``smtbmc yices``, 4-induction
      - proved
-     - 3 s, 4 s
+     - 5 s, 4 s
      - 24
    * - ``gsl_retry_tx``
-     - ``abc bmc3``
-     - bounded, depth 16
-     - 17 s, 22 s
-     - 16
+     - ``smtbmc --syn yices``, 4-induction
+     - proved at reduced size
+     - 197 s, 9 s and 40 s
+     - 12, 30
 
 Retry receiver
 ~~~~~~~~~~~~~~
@@ -214,60 +217,133 @@ resynchronized at link-up.
 Retry transmitter
 ~~~~~~~~~~~~~~~~~
 
+The retry transmitter's window, slot size and sequence width are parameters
+of ``gsl_retry_tx`` and ``gsl_retry_tx_send``. The slot of a frame is the low
+bits of its sequence number, and the polarity bit sits above the sequence
+number at every size. The proof shrinks all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Proof
+   * - ``RETRY_SLOTS``
+     - 16
+     - 4
+   * - ``SLOT_WORDS``
+     - 64
+     - 2
+   * - ``SEQ_W``
+     - 7
+     - 4
+
+The harness keeps a model of the sender written from the specification: E
+and N, the sequence number the next SDF or SBF must carry, and for each slot
+whether its frame is granted, has started and has ended. It also follows the
+frame on the wire and counts its data words. The frame items that the framer
+takes (START, DATA and END, where START becomes the SDF or SBF) are checked
+against this model.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Assertion
      - Property
-   * - ``a_outstanding_max``
-     - At most 16 frames are outstanding
-   * - ``a_owned_slots``
-     - The valid retry slots are exactly as many as the outstanding frames
+   * - ``a_outstanding_max``, ``a_outstanding``
+     - At most 4 frames (the window) are outstanding, and ``o_outstanding``
+       is N - A - 1
+   * - ``a_next_seq``, ``a_owned_slots``, ``a_owned_window``
+     - N follows grants and cancels, and the valid retry slots are exactly
+       those of frames A+1 to N-1
    * - ``a_no_overwrite``
      - A grant never takes a slot that is still valid (unacknowledged)
+   * - ``a_start_order``
+     - Every START carries the next sequence number in order: the one after
+       the last START, n+1 after a processed NACK n, G+1 after a resume from
+       G, and 0 after a restart. Frames are therefore sent and resent in
+       sequence order and none is skipped
+   * - ``a_start_owned``
+     - A START belongs to a granted frame that has not been released
+   * - ``a_start_first``
+     - A START is marked as a first transmission exactly when that frame's
+       START has never gone out, so each frame is sent for the first time
+       once and every later START of it is a resend
+   * - ``a_start_outside``, ``a_item_inside``
+     - A START is taken only outside a frame, and every DATA and END item
+       belongs to the frame on the wire. A processed NACK, a resume or a
+       restart ends the frame on the wire
+   * - ``a_data_count``, ``a_end_count``
+     - Every frame sent or resent carries exactly its granted number of data
+       words (2 for a broadcast) before its END
+   * - ``a_release_sent``, ``a_release_count``
+     - A frame is released only while it is granted and not yet released,
+       and only after its END has gone out, so each frame is released once.
+       The release count equals the number of slots freed
+   * - ``a_nack_match``
+     - A NACK is processed exactly when one of the six sources carries
+       polarity P and a sequence number in the window from A to E while the
+       link is up and no restart or resume is in the cycle
+   * - ``a_resend_cause``
+     - The send side moves back to an earlier frame only at a processed NACK,
+       a resume or a restart. With ``a_start_order`` and ``a_nack_match``, a
+       NACK whose polarity is not P, or whose sequence number lies outside A
+       to E, never causes a resend
    * - ``a_flip_cause``
      - P flips only in the cycle after a NACK of polarity P arrived on some
        source, or at a restart or resume
    * - ``a_retry_owed``
      - RETRY is requested only after a NACK-caused flip of P that has not yet
-       been answered with RETRY, so a NACK whose polarity differs from P
-       never causes a RETRY
-   * - ``a_cancel_returns_seq``
-     - A tick cancel gives back the newest sequence number and frees its
-       slot
+       been answered with RETRY
+   * - ``a_cancel_newest``, ``a_cancel_returns_seq``, ``a_cancel_unstarted``
+     - A tick cancel takes only the newest granted frame, whose START has
+       never gone out, gives back its sequence number and frees its slot, and
+       never falls in a cycle in which the framer takes a first START
    * - ``a_cancel_no_fill``, ``a_cancelled_no_fill``
      - No fill word of a cancelled frame is written into the retry buffer,
        in the cancel cycle or later, until its sequence number is granted
        again
-   * - ``a_cancel_unstarted``
-     - No cancel is made in a cycle in which the framer takes the SDF of a
-       first transmission
 
-The cover task also reaches a cancel with a frame outstanding
-(``c_cancel``). The environment grants like the MAC (only while fewer than
-16 frames are outstanding as seen through releases and cancels, only while
-the send side is open, 1 to 64 words, 2 for a broadcast), never ticks in a
-grant cycle, restarts, resumes and resynchronizes only while the link is
-down, and reports RETRY as sent only while it is requested. ACK and NACK
-fields of all six sources and the next slot's mask are free.
+The helper assertions close the induction at depth 4. ``h_stream`` and
+``h_generator`` walk the items from the frame on the wire through the
+four-entry item FIFO and the decode and read stages to the generator, and
+require every valid stage to hold the next item of the stream and the
+generator to point at the item after it. The others tie E, H, the fill
+pointer, the MAC's count of slots and the owed RETRY to the model.
+
+The environment grants like the MAC (only while fewer than 4 frames are
+outstanding as seen through releases and cancels, only while the send side
+is open, 1 or 2 words, 2 for a broadcast), never ticks in a grant cycle,
+restarts, resumes and resynchronizes only while the link is down, and reports
+RETRY as sent only while it is requested. ACK and NACK fields of all six
+sources, the resume field, fill words, the framer's ready, VC credit and the
+next slot's mask are free. When NACKs on several sources match in one cycle,
+the model takes the lowest-numbered source (lane 0 to 4, then the deframer),
+as the RTL does.
+
+The ``cover`` task runs with the same free inputs and reaches a RETRY, a
+cancel with a frame outstanding and a stale NACK. The ``window`` task keeps
+the link up, the fill side and framer ready, and ACKs, ticks and the fast
+path quiet. It reaches a full window (``c_full_window``) and a resent START
+with the window full (``c_full_resend``), both at step 20.
 
 What the proofs leave out
 -------------------------
 
-* The retry transmitter is checked for 16 cycles after reset only. In that
-  time at most a few frames are granted (its cover reaches three outstanding
-  frames), so ``a_no_overwrite`` and ``a_outstanding_max`` are not exercised
-  with a full window. A full window needs about 50 cycles, which did not
-  finish within the time limit.
+* The retry transmitter is proved with 4 slots of 2 words and 4-bit
+  sequence numbers, not at its full size. The proof is unbounded, so it
+  holds across every sequence wrap, but no cover trace shows a wrap, which
+  needs about 16 frames and more than 90 cycles at that size. The
+  top-level test ``seq_wrap`` covers wraps at full size in simulation. The
+  frame length ports keep their full width, and the environment limits a
+  grant to the 2-word slot.
 * The RAMs are replaced by ``formal/gsl_ram_1r1w_free.sv``, whose read data
   is free, and the VC receive buffer's stream output (``gsl_vc_axis_out``) is
   cut, so its pop is free. The proofs therefore cover pointers, credits and
   sequence state, not the data that comes out.
 * Triplicated registers are proved without upsets, because every copy takes
   the same value after reset.
-* The cancel properties of the retry transmitter hold to the same depth of
-  16 cycles only.
 * The MAC's bandwidth counters and schedule table run in the proof, but no
   property checks the counts or that a grant keeps to the current slot's
   mask. The cancel is assumed to follow the retry transmitter's rule rather

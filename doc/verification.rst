@@ -1113,15 +1113,18 @@ and what the proofs leave out. In short:
      - Unbounded proof
      - Buffer bound, promises, the credit invariant, FCT steps
    * - ``gsl_retry_tx``
-     - Bounded from reset
-     - At most 16 outstanding, owned slots, no overwrite, polarity flips only
-       on a NACK, RETRY only when owed, a cancel returns the newest sequence
-       number and slot, is never made as a first SDF is taken and lets no
-       fill word of its frame into the buffer
+     - Unbounded proof at 4 slots, 2-word slots, 4-bit sequence numbers
+     - Frames sent and resent in sequence order with their granted word
+       count, each sent first once, released once and only after its end
+       word, a NACK processed exactly when it has polarity P and lies from A
+       to E, no resend without one, owned slots and no overwrite, polarity
+       flips only on a NACK, RETRY only when owed, and the tick cancel rules
 
-The main properties run in every top-level test through the bind file, and in
-``make -C formal sim``. The formal proofs document lists those that are in
-the proof harnesses only.
+The main properties of the first three blocks run in every top-level test
+through the bind file, and in ``make -C formal sim``. Those of the retry
+transmitter are concurrent assertions in ``gsl_retry_tx`` itself and run in
+its unit test and every top-level test. The formal proofs document lists
+those that are in the proof harnesses only.
 
 Mutants
 -------

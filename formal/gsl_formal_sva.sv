@@ -1,6 +1,6 @@
 // Concurrent forms of the formal properties
 
-// The bind modules of the four blocks live in one file so a build adds them with one name.
+// The bind modules of the three blocks live in one file so a build adds them with one name.
 /* verilator lint_off DECLFILENAME */
 
 // Retry receiver
@@ -324,115 +324,6 @@ module gsl_vc_rx_sva
 
 endmodule
 
-// Retry transmitter
-module gsl_retry_tx_sva
-  import gsl_pkg::*;
-(
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic                                    i_restart,
-    input logic                                    i_resume_valid,
-    input logic                                    i_grant_valid,
-    input logic                                    i_nack_valid,
-    input logic [SEQ_FIELD_W-1:0]                  i_nack_field,
-    input logic [  NUM_LANES-1:0]                  i_fast_nack_valid,
-    input logic [  NUM_LANES-1:0][SEQ_FIELD_W-1:0] i_fast_nack_field,
-    input logic                                    i_retry_sent,
-    input logic                                    o_retry_req,
-    input logic                                    o_polarity,
-    input logic [       SLOT_W:0]                  o_outstanding,
-    input logic [RETRY_SLOTS-1:0]                  slot_valid_r,
-    input logic                                    cancel,
-    input logic                                    ram_we,
-    input logic [      SEQ_W-1:0]                  fill_seq_r,
-    input logic [      SEQ_W-1:0]                  newest_seq,
-    input logic [      SEQ_W-1:0]                  next_seq_r
-);
-
-  logic matching_nack;
-  logic matching_nack_r;
-  logic pol_prev_r;
-  logic relink_r;
-  logic flip_by_nack;
-  logic retry_owed_r;
-
-  // Note NACKs of the current polarity
-  always_comb begin
-    matching_nack = i_nack_valid && (i_nack_field[SEQ_POL_BIT] == o_polarity);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (i_fast_nack_valid[lane] && (i_fast_nack_field[lane][SEQ_POL_BIT] == o_polarity)) begin
-        matching_nack = 1'b1;
-      end
-    end
-  end
-
-  // Owe a RETRY from each polarity flip that a NACK caused until it goes out
-  assign flip_by_nack = (o_polarity != pol_prev_r) && !relink_r;
-
-  always_ff @(posedge i_clk) begin
-    matching_nack_r <= matching_nack;
-    pol_prev_r      <= o_polarity;
-    relink_r        <= !i_rst_n || i_restart || i_resume_valid;
-    if (!i_rst_n || i_restart || i_resume_valid) begin
-      retry_owed_r <= 1'b0;
-    end else if (flip_by_nack) begin
-      retry_owed_r <= 1'b1;
-    end else if (i_retry_sent) begin
-      retry_owed_r <= 1'b0;
-    end
-  end
-
-  a_outstanding_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_outstanding) <= RETRY_SLOTS);
-
-  a_owned_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
-      slot_valid_r
-  )) == 32'(o_outstanding));
-
-  a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> !slot_valid_r[next_seq_r[SLOT_W-1:0]]);
-
-  a_flip_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_by_nack |-> matching_nack_r);
-
-  a_retry_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_retry_req |-> retry_owed_r || flip_by_nack);
-
-  // A cancel gives back the newest sequence number and its slot, and no fill word of the
-  // cancelled frame is written from the cancel until that number is granted again
-  a_cancel_returns_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel && !i_restart |=> (next_seq_r == $past(
-      newest_seq
-  )) && !slot_valid_r[$past(
-      newest_seq[SLOT_W-1:0]
-  )]);
-
-  logic             cancelled_r;
-  logic [SEQ_W-1:0] cancelled_seq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
-      cancelled_r <= 1'b0;
-    end else if (cancel) begin
-      cancelled_r     <= 1'b1;
-      cancelled_seq_r <= newest_seq;
-    end else if (i_grant_valid) begin
-      cancelled_r <= 1'b0;
-    end
-  end
-
-  a_cancel_no_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cancel || cancelled_r) |->
-      !(ram_we && (fill_seq_r == (cancel ? newest_seq : cancelled_seq_r))));
-
-endmodule
-
-bind gsl_retry_tx gsl_retry_tx_sva u_retry_tx_sva (.*);
 bind gsl_retry_rx gsl_retry_rx_sva u_retry_rx_sva (.*);
 bind gsl_mac gsl_mac_sva u_mac_sva (.*);
 bind gsl_vc_rx gsl_vc_rx_sva u_vc_rx_sva (.*);

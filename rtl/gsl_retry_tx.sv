@@ -2,6 +2,21 @@
 
 module gsl_retry_tx
   import gsl_pkg::*;
+// The window and sequence parameters take the package's names and hide its constants, so
+// a proof can shrink them while the body keeps one set of names
+/* verilator lint_off VARHIDDEN */
+#(
+    parameter  int unsigned RETRY_SLOTS  = gsl_pkg::RETRY_SLOTS,
+    parameter  int unsigned SLOT_WORDS   = gsl_pkg::SLOT_WORDS,
+    parameter  int unsigned SEQ_W        = gsl_pkg::SEQ_W,
+    localparam int unsigned SLOT_W       = $clog2(RETRY_SLOTS),
+    localparam int unsigned SLOT_WORD_W  = $clog2(SLOT_WORDS),
+    localparam int unsigned RETRY_DEPTH  = RETRY_SLOTS * SLOT_WORDS,
+    localparam int unsigned RETRY_ADDR_W = SLOT_W + SLOT_WORD_W,
+    localparam int unsigned SEQ_FIELD_W  = SEQ_W + 1,
+    localparam int unsigned SEQ_POL_BIT  = SEQ_W
+)
+/* verilator lint_on VARHIDDEN */
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -719,8 +734,11 @@ module gsl_retry_tx
 
   // Send side
   gsl_retry_tx_send #(
-      .DEPTH     (FIFO_DEPTH),
-      .END_COPIES(END_COPIES)
+      .DEPTH      (FIFO_DEPTH),
+      .END_COPIES (END_COPIES),
+      .RETRY_SLOTS(RETRY_SLOTS),
+      .SLOT_WORDS (SLOT_WORDS),
+      .SEQ_W      (SEQ_W)
   ) u_send (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -893,6 +911,227 @@ module gsl_retry_tx
   a_cancel_never_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> (newest_seq - acked_r) > (high_r - acked_r));
+
+  // Frames as the specification numbers them, for the checks below. The model keeps E,
+  // N, the next START in order, and per slot whether its frame is granted, started and
+  // ended.
+  logic                                     spec_pop_start;
+  logic                                     spec_pop_data;
+  logic                                     spec_pop_end;
+  logic                                     spec_grant;
+  logic [       SEQ_W-1:0]                  spec_newest;
+  logic [      SLOT_W-1:0]                  spec_newest_slot;
+  logic [      SLOT_W-1:0]                  spec_grant_slot;
+  logic [       SEQ_W-1:0]                  spec_last_end_r;
+  logic [       SEQ_W-1:0]                  spec_next_r;
+  logic [       SEQ_W-1:0]                  spec_expect_r;
+  logic [ RETRY_SLOTS-1:0]                  spec_owned_r;
+  logic [ RETRY_SLOTS-1:0]                  spec_sent_r;
+  logic [ RETRY_SLOTS-1:0]                  spec_ended_r;
+  logic [ RETRY_SLOTS-1:0][FRAME_LEN_W-1:0] spec_length_r;
+  logic                                     spec_wire_open_r;
+  logic [       SEQ_W-1:0]                  spec_wire_seq_r;
+  logic [ FRAME_LEN_W-1:0]                  spec_wire_words_r;
+  logic [NACK_SOURCES-1:0]                  spec_nack_match;
+  logic [       SEQ_W-1:0]                  spec_taken_seq;
+  logic [       SEQ_W-1:0]                  spec_resume_base;
+  logic [ RETRY_SLOTS-1:0]                  spec_in_window;
+  logic                                     spec_pol_nack;
+  logic                                     spec_pol_nack_r;
+  logic                                     spec_pol_prev_r;
+  logic                                     spec_relink_r;
+  logic                                     spec_flip;
+  logic                                     spec_retry_owed_r;
+  logic                                     spec_cancelled_r;
+  logic [       SEQ_W-1:0]                  spec_cancelled_seq_r;
+
+  assign spec_pop_start   = pop && (pop_kind == FI_START);
+  assign spec_pop_data    = pop && (pop_kind == FI_DATA);
+  assign spec_pop_end     = pop && (pop_kind == FI_END);
+  assign spec_grant       = i_grant_valid && !i_restart;
+  assign spec_newest      = spec_next_r - 1'b1;
+  assign spec_newest_slot = spec_newest[SLOT_W-1:0];
+  assign spec_grant_slot  = spec_next_r[SLOT_W-1:0];
+
+  // Match NACKs on P and the window from A to E, lowest source first
+  always_comb begin
+    spec_taken_seq = '0;
+    spec_pol_nack  = 1'b0;
+    for (int src = NACK_SOURCES - 1; src >= 0; src--) begin
+      spec_nack_match[src] = i_link_up && nack_in_valid[src] &&
+                             (nack_in_field[src][SEQ_POL_BIT] == pol_r) &&
+                             ((nack_in_field[src][SEQ_W-1:0] - acked_r) <=
+                              (spec_last_end_r - acked_r));
+      if (spec_nack_match[src]) spec_taken_seq = nack_in_field[src][SEQ_W-1:0];
+      if (nack_in_valid[src] && (nack_in_field[src][SEQ_POL_BIT] == pol_r)) spec_pol_nack = 1'b1;
+    end
+    spec_resume_base = ((resume_seq - acked_r) <= (spec_last_end_r - acked_r)) ? resume_seq :
+                                                                                 acked_r;
+  end
+
+  // Find the slots of the window after A
+  always_comb begin
+    logic [SLOT_W-1:0] offset;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      offset               = SLOT_W'(slot) - acked_r[SLOT_W-1:0] - 1'b1;
+      spec_in_window[slot] = (SLOT_W + 1)'(offset) < o_outstanding;
+    end
+  end
+
+  // Follow every frame from grant to release and the frame on the wire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      spec_last_end_r  <= SEQ_LAST;
+      spec_next_r      <= '0;
+      spec_expect_r    <= '0;
+      spec_owned_r     <= '0;
+      spec_sent_r      <= '0;
+      spec_ended_r     <= '0;
+      spec_wire_open_r <= 1'b0;
+      spec_cancelled_r <= 1'b0;
+    end else begin
+      spec_owned_r <= spec_owned_r & ~release_mask;
+
+      if (cancel) begin
+        spec_owned_r[spec_newest_slot] <= 1'b0;
+        spec_next_r                    <= spec_newest;
+        spec_cancelled_r               <= 1'b1;
+        spec_cancelled_seq_r           <= spec_newest;
+      end else if (spec_grant) begin
+        spec_owned_r[spec_grant_slot]  <= 1'b1;
+        spec_sent_r[spec_grant_slot]   <= 1'b0;
+        spec_ended_r[spec_grant_slot]  <= 1'b0;
+        spec_length_r[spec_grant_slot] <= i_grant_bcast ? FRAME_LEN_W'(BC_FRAME_WORDS) :
+                                                          i_grant_len;
+        spec_next_r                    <= spec_next_r + 1'b1;
+        spec_cancelled_r               <= 1'b0;
+      end
+
+      if (spec_pop_start) begin
+        spec_sent_r[pop_slot] <= 1'b1;
+        spec_expect_r         <= pop_seq + 1'b1;
+        spec_wire_open_r      <= 1'b1;
+        spec_wire_seq_r       <= pop_seq;
+        spec_wire_words_r     <= '0;
+      end
+      if (spec_pop_data) spec_wire_words_r <= spec_wire_words_r + 1'b1;
+      if (spec_pop_end) begin
+        spec_ended_r[pop_slot] <= 1'b1;
+        spec_last_end_r        <= pop_seq;
+        spec_wire_open_r       <= 1'b0;
+      end
+
+      if (i_resume_valid) begin
+        spec_last_end_r  <= spec_resume_base;
+        spec_expect_r    <= spec_resume_base + 1'b1;
+        spec_wire_open_r <= 1'b0;
+      end else if (nack_take) begin
+        spec_last_end_r  <= spec_taken_seq;
+        spec_expect_r    <= spec_taken_seq + 1'b1;
+        spec_wire_open_r <= 1'b0;
+      end
+    end
+  end
+
+  // Owe a RETRY from each polarity flip that a NACK caused until it goes out
+  assign spec_flip = (pol_r != spec_pol_prev_r) && !spec_relink_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spec_pol_nack_r   <= 1'b0;
+      spec_pol_prev_r   <= 1'b0;
+      spec_relink_r     <= 1'b1;
+      spec_retry_owed_r <= 1'b0;
+    end else begin
+      spec_pol_nack_r <= spec_pol_nack;
+      spec_pol_prev_r <= pol_r;
+      spec_relink_r   <= i_restart || i_resume_valid;
+      if (i_restart || i_resume_valid) begin
+        spec_retry_owed_r <= 1'b0;
+      end else if (spec_flip) begin
+        spec_retry_owed_r <= 1'b1;
+      end else if (i_retry_sent) begin
+        spec_retry_owed_r <= 1'b0;
+      end
+    end
+  end
+
+  // Window and slots against the model
+  a_next_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_seq_r == spec_next_r);
+
+  a_owned_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid_r == spec_owned_r);
+
+  a_owned_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_owned_r == spec_in_window);
+
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_grant |-> !spec_owned_r[spec_grant_slot]);
+
+  // Frames go out in sequence order, and every item belongs to the frame on the wire
+  a_start_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_start |-> pop_seq == spec_expect_r);
+
+  a_start_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_start |-> spec_owned_r[pop_slot]);
+
+  a_start_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_start |-> pop_first == !spec_sent_r[pop_slot]);
+
+  a_start_outside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_pop_start |-> !spec_wire_open_r);
+
+  a_item_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_data || spec_pop_end |-> spec_wire_open_r && (pop_seq == spec_wire_seq_r));
+
+  a_data_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_data |-> spec_wire_words_r < spec_length_r[pop_slot]);
+
+  a_end_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_pop_end |-> spec_wire_words_r == spec_length_r[pop_slot]);
+
+  // Each frame is released once, and only after its end word has gone out
+  a_release_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (release_mask & ~(spec_owned_r & spec_ended_r)) == '0);
+
+  a_release_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_take |-> 32'(release_count) == $countones(
+      release_mask
+  ));
+
+  // Only a NACK of polarity P inside the window from A to E is taken or resends
+  a_nack_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nack_take == ((|spec_nack_match) && !i_restart && !i_resume_valid));
+
+  a_resend_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush |-> i_restart || i_resume_valid || nack_take);
+
+  a_flip_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_flip |-> spec_pol_nack_r);
+
+  a_retry_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_retry_req |-> spec_retry_owed_r || spec_flip);
+
+  a_cancel_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel |-> spec_owned_r[spec_newest_slot] && !spec_sent_r[spec_newest_slot]);
+
+  a_cancelled_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_cancelled_r |-> !(ram_we && (fill_seq_r == spec_cancelled_seq_r)));
 `endif
 
 endmodule

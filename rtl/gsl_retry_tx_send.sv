@@ -2,10 +2,20 @@
 
 module gsl_retry_tx_send
   import gsl_pkg::*;
+// The window parameters hide the package constants of the same names, as in gsl_retry_tx
+/* verilator lint_off VARHIDDEN */
 #(
-    parameter int unsigned DEPTH      = 4,
-    parameter int unsigned END_COPIES = 3
-) (
+    parameter  int unsigned DEPTH        = 4,
+    parameter  int unsigned END_COPIES   = 3,
+    parameter  int unsigned RETRY_SLOTS  = gsl_pkg::RETRY_SLOTS,
+    parameter  int unsigned SLOT_WORDS   = gsl_pkg::SLOT_WORDS,
+    parameter  int unsigned SEQ_W        = gsl_pkg::SEQ_W,
+    localparam int unsigned SLOT_W       = $clog2(RETRY_SLOTS),
+    localparam int unsigned SLOT_WORD_W  = $clog2(SLOT_WORDS),
+    localparam int unsigned RETRY_ADDR_W = SLOT_W + SLOT_WORD_W
+)
+/* verilator lint_on VARHIDDEN */
+(
     input logic i_clk,
     input logic i_rst_n,
     input logic i_restart,

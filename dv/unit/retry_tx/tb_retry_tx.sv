@@ -1248,7 +1248,7 @@ module tb_retry_tx;
       8: `TB_FLIP_COPY(u_dut.u_send.u_gen_seq, SEQ_W)
       9: `TB_FLIP_COPY(u_dut.u_send.u_gen_kind, 2)
       10: `TB_FLIP_COPY(u_dut.u_retry_only, 1)
-      default: `TB_FLIP_COPY(u_dut.u_send.u_gen_index, SLOT_WORD_W)
+      default: `TB_FLIP_COPY(u_dut.u_send.u_gen_index, $clog2(SLOT_WORDS))
     endcase
     upset_count++;
   endtask
