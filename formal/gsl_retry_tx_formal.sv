@@ -221,8 +221,7 @@ module gsl_retry_tx_formal
     end
     source_valid[SOURCES-1] = i_nack_valid;
     source_field[SOURCES-1] = i_nack_field;
-    nack_match = 1'b0;
-    taken_seq  = '0;
+    taken_seq = '0;
     for (int src = SOURCES - 1; src >= 0; src--) begin
       source_match[src] = i_link_up && source_valid[src] &&
                           (source_field[src][PROOF_POL_BIT] == polarity) &&
