@@ -1,7 +1,9 @@
 # OpenROAD flow configuration for Grevillea-SLC on ASAP7
 
-export DESIGN_NAME        = gsl_top
-export DESIGN_NICKNAME    = gsl_top
+# Pick the design, the whole block by default or one unit for layout
+UNIT                     ?= gsl_top
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)
 export PLATFORM           = asap7
 
 export PROJECT_DIR       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -11,6 +13,15 @@ export SDC_FILE           = $(PROJECT_DIR)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Keep each unit of the block as a module of its own, even a small one, so the statistics list
+# cells per unit and a unit laid out alone can take its port budgets from the block
+ifeq ($(UNIT),gsl_top)
+export SYNTH_KEEP_MODULES = $(foreach unit,regs ml_tx ml_rx framer deframer retry_rx retry_tx \
+                              link_ctrl mac bc,gsl_$(unit)$$gsl_top.u_$(unit)) \
+                            gsl_vc_tx_bank$$gsl_top.u_vc_tx gsl_vc_rx_bank$$gsl_top.u_vc_rx \
+                            gsl_bc_filter$$gsl_top.u_bc.u_filter gsl_stats$$gsl_top.u_regs.u_stats
+endif
 
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
@@ -25,3 +36,4 @@ export ADDER_MAP_FILE    :=
 
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
+export HOLD_SLACK_MARGIN  = 10

@@ -1,0 +1,61 @@
+# Layout sign-off figures
+
+set results $::env(RESULTS_DIR)
+
+# Load the final database at both corners, with the flow's own libraries
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+set_propagated_clock [all_clocks]
+
+# Count cells, leaving out fill, tap and other physical-only cells
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  }
+  if {[$master getType] eq "CORE" || [$master isBlock]} {
+    incr cells
+  }
+}
+puts "pnr cells $cells"
+puts "pnr macros $macros"
+puts "pnr core_area_um2 [format %.1f [expr {[rsz::design_area] / 1e-12}]]"
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  set type [$net getSigType]
+  if {$type eq "POWER" || $type eq "GROUND"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts "pnr unrouted_net [$net getName]"
+    }
+  }
+}
+puts "pnr unrouted $unrouted"
+
+# Report slack per corner
+foreach corner {WC BC} {
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack -corner $corner -$min_max]
+    set total [sta::total_negative_slack -corner $corner -$min_max]
+    puts [format "pnr %s %s wns %.1f tns %.1f" $corner $check $worst $total]
+  }
+  report_checks -path_delay max -corner $corner -format end -group_path_count 3
+  report_checks -path_delay min -corner $corner -format end -group_path_count 3
+}
+report_checks -path_delay max -corner WC -fields {fanout cap slew}
