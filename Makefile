@@ -6,8 +6,12 @@ RTL_F       := rtl/gsl.f
 TOP         := gsl_top
 JOBS        ?= 4
 VERILATOR   ?= verilator
+# Every test build counts lines, branches and cover points. The hook file writes the coverage
+# of a run that ends in $fatal or a failed assertion, which Verilator itself drops.
+COVER_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FATAL $(CURDIR)/dv/cover/gsl_cover_exit.cpp
+COVER_SVA   := $(wildcard dv/cover/gsl_cover_*.sv)
 VSIM_FLAGS  := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -j $(JOBS) -Irtl -CFLAGS -O1
+               -Wno-fatal -j $(JOBS) -Irtl -CFLAGS -O1 $(COVER_FLAGS)
 RUN_FLAGS   := +verilator+rand+reset+2
 
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
@@ -17,7 +21,7 @@ test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/nul
 TOP_TESTS   := $(call test_list,dv/top/tests.txt)
 PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner formal mutants model synth pnr gate clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner coverage formal mutants model synth pnr gate clean
 
 all: lint elab test
 
@@ -57,14 +61,17 @@ $(BUILD)/%/pass: FORCE
 	@mkdir -p $(BUILD)/$*
 	@echo "unit $*: building"
 	@rm -f $(BUILD)/$*/Vtb_$*.mk $(BUILD)/$*/Vtb_$*
-	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv \
+	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f $(COVER_SVA) dv/unit/$*/tb_$*.sv \
 	  --top-module tb_$* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$* -f Vtb_$*.mk >> $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*/build.log; echo "unit $*: BUILD FAILED"; exit 1; }
 	@echo "unit $*: running"
+	@rm -f $(BUILD)/$*/coverage.dat
 	@set -o pipefail; $(BUILD)/$*/Vtb_$* $(RUN_FLAGS) +verilator+seed+$$(cat dv/unit/$*/seed 2>/dev/null || echo 1) \
+	  +verilator+coverage+file+$(BUILD)/$*/coverage.dat \
 	  2>&1 | tee $(BUILD)/$*/run.log | sed -n '/PASS\|FAIL\|Error\|error\|%/p' | tail -n 40
 	@grep -q '^PASS' $(BUILD)/$*/run.log || { echo "unit $*: FAILED"; exit 1; }
+	@test -s $(BUILD)/$*/coverage.dat || { echo "unit $*: wrote no coverage"; exit 1; }
 	@touch $@
 
 # Top-level suites: back to back, and against the link partner
@@ -78,7 +85,7 @@ define build_suite
 	@mkdir -p $(BUILD)/$(1)
 	@echo "$(1): building"
 	@rm -f $(BUILD)/$(1)/V$(2).mk $(BUILD)/$(1)/V$(2)
-	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/$(1)/files.f \
+	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) -f dv/$(1)/files.f \
 	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
@@ -98,9 +105,12 @@ $(BUILD)/partner/Vtb_partner: FORCE
 # Run one test; a test named in the known-failures list is reported, not failed
 define run_test
 	@name=$$(echo $(2) | cut -d@ -f1); seed=$$(echo $(2) | cut -d@ -f2); log=$(BUILD)/$(1)/$(2).log; \
+	  cov=$(BUILD)/$(1)/$(2).dat; rm -f $$cov; \
 	  echo "$(1) $$name (seed $$seed): running"; \
-	  timeout 600 $(BUILD)/$(1)/$(3) $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed > $$log 2>&1; \
+	  timeout 600 $(BUILD)/$(1)/$(3) $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed \
+	    +verilator+coverage+file+$$cov > $$log 2>&1; \
 	  sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' $$log | tail -n 20; \
+	  [ -s $$cov ] || { echo "$(1) $$name: wrote no coverage"; exit 1; }; \
 	  known=$$(awk -v t=$$name '$$1 == t { $$1 = ""; print }' $(KNOWN)); \
 	  if grep -q "^PASS $$name" $$log; then \
 	    if [ -n "$$known" ]; then echo "$(1) $$name: passes now, take it off the known failures"; exit 1; fi; \
@@ -114,6 +124,21 @@ $(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
 
 $(BUILD)/partner/%.pass: $(BUILD)/partner/Vtb_partner
 	$(call run_test,partner,$*,Vtb_partner)
+
+# Coverage merged over every unit, back-to-back and partner test, checked against the
+# exclusions and the cover point list of dv/cover
+COVER_DATA  := $(UNITS:%=$(BUILD)/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%.dat) \
+               $(PARTNER_TESTS:%=$(BUILD)/partner/%.dat)
+
+coverage: test-units test-top test-partner
+	@mkdir -p $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/merged.dat $(BUILD)/coverage/merged.info
+	@for f in $(COVER_DATA); do test -s $$f || { echo "coverage: $$f is missing"; exit 1; }; done
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(COVER_DATA)
+	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
+	python3 dv/cover/gsl_cover_check.py --merged $(BUILD)/coverage/merged.dat \
+	  --info $(BUILD)/coverage/merged.info --files $(RTL_F) --exclusions dv/cover/exclusions.tsv \
+	  --cover-points dv/cover/cover_points.tsv --report $(BUILD)/coverage/report.txt $(COVER_DATA)
 
 # SymbiYosys proofs
 formal:
