@@ -82,6 +82,17 @@ package gsl_tb_phy_pkg;
     bit               repeat_allowed;
     int               last_slip;
 
+    // Elastic buffer between the two ends' clocks, written in the transmitter's clock and
+    // read in the receiver's. Its fill is in symbols.
+    symbol_t          crossing          [        $];
+    symbol_t          skip_symbols      [        4];
+    int               skip_delivered;
+    int               fill_centre;
+    int               fill_margin;
+    int               fill_start;
+    int               fill_least;
+    int               fill_most;
+
     symbol_t          pipe              [PIPE_SIZE];
     int               head;
     bit               tx_asleep;
@@ -128,6 +139,12 @@ package gsl_tb_phy_pkg;
       last_slip = -1;
       code_error_ppm = 0;
       flip_ppm = 0;
+      skip_delivered = 0;
+      fill_centre = 8;
+      fill_margin = 3;
+      fill_start = 0;
+      fill_least = 0;
+      fill_most = 0;
       head = 0;
       tx_asleep = 1;
       rx_asleep = 1;
@@ -335,6 +352,13 @@ package gsl_tb_phy_pkg;
         end
       end
       symbol = pipe[index];
+      deliver(symbol, rx_value, rx_k, rx_error, rx_valid, tx_ack, rx_ack, signal_detect);
+    endfunction
+
+    // Damage and drive the symbol that leaves the channel
+    function void deliver(input symbol_t symbol, output logic [7:0] rx_value, output logic rx_k,
+                          output logic rx_error, output logic rx_valid, output logic tx_ack,
+                          output logic rx_ack, output logic signal_detect);
 
       // Symbols sent into a broken lane
       if (symbol.broken) begin
@@ -360,6 +384,88 @@ package gsl_tb_phy_pkg;
       tx_ack = tx_asleep;
       rx_ack = rx_asleep;
       signal_detect = symbol.valid && !symbol.dark;
+    endfunction
+
+    // Put the symbol that has crossed the channel into the elastic buffer, in the
+    // transmitter's clock
+    function void write_crossing();
+      int cycles;
+      cycles = latency + skew;
+      if (cycles < 4) cycles = 4;
+      crossing.push_back(pipe[(head-cycles+PIPE_SIZE)%PIPE_SIZE]);
+    endfunction
+
+    // Fill the buffer is centred on at the next wake, drawn per lane like a PHY's lock phase
+    function void set_crossing(int centre, int margin, int spread);
+      fill_centre = centre;
+      fill_margin = margin;
+      fill_start  = (spread > 0) ? int'($urandom % (2 * spread + 1)) - spread : 0;
+    endfunction
+
+    // Take one symbol out of the elastic buffer in the receiver's clock. A whole SKIP word is
+    // dropped when the buffer runs fill_margin symbols too full and sent twice when it runs
+    // that much too empty. Running dry or past twice the centre is an overflow.
+    function void read_crossing(input logic rx_request, output logic [7:0] rx_value,
+                                output logic rx_k, output logic rx_error, output logic rx_valid,
+                                output logic rx_ack, output logic signal_detect);
+      symbol_t symbol;
+      logic    unused_tx_ack;
+      int      fill;
+      if (rx_asleep && !rx_request && rx_timer == 0) begin
+        rx_wake_now = (wake_match && wake_high > 0) ? tx_wake_now : draw_wake();
+      end
+      rx_timer = step_standby(rx_request, rx_asleep, rx_timer, rx_wake_now);
+      if (rx_asleep) asleep_cycles++;
+
+      // Centre the buffer again while the receiver sleeps
+      if (rx_asleep) begin
+        while (crossing.size() > fill_centre + fill_start) void'(crossing.pop_front());
+        while (crossing.size() < fill_centre + fill_start) crossing.push_front('0);
+        skip_delivered = 0;
+        fill_least = fill_centre + fill_start;
+        fill_most = fill_centre + fill_start;
+      end
+
+      // Drop or repeat a whole SKIP word at the word boundary
+      fill = crossing.size();
+      if (!rx_asleep && fill >= fill_centre + fill_margin && fill > 4 && crossing[0].skip_start) begin
+        repeat (4) void'(crossing.pop_front());
+        skips_dropped++;
+      end else if (!rx_asleep && fill <= fill_centre - fill_margin && skip_delivered == 4) begin
+        for (int b = 3; b >= 0; b--) crossing.push_front(skip_symbols[b]);
+        skips_repeated++;
+      end
+      if (crossing.size() == 0) begin
+        elastic_overflows++;
+        symbol = '0;
+      end else begin
+        symbol = crossing.pop_front();
+      end
+      if (crossing.size() > 2 * fill_centre) begin
+        elastic_overflows++;
+        void'(crossing.pop_front());
+      end
+      if (!rx_asleep) begin
+        if (crossing.size() < fill_least) fill_least = crossing.size();
+        if (crossing.size() > fill_most) fill_most = crossing.size();
+      end
+
+      // Keep the SKIP word just delivered for a repeat
+      if (symbol.skip_start) begin
+        skip_symbols[0] = symbol;
+        skip_delivered  = 1;
+      end else if (skip_delivered > 0 && skip_delivered < 4) begin
+        skip_symbols[skip_delivered] = symbol;
+        skip_delivered++;
+      end else begin
+        skip_delivered = 0;
+      end
+      deliver(symbol, rx_value, rx_k, rx_error, rx_valid, unused_tx_ack, rx_ack, signal_detect);
+    endfunction
+
+    // Channel delay at the receive port, in cycles of either end
+    function int crossing_delay();
+      return latency + skew + crossing.size();
     endfunction
 
     // Standby request high sleeps after a short delay, low wakes after the wake delay
@@ -391,7 +497,7 @@ package gsl_tb_phy_pkg;
   // Five lanes in one direction with a shared word aim
   class gsl_tb_phy_dir;
     string          name;
-    gsl_tb_phy_lane lanes       [TB_LANES];
+    gsl_tb_phy_lane lanes        [TB_LANES];
 
     bit             armed;
     aim_e           aim;
@@ -410,6 +516,10 @@ package gsl_tb_phy_pkg;
     // Largest spread of channel delay between running lanes that a slip may leave
     int             skew_limit;
 
+    // Largest spread seen at the receive ports with separate clocks
+    bit             spread_watch;
+    int             spread_most;
+
     function new(string name);
       this.name = name;
       foreach (lanes[i]) lanes[i] = new();
@@ -418,6 +528,8 @@ package gsl_tb_phy_pkg;
       aim_vc = -1;
       fct_raise = 1;
       skew_limit = 32;
+      spread_watch = 0;
+      spread_most = 0;
     endfunction
 
     // Break and mend one lane in this direction
@@ -529,6 +641,75 @@ package gsl_tb_phy_pkg;
         input logic [4:0] rx_request, input longint cycle, output logic [4:0][7:0] rx_value,
         output logic [4:0] rx_k, output logic [4:0] rx_error, output logic [4:0] rx_valid,
         output logic [4:0] tx_ack, output logic [4:0] rx_ack, output logic [4:0] signal_detect);
+      clock_in(tx_value, tx_k, tx_request, cycle);
+      limit_slips();
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        lanes[lane].leave(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
+                          rx_valid[lane], tx_ack[lane], rx_ack[lane], signal_detect[lane]);
+      end
+    endfunction
+
+    // Transmitter's half of a cycle with the ends on separate clocks
+    function void transmit(input logic [4:0][7:0] tx_value, input logic [4:0] tx_k,
+                           input logic [4:0] tx_request, input longint cycle,
+                           output logic [4:0] tx_ack);
+      clock_in(tx_value, tx_k, tx_request, cycle);
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        lanes[lane].write_crossing();
+        tx_ack[lane] = lanes[lane].tx_asleep;
+      end
+    endfunction
+
+    // Receiver's half, which also records the spread of channel delay between running lanes
+    function void receive(input logic [4:0] rx_request, output logic [4:0][7:0] rx_value,
+                          output logic [4:0] rx_k, output logic [4:0] rx_error,
+                          output logic [4:0] rx_valid, output logic [4:0] rx_ack,
+                          output logic [4:0] signal_detect);
+      int lowest;
+      int highest;
+      bit any;
+      any = 0;
+      lowest = 0;
+      highest = 0;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        lanes[lane].read_crossing(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
+                                  rx_valid[lane], rx_ack[lane], signal_detect[lane]);
+        if (lanes[lane].tx_asleep || lanes[lane].rx_asleep || lanes[lane].failed) continue;
+        if (!any || lanes[lane].crossing_delay() < lowest) lowest = lanes[lane].crossing_delay();
+        if (!any || lanes[lane].crossing_delay() > highest) highest = lanes[lane].crossing_delay();
+        any = 1;
+      end
+      if (any && spread_watch && highest - lowest > spread_most) spread_most = highest - lowest;
+    endfunction
+
+    // Elastic buffers for separate clocks, each lane centred at its own phase
+    function void set_crossing(int centre, int margin, int spread);
+      foreach (lanes[i]) lanes[i].set_crossing(centre, margin, spread);
+      spread_most = 0;
+    endfunction
+
+    function string fills();
+      string text = "";
+      foreach (lanes[i]) begin
+        text = {
+          text,
+          $sformatf(
+              "lane %0d: %0d SKIP, %0d dropped, %0d repeated, fill %0d to %0d; ",
+              i,
+              lanes[i].skips_seen,
+              lanes[i].skips_dropped,
+              lanes[i].skips_repeated,
+              lanes[i].fill_least,
+              lanes[i].fill_most
+          )
+        };
+      end
+      return text;
+    endfunction
+
+    // Take the symbols of every lane and apply an aimed damage
+    function void clock_in(input logic [4:0][7:0] tx_value, input logic [4:0] tx_k,
+                           input logic [4:0] tx_request, input longint cycle);
       for (int lane = 0; lane < TB_LANES; lane++) begin
         lanes[lane].enter(tx_k[lane], tx_value[lane], tx_request[lane], cycle);
       end
@@ -560,12 +741,6 @@ package gsl_tb_phy_pkg;
           WK_SDF:   after_retry = 0;
           default:  ;
         endcase
-      end
-
-      limit_slips();
-      for (int lane = 0; lane < TB_LANES; lane++) begin
-        lanes[lane].leave(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
-                          rx_valid[lane], tx_ack[lane], rx_ack[lane], signal_detect[lane]);
       end
     endfunction
 

@@ -891,6 +891,9 @@ endtask
 `GSL_TB_TEST(last_lane_break)
 `GSL_TB_TEST(join_guard)
 `GSL_TB_TEST(clock_offset)
+`GSL_TB_TEST(skip_in_wake)
+`GSL_TB_TEST(clock_domains_fast_slow)
+`GSL_TB_TEST(clock_domains_slow_fast)
 `GSL_TB_TEST(bcast_accept)
 `GSL_TB_TEST(bcast_age_wrap)
 `GSL_TB_TEST(bcast_babble_slot)
@@ -932,6 +935,9 @@ function automatic bit known_test(string name);
       "last_lane_break",
       "join_guard",
       "clock_offset",
+      "skip_in_wake",
+      "clock_domains_fast_slow",
+      "clock_domains_slow_fast",
       "bcast_accept",
       "bcast_age_wrap",
       "bcast_babble_slot",

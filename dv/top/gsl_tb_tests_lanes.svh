@@ -22,51 +22,69 @@ localparam int LANE_WORD_OWN = 2;
 localparam int LANE_WORD_FRAMER = 3;
 
 // Wire monitor state, one set per transmitting side
-gsl_tb_lane_words       watch_tx        [2] [TB_LANES];
-gsl_tb_lane_words       watch_rx        [2];
+gsl_tb_lane_words       watch_tx       [2] [TB_LANES];
+gsl_tb_lane_words       watch_rx       [2];
 bit                     watch_on;
-logic             [4:0] wire_map        [2];
-bit                     wire_map_known  [2];
-int                     wire_changes    [2];
-int                     row_faults      [2];
-int                     skip_rows       [2];
-bit                     after_skip      [2];
-logic             [4:0] last_request    [2];
-logic             [4:0] last_ack        [2];
-longint                 request_fall    [2] [TB_LANES];
-longint                 ack_fall        [2] [TB_LANES];
+logic             [4:0] wire_map       [2];
+bit                     wire_map_known [2];
+int                     wire_changes   [2];
+int                     row_faults     [2];
+int                     skip_rows      [2];
+bit                     after_skip     [2];
+logic             [4:0] last_request   [2];
+logic             [4:0] last_ack       [2];
+longint                 request_fall   [2] [TB_LANES];
+longint                 ack_fall       [2] [TB_LANES];
 
 // Joins and withdrawals seen on the wire
-bit                     join_open       [2] [TB_LANES];
-bit                     join_next       [2] [TB_LANES];
-longint                 join_cycle      [2] [TB_LANES];
-longint                 leave_cycle     [2] [TB_LANES];
-int                     joins           [2] [TB_LANES];
-int                     leaves          [2] [TB_LANES];
+bit                     join_open      [2] [TB_LANES];
+bit                     join_next      [2] [TB_LANES];
+longint                 join_cycle     [2] [TB_LANES];
+longint                 leave_cycle    [2] [TB_LANES];
+int                     joins          [2] [TB_LANES];
+int                     leaves         [2] [TB_LANES];
 
 // Wake figures
 bit                     wake_watch;
 int                     wake_count;
 longint                 wake_worst;
+longint                 wake_least;
 longint                 wake_phy_worst;
 
+// SKIP rows against wakes, per transmitting side. A wake stage is 0 outside a wake, 1 from
+// the intent row to the fall of the acknowledge, 2 in the lead rows up to the join and 3
+// until the row right after the join has gone.
+localparam int SKIP_DUE_ROWS = 511;
+localparam int SKIP_GAP_LIMIT = 1400;
+bit       skip_rule_on;
+int       rows_gone        [2];
+longint   wire_rows        [2];
+int       skip_gap_most    [2];
+bit       align_after_skip [2];
+bit       after_join_row   [2];
+int       wake_stage       [2] [TB_LANES];
+int       wake_rows_at     [2] [TB_LANES] [3];
+longint   join_row         [2] [TB_LANES];
+int       skips_in_phy_wake[2];
+int       due_class        [4];
+
 // Spare promotions and the spare's words from the announcing ALIGN word on
-bit                     promotion_open  [2];
-tb_word_t               promotion_words [2] [       $];
-int                     promotions      [2];
-int                     promotions_good [2];
-int                     promotion_faults[2];
-tb_word_t               expect_words    [2] [       $];
-int                     expect_length   [2] [       $];
-bit                     expect_matching [2];
-int                     expect_index    [2];
-int                     receiver_checked[2];
-int                     receiver_faults [2];
+bit       promotion_open   [2];
+tb_word_t promotion_words  [2] [       $];
+int       promotions       [2];
+int       promotions_good  [2];
+int       promotion_faults [2];
+tb_word_t expect_words     [2] [       $];
+int       expect_length    [2] [       $];
+bit       expect_matching  [2];
+int       expect_index     [2];
+int       receiver_checked [2];
+int       receiver_faults  [2];
 
 // Spare break armed against the next promotion, in symbols from its ALIGN word
-bit                     break_armed     [2];
-int                     break_point     [2];
-int                     break_countdown [2];
+bit       break_armed      [2];
+int       break_point      [2];
+int       break_countdown  [2];
 
 function automatic int lane_word_kind(tb_word_t word);
   if (word == SKIP_WORD) return LANE_WORD_SKIP;
@@ -136,7 +154,96 @@ function automatic void watch_reset();
   wake_watch = 0;
   wake_count = 0;
   wake_worst = 0;
+  wake_least = 0;
   wake_phy_worst = 0;
+  skip_watch_reset();
+endfunction
+
+// Rows count from the first SKIP row seen, so no SKIP rule applies before it
+function automatic void skip_watch_reset();
+  for (int side = 0; side < 2; side++) begin
+    rows_gone[side] = -1000000;
+    wire_rows[side] = 0;
+    skip_gap_most[side] = 0;
+    align_after_skip[side] = 0;
+    after_join_row[side] = 0;
+    skips_in_phy_wake[side] = 0;
+    for (int lane = 0; lane < TB_LANES; lane++) wake_stage[side][lane] = 0;
+  end
+  foreach (due_class[i]) due_class[i] = 0;
+endfunction
+
+// Check a SKIP row against the wakes in progress
+function automatic void skip_row_seen(int side);
+  if (rows_gone[side] > skip_gap_most[side]) skip_gap_most[side] = rows_gone[side];
+  for (int lane = 0; lane < TB_LANES; lane++) begin
+    case (wake_stage[side][lane])
+      1: begin
+        skips_in_phy_wake[side]++;
+        $display("[%0d] wire side %0d: SKIP row while the PHY of lane %0d wakes", cycle, side,
+                 lane);
+      end
+      2: row_fault(side, $sformatf("SKIP row in the wake lead of lane %0d", lane));
+      3: row_fault(side, $sformatf("SKIP row right after the join of lane %0d", lane));
+      default: ;
+    endcase
+  end
+  rows_gone[side] = 0;
+endfunction
+
+// Follow wakes through an ALIGN row and check that a due SKIP row went in front of it
+function automatic void skip_align_row(int side, tb_word_t align, logic [4:0] next_map);
+  logic [4:0] intent;
+  bit exempt;
+  int kind;
+  string kinds[4] = '{
+      "before the wake started",
+      "during the PHY wake",
+      "during the lead rows",
+      "after the join"
+  };
+  intent = align.d[27:23];
+  exempt = after_join_row[side];
+  for (int lane = 0; lane < TB_LANES; lane++) begin
+    if (wake_stage[side][lane] >= 2) exempt = 1;
+
+    // Start of a wake
+    if (intent[lane] && wake_stage[side][lane] == 0) begin
+      wake_stage[side][lane] = 1;
+      wake_rows_at[side][lane][0] = rows_gone[side];
+      exempt = 1;
+      if (align_after_skip[side]) begin
+        row_fault(side, $sformatf(
+                  "SKIP row in front of the ALIGN row that starts the wake of lane %0d", lane));
+      end
+    end
+
+    // Join, or an intent dropped without one
+    if (wire_map_known[side] && next_map[lane] && !wire_map[side][lane] &&
+        wake_stage[side][lane] inside {1, 2}) begin
+      wake_rows_at[side][lane][2] = rows_gone[side];
+      if (wake_stage[side][lane] == 1) wake_rows_at[side][lane][1] = rows_gone[side];
+      wake_stage[side][lane] = 3;
+      join_row[side][lane] = wire_rows[side];
+      exempt = 1;
+      if (wake_rows_at[side][lane][0] >= SKIP_DUE_ROWS) kind = 0;
+      else if (wake_rows_at[side][lane][1] >= SKIP_DUE_ROWS) kind = 1;
+      else if (wake_rows_at[side][lane][2] >= SKIP_DUE_ROWS) kind = 2;
+      else kind = 3;
+      due_class[kind]++;
+      $display(
+          "[%0d] wire side %0d lane %0d joins, %0d, %0d and %0d rows after the last SKIP row at the intent, the acknowledge and the join, SKIP due %s",
+          cycle, side, lane, wake_rows_at[side][lane][0], wake_rows_at[side][lane][1],
+          wake_rows_at[side][lane][2], kinds[kind]);
+    end else if (!intent[lane] && wake_stage[side][lane] inside {1, 2}) begin
+      wake_stage[side][lane] = 0;
+    end
+  end
+  if (skip_rule_on && rows_gone[side] >= SKIP_DUE_ROWS && !align_after_skip[side] && !exempt) begin
+    row_fault(side, $sformatf(
+              "ALIGN row %0d rows after the last SKIP row has no SKIP row in front", rows_gone[side]
+              ));
+  end
 endfunction
 
 // Record the first word after a join row, and the wake figures. The controller's part
@@ -155,6 +262,7 @@ function automatic void note_join_data(int side, int lane);
   part = data_cycle - ack_fall[side][lane] + 1;
   wake_count++;
   if (part > wake_worst) wake_worst = part;
+  if (wake_least == 0 || part < wake_least) wake_least = part;
   if (phy_wake > wake_phy_worst) wake_phy_worst = phy_wake;
   $display(
       "[%0d] side %0d lane %0d woke: request %0d, PHY awake %0d (%0d cycles), first word after the join %0d, controller's part %0d cycles",
@@ -214,6 +322,7 @@ function automatic void watch_align_row(int side, tb_word_t words[TB_LANES], bit
     end
   end
   next_map = tb_align_map(align);
+  skip_align_row(side, align, next_map);
   if (wire_map_known[side] && next_map != wire_map[side]) begin
     wire_changes[side]++;
     $display("[%0d] wire side %0d: map %05b to %05b at row %0d, health %05b, intent %05b", cycle,
@@ -295,7 +404,13 @@ function automatic void watch_side(int side);
   for (int lane = 0; lane < TB_LANES; lane++) begin
     if (!phy_tx_standby_req[side][lane] && last_request[side][lane])
       request_fall[side][lane] = cycle;
-    if (!phy_tx_standby_ack[side][lane] && last_ack[side][lane]) ack_fall[side][lane] = cycle;
+    if (!phy_tx_standby_ack[side][lane] && last_ack[side][lane]) begin
+      ack_fall[side][lane] = cycle;
+      if (wake_stage[side][lane] == 1) begin
+        wake_stage[side][lane] = 2;
+        wake_rows_at[side][lane][1] = rows_gone[side];
+      end
+    end
   end
   last_request[side] = phy_tx_standby_req[side];
   last_ack[side] = phy_tx_standby_ack[side];
@@ -361,15 +476,28 @@ function automatic void watch_side(int side);
     if (framer || align) row_fault(side, "SKIP words share a row with other words");
     skip_rows[side]++;
     after_skip[side] = 1;
+    skip_row_seen(side);
     return;
   end
 
   // A SKIP row always goes right in front of an ALIGN row
   if (after_skip[side] && (framer || !align))
     row_fault(side, "no ALIGN row right after a SKIP row");
+  align_after_skip[side] = after_skip[side];
   after_skip[side] = 0;
+
+  // The row right after a join takes no SKIP row in front
+  after_join_row[side] = 0;
+  for (int lane = 0; lane < TB_LANES; lane++) begin
+    if (wake_stage[side][lane] == 3 && join_row[side][lane] < wire_rows[side]) begin
+      after_join_row[side] = 1;
+      wake_stage[side][lane] = 0;
+    end
+  end
   if (align && !framer) watch_align_row(side, words, done);
   else watch_data_row(side, words, done);
+  rows_gone[side]++;
+  wire_rows[side]++;
 endfunction
 
 // Compare the spare's words at the far receive port with what was sent
@@ -414,14 +542,26 @@ function automatic void watch_receiver(int side);
   end
 endfunction
 
-initial watch_on = 0;
+initial begin
+  watch_on = 0;
+  skip_rule_on = 0;
+end
 
+// Watch each side's ports in its own clock
 always @(negedge clk) begin
   if (watch_on) begin
     for (int side = 0; side < 2; side++) begin
+      if (split_clocks && side == B) continue;
       watch_side(side);
       watch_receiver(side);
     end
+  end
+end
+
+always @(negedge clk_b) begin
+  if (watch_on && split_clocks) begin
+    watch_side(B);
+    watch_receiver(B);
   end
 end
 
@@ -1004,6 +1144,126 @@ task automatic test_wake_latency();
   finish();
 endtask
 
+// A SKIP row falls due at each point of a wake, on each side in turn. The wake of lane 1
+// is asked for a set number of rows before the SKIP row falls due, so the due point lands
+// on the intent row, in the PHY wake, in the lead rows and at the join. The intent row
+// comes 4 rows after the request. The PHY wake time steps through four row phases.
+task automatic test_skip_in_wake();
+  localparam int LEAD_ROWS = 13;
+  localparam int ASLEEP_LIMIT = 4000;
+  int           offsets [9] = '{3, 4, 10, 20, 28, 33, 38, 42, 43};
+  logic   [4:0] tx_map;
+  longint       start;
+  int           side;
+  int           seen;
+  int           nacks;
+  int           retries;
+  lane_count = 1;
+  latency = 8;
+  wake_delay = 100;
+  gap_percent = 70;
+  ready_percent = 90;
+  error_end_percent = 0;
+  watchdog_limit = 600000;
+  phy[A].set_channel(latency, 0, wake_delay);
+  phy[B].set_channel(latency, 0, wake_delay);
+  for (int dir = 0; dir < 2; dir++) phy[dir].lanes[0].skew = 32;
+  start_link_lane_zero();
+  load_traffic(600, 2'b11);
+  for (int other = 0; other < 2; other++) begin
+    foreach (request_fall[other][lane]) request_fall[other][lane] = -1;
+    apb_write(other, REG_NACKS_SENT, 32'h0);
+    apb_write(other, REG_RETRIES_SENT, 32'h0);
+  end
+  skip_watch_reset();
+  skip_rule_on = 1;
+  wake_watch = 1;
+
+  for (int round = 0; round < 2 * $size(offsets); round++) begin
+    side = round % 2;
+
+    // Wait for a fresh SKIP row, then for the chosen row before the next one is due
+    seen = skip_rows[side];
+    start = cycle;
+    while (skip_rows[side] == seen || rows_gone[side] < SKIP_DUE_ROWS - offsets[round/2]) begin
+      @(posedge clk);
+      if (cycle - start > 12000) begin
+        check_failed($sformatf("side %0d sent no SKIP row within 12,000 cycles", side));
+        break;
+      end
+    end
+    for (int dir = 0; dir < 2; dir++) phy[dir].lanes[1].wake_delay = wake_delay + round % 4;
+    $display("[%0d] round %0d: side %0d wakes lane 1, %0d rows after its last SKIP row", cycle,
+             round, side, rows_gone[side]);
+    set_lane_count(side, 2);
+    wait_lane_total(side, 2, 5000, "after the wake", tx_map);
+
+    // Let the deferred SKIP row go in front of the next periodic ALIGN row
+    repeat (300 * ROW_CYCLES) @(posedge clk);
+    set_lane_count(side, 1);
+    wait_lane_total(side, 1, 5000, "after the sleep", tx_map);
+    start = cycle;
+    while (!phy_tx_standby_ack[side][1] || !phy_rx_standby_ack[1-side][1]) begin
+      @(posedge clk);
+      if (cycle - start > ASLEEP_LIMIT) begin
+        check_failed($sformatf(
+                     "lane 1 from side %0d not asleep within %0d cycles", side, ASLEEP_LIMIT));
+        break;
+      end
+    end
+    repeat (16 * ROW_CYCLES) @(posedge clk);
+  end
+  stop_traffic();
+  drain(200000);
+
+  // Figures
+  $display(
+      "RESULT %s: %0d wakes, SKIP due before the wake started %0d, during the PHY wake %0d, during the lead rows %0d, after the join %0d",
+      test_name, wake_count, due_class[0], due_class[1], due_class[2], due_class[3]);
+  $display(
+      "RESULT %s: controller's part of a wake %0d to %0d cycles with both ends counted, %0d to %0d from the acknowledge to byte 0, spec %0d to %0d, target at most %0d",
+      test_name, wake_least, wake_worst, wake_least - 1, wake_worst - 1,
+      ROW_CYCLES * LEAD_ROWS + 8, ROW_CYCLES * LEAD_ROWS + 11, WAKE_TARGET);
+  for (int other = 0; other < 2; other++) begin
+    read_counter(other, REG_NACKS_SENT, nacks);
+    read_counter(other, REG_RETRIES_SENT, retries);
+    $display(
+        "RESULT %s: side %0d sent %0d SKIP rows, longest gap %0d rows, %0d in a PHY wake, %0d NACK episodes, %0d RETRY words",
+        test_name, other, skip_rows[other], skip_gap_most[other], skips_in_phy_wake[other], nacks,
+        retries);
+    if (nacks != 0 || retries != 0) begin
+      check_failed($sformatf(
+                   "side %0d sent %0d NACK episodes and %0d RETRY words", other, nacks, retries));
+    end
+    if (skip_gap_most[other] > SKIP_GAP_LIMIT) begin
+      check_failed($sformatf(
+                   "side %0d went %0d rows without a SKIP row", other, skip_gap_most[other]));
+    end
+  end
+  if (wake_count != 2 * $size(offsets))
+    check_failed($sformatf("%0d wakes measured, %0d asked for", wake_count, 2 * $size(offsets)));
+  if (due_class[0] == 0 || due_class[1] == 0 || due_class[2] == 0)
+    check_failed(
+        "the SKIP due point did not land on the intent row, in the PHY wake and in the lead");
+  if (wake_worst > WAKE_TARGET)
+    check_failed($sformatf(
+                 "controller's part of a wake %0d cycles exceeds %0d", wake_worst, WAKE_TARGET));
+  // The spec's range counts the cycles from the acknowledge to byte 0, one less than both
+  if (wake_least - 1 < ROW_CYCLES * LEAD_ROWS + 8 || wake_worst - 1 > ROW_CYCLES * LEAD_ROWS + 11)
+  begin
+    check_failed($sformatf(
+                 "controller's part of a wake %0d to %0d cycles, outside %0d to %0d",
+                 wake_least - 1,
+                 wake_worst - 1,
+                 ROW_CYCLES * LEAD_ROWS + 8,
+                 ROW_CYCLES * LEAD_ROWS + 11
+                 ));
+  end
+  expect_no_loss();
+  expect_clean_wire();
+  finish();
+endtask
+
 // Offered load 25%, 100% and 25% again with the policy on
 task automatic test_load_steps();
   localparam logic [31:0] SHORT_TIMING = 32'h1000_0400;
@@ -1336,4 +1596,119 @@ task automatic test_clock_offset();
   expect_no_loss();
   expect_clean_wire();
   finish();
+endtask
+
+// The two ends on separate clocks, A fast and B slow or the reverse, chosen by the test
+// name at time zero. Each lane's elastic buffer is written in the transmitter's clock and
+// read in the receiver's, and drops or repeats whole SKIP words to stay centred. The PHYs'
+// own skew is 24 cycles, the most the spec allows with two-word buffers, and each lane is
+// centred at its own fill at wake, the earliest lane low and the latest high.
+task automatic test_clock_domains();
+  localparam int WINDOW = 100000;
+  localparam int OWN_SKEW = 24;
+  localparam int FILL_CENTRE = 8;
+  localparam int FILL_MARGIN = 3;
+  localparam int FILL_SPREAD = 2;
+  localparam int SLIPS_LEAST = 3;
+  longint bytes_start[2];
+  longint rx_start   [2];
+  real    percent    [2];
+  int     nacks;
+  int     retries;
+  int     slips;
+  bit     drops;
+  lane_count = 4;
+  latency = 40;
+  gap_percent = 0;
+  ready_percent = 100;
+  error_end_percent = 0;
+  length_mode = gsl_tb_axi_source::LENGTH_FIXED;
+  fixed_length = 1024;
+  watchdog_limit = 600000;
+  if (!split_clocks) begin
+    check_failed("the clocks of the two sides are not separate");
+    finish();
+  end
+  $display("[%0d] side A clock %0d ppm, half period %0d, side B clock %0d ppm, half period %0d",
+           cycle, clock_ppm[A], half_period[A], clock_ppm[B], half_period[B]);
+  phy[A].set_channel(latency, OWN_SKEW, wake_delay);
+  phy[B].set_channel(latency, OWN_SKEW, wake_delay);
+  for (int dir = 0; dir < 2; dir++) begin
+    phy[dir].lanes[dir].skew = 0;
+    phy[dir].lanes[3-dir].skew = OWN_SKEW;
+    phy[dir].set_crossing(FILL_CENTRE, FILL_MARGIN, FILL_SPREAD);
+    phy[dir].lanes[dir].fill_start = -FILL_SPREAD;
+    phy[dir].lanes[3-dir].fill_start = FILL_SPREAD;
+    phy[dir].spread_watch = 1;
+  end
+  start_link_keep_channel();
+  watch_start();
+  for (int side = 0; side < 2; side++) begin
+    apb_write(side, REG_NACKS_SENT, 32'h0);
+    apb_write(side, REG_RETRIES_SENT, 32'h0);
+  end
+  load_traffic(100000, 2'b11);
+  repeat (6000) @(posedge clk);
+
+  // Goodput of each direction in the receiving end's cycles
+  for (int side = 0; side < 2; side++) begin
+    bytes_start[side] = scoreboard.beat_bytes[side];
+    rx_start[side] = side_cycle[1-side];
+  end
+  repeat (WINDOW) @(posedge clk);
+  for (int side = 0; side < 2; side++) begin
+    percent[side] = 100.0 * real'(scoreboard.beat_bytes[side] - bytes_start[side]) /
+                      (4.0 * real'(side_cycle[1-side] - rx_start[side]));
+    $display(
+        "RESULT %s: %s goodput %.2f%% of 18.4 Gbit/s over %0d cycles of the receiving end, writer at %0d ppm, reader at %0d ppm",
+        test_name, link[side].name, percent[side], side_cycle[1-side] - rx_start[side],
+        clock_ppm[side], clock_ppm[1-side]);
+    if (percent[side] < 92.0) begin
+      check_failed($sformatf("%s goodput %.2f%% on separate clocks", link[side].name, percent[side]
+                   ));
+    end
+  end
+  stop_traffic();
+  drain(200000);
+
+  // No retry, every data lane slipped several times, no buffer ran dry or over
+  for (int side = 0; side < 2; side++) begin
+    read_counter(side, REG_NACKS_SENT, nacks);
+    read_counter(side, REG_RETRIES_SENT, retries);
+    $display("RESULT %s: %s %s", test_name, phy[side].name, phy[side].fills());
+    $display(
+        "RESULT %s: %s widest spread of channel delay at the receive ports %0d cycles, side %0d sent %0d SKIP rows, %0d NACK episodes, %0d RETRY words",
+        test_name, phy[side].name, phy[side].spread_most, side, skip_rows[side], nacks, retries);
+    if (nacks != 0 || retries != 0) begin
+      check_failed($sformatf(
+                   "side %0d sent %0d NACK episodes and %0d RETRY words", side, nacks, retries));
+    end
+    if (phy[side].overflows() != 0)
+      check_failed($sformatf("%s elastic buffer ran dry or over", phy[side].name));
+    drops = clock_ppm[side] > clock_ppm[1-side];
+    for (int lane = 0; lane < 4; lane++) begin
+      slips = drops ? phy[side].lanes[lane].skips_dropped : phy[side].lanes[lane].skips_repeated;
+      if (slips < SLIPS_LEAST) begin
+        check_failed($sformatf(
+                     "%s lane %0d %s only %0d SKIP words",
+                     phy[side].name,
+                     lane,
+                     drops ? "dropped" : "repeated",
+                     slips
+                     ));
+      end
+    end
+  end
+  expect_no_loss();
+  expect_clean_wire();
+  finish();
+endtask
+
+// The clocks are chosen from the test name before the first edge
+task automatic test_clock_domains_fast_slow();
+  test_clock_domains();
+endtask
+
+task automatic test_clock_domains_slow_fast();
+  test_clock_domains();
 endtask

@@ -11,8 +11,15 @@ module tb_b2b #(
   localparam int A = 0;
   localparam int B = 1;
 
-  // Clock and resets
+  // Clocks and resets. Side A runs on clk and side B on clk_b. Both toggle together unless
+  // a test names separate clocks, which then run their own periods in parts per million.
+  localparam longint HALF_PERIOD = 1000000;
   logic         clk;
+  logic         clk_b;
+  bit           split_clocks;
+  int           clock_ppm      [2];
+  longint       half_period    [2];
+  longint       side_cycle     [2];
   logic   [1:0] rst_n;
   longint       cycle;
   longint       watchdog_limit;
@@ -21,9 +28,55 @@ module tb_b2b #(
   string        armed_test;
 
   initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
+    choose_clocks();
+    clk   = 1'b0;
+    clk_b = 1'b0;
+    if (split_clocks) begin
+      fork
+        forever #(half_period[A]) clk = !clk;
+        forever #(half_period[B]) clk_b = !clk_b;
+      join
+    end else begin
+      forever begin
+        #(HALF_PERIOD);
+        clk   = !clk;
+        clk_b = !clk_b;
+      end
+    end
   end
+
+  // Separate clocks for the clock domain tests, A fast and B slow or the reverse. The
+  // offsets can be set with +PPM_A and +PPM_B.
+  function automatic void choose_clocks();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    split_clocks = 0;
+    clock_ppm[A] = 0;
+    clock_ppm[B] = 0;
+    if (name == "clock_domains_fast_slow") begin
+      split_clocks = 1;
+      clock_ppm[A] = 100;
+      clock_ppm[B] = -100;
+    end else if (name == "clock_domains_slow_fast") begin
+      split_clocks = 1;
+      clock_ppm[A] = -100;
+      clock_ppm[B] = 100;
+    end
+    if ($value$plusargs("PPM_A=%d", clock_ppm[A])) split_clocks = 1;
+    if ($value$plusargs("PPM_B=%d", clock_ppm[B])) split_clocks = 1;
+
+    // A clock fast by p ppm has its period short by p ppm, to first order
+    for (int side = 0; side < 2; side++) begin
+      half_period[side] = HALF_PERIOD - HALF_PERIOD * longint'(clock_ppm[side]) / 1000000;
+      side_cycle[side]  = 0;
+    end
+  endfunction
+
+  // Wait for a rising edge of one side's clock
+  task automatic side_edge(int side);
+    if (split_clocks && side == B) @(posedge clk_b);
+    else @(posedge clk);
+  endtask
 
   // Port nets of both tops
   logic [ 4:0][ 7:0] phy_tx_symbol     [2];
@@ -77,7 +130,7 @@ module tb_b2b #(
         .BC_TIME_UNIT(BC_TIME_UNIT),
         .BC_STAMP_W  (BC_STAMP_W)
     ) u_top (
-        .i_clk               (clk),
+        .i_clk               (side == A ? clk : clk_b),
         .i_rst_n             (rst_n[side]),
         .o_phy_tx_symbol     (phy_tx_symbol[side]),
         .o_phy_tx_k          (phy_tx_k[side]),
@@ -233,8 +286,12 @@ module tb_b2b #(
     tick_after_reset = 0;
   endfunction
 
-  // Step the PHYs, taps, streams and checks on every edge
-  always @(posedge clk) begin
+  // Step the PHYs, taps, streams and checks on every edge, both sides on clk or each side
+  // on its own clock
+  always @(posedge clk) step_edge(split_clocks ? 2'b01 : 2'b11);
+  always @(posedge clk_b) if (split_clocks) step_edge(2'b10);
+
+  function automatic void step_edge(logic [1:0] stepped);
     logic     [ 4:0][7:0] rx_value;
     logic     [ 4:0]      rx_k;
     logic     [ 4:0]      rx_error;
@@ -256,12 +313,33 @@ module tb_b2b #(
     bit                   gap;
     int                   kept;
 
-    cycle = cycle + 1;
-    scoreboard.cycle = cycle;
+    if (stepped[A]) begin
+      cycle = cycle + 1;
+      scoreboard.cycle = cycle;
+    end
+    for (int side = 0; side < 2; side++) if (stepped[side]) side_cycle[side]++;
 
-    // Move symbols through both directions
+    // Move symbols through both directions, each half in its own clock when they differ
     for (int side = 0; side < 2; side++) begin
       other = 1 - side;
+      if (split_clocks) begin
+        if (stepped[side]) begin
+          phy[side].transmit(phy_tx_symbol[side], phy_tx_k[side], phy_tx_standby_req[side],
+                             side_cycle[side], tx_ack);
+          phy_tx_standby_ack[side] <= tx_ack;
+        end
+        if (stepped[other]) begin
+          phy[side].receive(phy_rx_standby_req[other], rx_value, rx_k, rx_error, rx_valid, rx_ack,
+                            detect);
+          phy_rx_symbol[other] <= rx_value;
+          phy_rx_k[other] <= rx_k;
+          phy_rx_code_error[other] <= rx_error;
+          phy_rx_valid[other] <= rx_valid;
+          phy_rx_standby_ack[other] <= rx_ack;
+          phy_signal_detect[other] <= detect;
+        end
+        continue;
+      end
       phy[side].clock(phy_tx_symbol[side], phy_tx_k[side], phy_tx_standby_req[side],
                       phy_rx_standby_req[other], cycle, rx_value, rx_k, rx_error, rx_valid, tx_ack,
                       rx_ack, detect);
@@ -276,12 +354,13 @@ module tb_b2b #(
 
     // Rebuild each transmitter's word stream and check both directions
     for (int side = 0; side < 2; side++) begin
-      other = 1 - side;
+      if (!stepped[side]) continue;
       link[side].cycle = cycle;
       link[side].clear_pulses();
     end
     for (int side = 0; side < 2; side++) begin
       other = 1 - side;
+      if (!stepped[side]) continue;
       if (!rst_n[side]) begin
         tx_tap[side].reset();
         continue;
@@ -309,10 +388,12 @@ module tb_b2b #(
     end
     // Hand the frames on the wire to the broadcast and MAC checks
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
       while (link[side].frames.size() > 0) begin : frame_checks
         tb_frame_t frame;
         frame = link[side].frames.pop_front();
         bc_board.on_wire(side, frame);
+        bc_wait_frame(side, frame);
         share[side].frame(frame);
         if (schedule_check[side] && !frame.broadcast && frame.first) begin
           schedule_frames[side]++;
@@ -333,6 +414,7 @@ module tb_b2b #(
     scoreboard_errors <= scoreboard.errors;
     bc_errors <= bc_board.errors;
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
       credit_error[side] <= link[side].credit_error;
       window_error[side] <= link[side].window_error;
       stale_retry[side] <= link[side].stale_retry;
@@ -345,6 +427,7 @@ module tb_b2b #(
 
     // Time NACKs at the receive ports
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
       for (int lane = 0; lane < TB_LANES; lane++) begin
         if (!rst_n[side] || !phy_rx_valid[side][lane]) begin
           rx_tap[side][lane].reset();
@@ -368,6 +451,7 @@ module tb_b2b #(
 
     // Drive and watch the streams, which keep offering beats through a reset
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
       if (!rst_n[side] && reset_seen[side]) begin
         for (int vc = 0; vc < TB_VCS; vc++) begin
           source[side][vc].reset();
@@ -394,6 +478,7 @@ module tb_b2b #(
       logic [63:0] bc_data;
       logic [11:0] bc_user;
       logic        bc_ready;
+      if (!stepped[side]) continue;
       if (!rst_n[side] && bc_reset_seen[side]) bc_board.block_reset(side, cycle);
       if (rst_n[side] && !bc_reset_seen[side]) bc_release_cycle[side] = cycle;
       bc_reset_seen[side] = rst_n[side];
@@ -404,11 +489,11 @@ module tb_b2b #(
       bc_sink[side].clock(bc_rx_tvalid[side], bc_rx_tdata[side], bc_rx_tuser[side], bc_ready);
       bc_rx_tready[side] <= bc_ready;
     end
-    bc_board.step(cycle);
+    if (stepped[A]) bc_board.step(cycle);
 
     // Find the word offsets again on drained VCs
     for (int side = 0; side < 2; side++) begin
-      if (cut_pending[side]) continue;
+      if (!stepped[side] || cut_pending[side]) continue;
       for (int vc = 0; vc < TB_VCS; vc++) begin
         if (!source[side][vc].mid_packet()) begin
           model.drained(side, vc, link[side].sent_words[vc], source[side][vc].words_in);
@@ -418,21 +503,28 @@ module tb_b2b #(
 
     // Follow the slot that each block counts, ignoring ticks in reset
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
       if (!rst_n[side]) schedule[side].reset(cycle);
       else if (tick[side]) schedule[side].tick(cycle);
     end
 
-    // Tick both sides together, and in the first cycle after a reset when a test asks
-    tick_count++;
+    // Tick both sides together, and in the first cycle after a reset when a test asks. On
+    // separate clocks side B ticks from its own cycle count.
+    if (stepped[A]) tick_count++;
     if (tick_period > 0 && tick_count >= tick_period) tick_count = 0;
     for (int side = 0; side < 2; side++) begin
+      if (!stepped[side]) continue;
+      if (split_clocks && side == B) begin
+        tick[side] <= tick_period > 0 && side_cycle[side] % tick_period == 0;
+        continue;
+      end
       tick[side] <= (tick_period > 0 && tick_count == 0) ||
                     (tick_after_reset && rst_n[side] && !tick_reset_seen[side]);
       tick_reset_seen[side] = rst_n[side];
     end
 
     // Report progress and end a hung test
-    if (cycle % PROGRESS_CYCLES == 0) begin
+    if (stepped[A] && cycle % PROGRESS_CYCLES == 0) begin
       $display(
           "[%0d] progress: delivered A->B %0d B->A %0d, waiting %0d, frames %0d/%0d, resent %0d/%0d, NACKs %0d/%0d",
           cycle, scoreboard.delivered[A], scoreboard.delivered[B], scoreboard.firm_left(),
@@ -443,7 +535,7 @@ module tb_b2b #(
       $fatal(1, "FAIL %s: watchdog at cycle %0d, %0d packets still expected", test_name, cycle,
              scoreboard.firm_left());
     end
-  end
+  endfunction
 
   // Invariants on the wire
   for (genvar side = 0; side < 2; side++) begin : g_invariant
@@ -478,9 +570,9 @@ module tb_b2b #(
     apb_pwrite[side] <= write;
     apb_paddr[side] <= address;
     apb_pwdata[side] <= wdata;
-    @(posedge clk);
+    side_edge(side);
     apb_penable[side] <= 1'b1;
-    do @(posedge clk); while (!apb_pready[side]);
+    do side_edge(side); while (!apb_pready[side]);
     rdata = apb_prdata[side];
     slverr = apb_pslverr[side];
     apb_psel[side] <= 1'b0;
@@ -558,6 +650,7 @@ module tb_b2b #(
     // Release B later to move its row phase against A's
     rst_n[A] = 1'b1;
     repeat (reset_offset) @(negedge clk);
+    if (split_clocks) @(negedge clk_b);
     rst_n[B] = 1'b1;
     for (int side = 0; side < 2; side++) configure(side);
     wait_link_up();
@@ -678,6 +771,7 @@ module tb_b2b #(
   `include "gsl_tb_tests.svh"
   `include "gsl_tb_tests_lanes.svh"
   `include "gsl_tb_tests_bcast.svh"
+  `include "gsl_tb_tests_bcast_upset.svh"
   `include "gsl_tb_tests_mac.svh"
 
   // Pick the test
@@ -703,7 +797,9 @@ module tb_b2b #(
     if (tb_encoding_errors() != 0) $fatal(1, "FAIL: testbench encoders disagree with the examples");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_lane";
     $display("[%0d] test %s", cycle, test_name);
-    if (!known_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
+    if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
+      $fatal(1, "FAIL %s: unknown test", test_name);
+    end
     armed_test = test_name;
   end
 
