@@ -48,7 +48,10 @@ module gsl_vc_fifo #(
 
   assign o_valid = (count_r != '0);
   assign o_full  = (32'(count_r) == DEPTH);
-  assign o_data  = mem[rd_ptr_r];
+
+  // Give zero when empty, because the entries are not reset and a netlist started from an
+  // unknown state would otherwise carry the unknown into the users' pointer arithmetic
+  assign o_data  = o_valid ? mem[rd_ptr_r] : '0;
 
 `ifndef SYNTHESIS
   a_no_overflow :
