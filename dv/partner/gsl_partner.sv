@@ -254,6 +254,8 @@ package gsl_partner_pkg;
     int                   join_guard;
     bit                   send_skip;
     bit                   skip_check;
+    int                   skip_in_lead;
+    int                   lead_skips_sent;
     logic           [4:0] health_masked;
     logic           [4:0] lanes_barred;
 
@@ -456,6 +458,8 @@ package gsl_partner_pkg;
       join_guard = 128;
       send_skip = 0;
       skip_check = 1;
+      skip_in_lead = 0;
+      lead_skips_sent = 0;
       health_masked = '0;
       lanes_barred = '0;
       foreach (lanes[l]) lanes[l] = new(l);
@@ -1939,6 +1943,15 @@ package gsl_partner_pkg;
       end
     endfunction
 
+    // A waking lane has reached the lead row that a test chose for a SKIP row
+    function bit lead_skip_due();
+      if (skip_in_lead <= 0) return 0;
+      foreach (lanes[l]) begin
+        if (lanes[l].waking && lanes[l].tx_awake() && lanes[l].wake_rows >= skip_in_lead) return 1;
+      end
+      return 0;
+    endfunction
+
     // A wake starts at the next row when lanes are short and one sleeps
     function bit wake_due();
       if (!auto_map || count_lanes(usable_lanes()) >= lane_target) return 0;
@@ -2025,6 +2038,23 @@ package gsl_partner_pkg;
       bit             align_row;
       pt_word_t       align;
       pt_word_t       align_other;
+
+      // Send one SKIP row, and an ALIGN row behind it, in the wake lead when a test asks
+      if (lead_skip_due()) begin
+        skip_in_lead = 0;
+        lead_skips_sent++;
+        rows_since_skip = 0;
+        skip_rows_sent++;
+        align_wanted = 1;
+        foreach (lanes[l]) begin
+          lanes[l].tx_word_valid = lanes[l].tx_awake() &&
+                                   lanes[l].state inside {PT_LANE_ALIGNING, PT_LANE_STARTED,
+                                                          PT_LANE_ACTIVE};
+          lanes[l].tx_word = PT_SKIP_WORD;
+        end
+        $display("[%0d] %s: SKIP row in a wake lead", cycle, name);
+        return;
+      end
 
       // Send a SKIP row in front of a due ALIGN row once 511 rows have gone, never during a wake
       if (send_skip && rows_since_skip >= PT_SKIP_PERIOD - 1 && !after_retry &&

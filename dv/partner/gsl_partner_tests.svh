@@ -2092,6 +2092,8 @@ task automatic run_test(string name);
     "partner_join_guard": test_join_guard();
     "partner_clock_offset": test_clock_offset();
     "partner_skip_damage": test_skip_damage();
+    "partner_skip_damage_one_lane": test_skip_damage_one_lane();
+    "partner_skip_damage_waking": test_skip_damage_waking();
     "partner_load_steps": test_load_steps();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase

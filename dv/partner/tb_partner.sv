@@ -174,6 +174,7 @@ module tb_partner;
   int                       skip_damage_out;
   int                       skip_damage_in;
   longint                   skip_damage_cycle;
+  int                       skip_damage_kind;
 
   // Partner side of the PHYs
   logic          [4:0][7:0] partner_tx_symbol;
@@ -237,7 +238,14 @@ module tb_partner;
     reset_end_cycle = -1;
     skip_damage_out = -1;
     skip_damage_in = -1;
+    skip_damage_kind = -1;
   end
+
+  // Damage kind for a SKIP word, drawn at random unless a test names one
+  function automatic gsl_tb_phy_pkg::damage_e skip_damage_pick();
+    if (skip_damage_kind >= 0) return gsl_tb_phy_pkg::damage_e'(skip_damage_kind);
+    return ($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE : gsl_tb_phy_pkg::DAMAGE_FLIP;
+  endfunction
 
   // Mark the block's packets that a partner restart may have cut
   function automatic void restart_seen();
@@ -281,8 +289,7 @@ module tb_partner;
     if (skip_damage_out >= 0 && phy_out.lanes[skip_damage_out].entered &&
         36'(phy_out.lanes[skip_damage_out].entered_word) == PT_SKIP_WORD) begin
       $display("[%0d] SKIP damaged on lane %0d toward the partner", cycle, skip_damage_out);
-      phy_out.lanes[skip_damage_out].damage(
-          ($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE : gsl_tb_phy_pkg::DAMAGE_FLIP);
+      phy_out.lanes[skip_damage_out].damage(skip_damage_pick());
       skip_damage_out = -1;
       skip_damage_cycle = cycle;
     end
@@ -304,8 +311,7 @@ module tb_partner;
     if (skip_damage_in >= 0 && phy_in.lanes[skip_damage_in].entered &&
         36'(phy_in.lanes[skip_damage_in].entered_word) == PT_SKIP_WORD) begin
       $display("[%0d] SKIP damaged on lane %0d toward the block", cycle, skip_damage_in);
-      phy_in.lanes[skip_damage_in].damage(
-          ($urandom % 2) ? gsl_tb_phy_pkg::DAMAGE_CODE : gsl_tb_phy_pkg::DAMAGE_FLIP);
+      phy_in.lanes[skip_damage_in].damage(skip_damage_pick());
       skip_damage_in = -1;
       skip_damage_cycle = cycle;
     end
@@ -489,6 +495,7 @@ module tb_partner;
   endtask
 
   `include "gsl_partner_tests.svh"
+  `include "gsl_partner_tests_lanes.svh"
 
   // Pick the test
   initial begin
