@@ -771,7 +771,6 @@ module tb_b2b #(
   `include "gsl_tb_tests.svh"
   `include "gsl_tb_tests_lanes.svh"
   `include "gsl_tb_tests_bcast.svh"
-  `include "gsl_tb_tests_bcast_upset.svh"
   `include "gsl_tb_tests_mac.svh"
 
   // Pick the test
