@@ -202,9 +202,12 @@ given.
      - ``top clock_offset`` and ``partner clock_offset``, saturated traffic
        while the PHY model drops and repeats SKIP words as at 200 ppm each
        way, which fail on a resend or a goodput below 92%. Both ends share one
-       clock in these tests. ``dv/unit/lane``, SKIP rows removed with no error
-       counted. ``dv/unit/ml``, SKIP rows at the specification's period with
-       drops and repeats on every lane and no lock lost
+       clock in these tests. ``top clock_domains_fast_slow`` and ``top
+       clock_domains_slow_fast``, the two ends on clocks 200 ppm apart with an
+       elastic buffer per lane between them, no resend and at least 92% each
+       way in the receiving end's cycles. ``dv/unit/lane``, SKIP rows removed
+       with no error counted. ``dv/unit/ml``, SKIP rows at the specification's
+       period with drops and repeats on every lane and no lock lost
    * - 15
      - After a wake, an old health report that still marks the lane unhealthy
        cannot be told from a lane that failed to lock.
@@ -267,9 +270,12 @@ given.
        way, with every lane kept locked and healthy on both sides, the block's
        ALIGN word one row late after its damaged SKIP, and at most one NACK
        episode of the block per damaged SKIP. ``dv/unit/ml``, a damaged SKIP
-       on lane 2 of four giving one error word with the lane still locked. A
-       damaged SKIP on the only mapped lane or on a waking lane is not
-       covered yet
+       on lane 2 of four giving one error word with the lane still locked.
+       ``partner skip_damage_one_lane``, a damaged SKIP each way on the only
+       mapped lane, with the lane kept locked, one lane error and one NACK
+       episode per damaged word and no loss. ``partner skip_damage_waking``, a
+       damaged SKIP in the lead of a lane the partner wakes, the last right
+       in front of its join row, with the lane joined and kept
    * - 19
      - A SKIP row falls among the 13 lead rows of a waking lane, or right
        after its join. SKIP rows are not counted, so the join and the first
@@ -281,10 +287,12 @@ given.
      - No SKIP row is placed in front of the ALIGN row that starts a wake, and
        none is sent during a waking lane's lead rows or right after its join.
        The SKIP row goes in front of the next ALIGN row instead.
-     - Not covered yet, because no test makes a SKIP row fall due during a
-       waking lane's lead rows or right after its join. ``top wake_latency``
-       measures every wake at 64 cycles or less with the block's SKIP rows
-       running
+     - ``top skip_in_wake``, 18 wakes whose SKIP row falls due on the ALIGN
+       row that starts the wake, in the PHY wake or in the lead rows, with no
+       SKIP row in those places or right after the join, the SKIP row in front
+       of the next ALIGN row, and the controller's part within 60 to 63
+       cycles. ``top wake_latency`` measures every wake at 64 cycles or less
+       with the block's SKIP rows running
    * - 20
      - A flipped bit in byte 2 of a SKIP word gives ``1_7204B0BC``, which has
        no code error but a bad CRC-8. Error counting makes a bad CRC a lane

@@ -418,6 +418,39 @@ cycle does not allow its VC.
        or a lane that never slipped. Both ends share one clock here, so a
        drop shortens the lane's channel by one word and a repeat lengthens it
      - R14, R17
+   * - ``skip_in_wake``
+     - 56
+     - One fixed lane, lane 0, 32 cycles behind the others, and PHY wake times
+       of 100 to 103 cycles, so the acknowledge falls in every row phase. Each
+       side in turn wakes lane 1 nine times, each time a set number of rows
+       before its next SKIP row falls due, so the due point lands on the ALIGN
+       row that starts the wake, in the PHY wake and in the lead rows, and
+       then puts it back to sleep. The row monitor fails the test on a SKIP
+       row in front of the ALIGN row that starts a wake, in a lead row or
+       right after a join, and on any other ALIGN row that goes without a SKIP
+       row in front once 511 rows have gone since the last one. The test also
+       fails on a gap of more than 1,400 rows between SKIP rows, on a NACK
+       episode or RETRY, and on a controller's part outside the
+       specification's 60 to 63 cycles
+     - T4, R19
+   * - ``clock_domains_fast_slow``
+     - 57
+     - Each side on its own clock, A 100 ppm fast and B 100 ppm slow, so the
+       ends are 200 ppm apart. Every lane's elastic buffer in the PHY model is
+       written in the transmitter's clock and read in the receiver's, and it
+       drops a whole SKIP word when it runs 3 symbols over its centre of 8 and
+       repeats one when it runs 3 under. Four lanes, PHY skew of 24 cycles
+       plus the buffers, eight saturated VCs with 1 KB packets both ways. Over
+       100,000 cycles it measures each direction's goodput in the receiving
+       end's cycles and fails below 92%. It also fails on any NACK episode or
+       RETRY in ``NACKS_SENT`` and ``RETRIES_SENT``, a buffer that runs dry or
+       over, or a data lane with fewer than three slips
+     - T1, R14, I1
+   * - ``clock_domains_slow_fast``
+     - 58
+     - The same with A slow and B fast. ``+PPM_A`` and ``+PPM_B`` set other
+       offsets for either test
+     - T1, R14, I1
 
 The lane tests from ``lane_fail_oneway`` on also run a row monitor on both
 transmit ports. It rebuilds each row and fails the test if the ALIGN words of a
@@ -720,6 +753,26 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        the partner must see the block's ALIGN word one row late after its
        damaged SKIP, and retry must recover
      - R18, R20
+   * - ``partner_skip_damage_one_lane``
+     - 44
+     - One lane each way, the others asleep. A SKIP word is damaged each way,
+       once with a code error and once with a flipped bit in byte 2. Lane 0
+       must stay mapped, locked and healthy at both ends, the partner must see
+       the block's ALIGN word one row late, and each damaged SKIP toward the
+       block must add exactly one to the lane's code or word error counter and
+       start exactly one NACK episode. The block must answer each of the
+       partner's NACKs with one RETRY, and every packet must arrive once
+     - R18, R20, I1
+   * - ``partner_skip_damage_waking``
+     - 45
+     - Block on lane 0. The partner wakes lane 1 four times and puts one SKIP
+       row into the lead at rows 2, 6, 10 and 13, the last right in front of
+       the join row, each damaged on lane 1. The lane must join, stay in the
+       block's receive map and be reported healthy after twice the join
+       guard, with at most one lane error per damaged word and no loss. The
+       partner breaks its own SKIP rule here, which the specification's lane
+       receiver must tolerate, because the block never sends SKIP in a lead
+     - R18, R20, I1
    * - ``partner_load_steps``
      - 43
      - The lane-count policy on with ``lane_window`` 1,024 and ``lane_dwell``
@@ -1228,6 +1281,18 @@ with the make target given.
      - 95.57% each way at +200 ppm toward the partner and -200 ppm toward the
        block, 92.59% each way the other way round, with no NACK and no resend
      - At least 92% (T1)
+   * - ``make build/partner/partner_skip_damage_one_lane@44.pass``
+     - Each damaged SKIP toward the block counted once, as a code error or a
+       word error, with one NACK episode. Each toward the partner arrived with
+       the block's ALIGN word one row late and was answered with one RETRY.
+       Lane 0 kept locked and healthy at both ends, no packet lost
+     - One retry per damaged SKIP, no loss (R18)
+   * - ``make build/partner/partner_skip_damage_waking@45.pass``
+     - Lane 1 joined and stayed healthy in all four wakes. The damaged SKIP
+       in lead rows 6, 10 and 13 was counted as one lane error, the one in
+       lead row 2 came before the receiver was aligned and was not counted.
+       No NACK episode, no packet lost
+     - Lane kept at its join (R18)
    * - ``make build/partner/partner_join_guard@38.pass``
      - Known failure. The block does not join the dead lane, so no withdrawal
        is measured
@@ -1263,6 +1328,24 @@ with the make target given.
        as at 200 ppm, three slips per lane per 60,000 cycles, no NACK episode
        and no RETRY
      - At least 92% (T1), no retry (R14)
+   * - ``make build/top/skip_in_wake@56.pass``
+     - 18 wakes, with the SKIP row due on the ALIGN row that starts the wake
+       in 4, in the PHY wake in 4 and in the lead rows in 8. No SKIP row went
+       there or right after a join, the longest gap between SKIP rows was 806
+       rows, and there was no NACK episode or RETRY. Controller's part 60 to
+       63 cycles from the first cycle with the acknowledge low to byte 0, or
+       61 to 64 with both counted
+     - At most 64 cycles (T4), no SKIP row in a wake (R19)
+   * - ``make build/top/clock_domains_fast_slow@57.pass``
+     - 94.26% from A to B and 94.23% from B to A, each in the receiving end's
+       cycles, with A 100 ppm fast and B 100 ppm slow. 5 or 6 SKIP words
+       dropped on every lane one way and repeated the other way, no NACK
+       episode and no RETRY, up to 28 cycles of spread at the receive ports
+     - At least 92% (T1), no retry (R14)
+   * - ``make build/top/clock_domains_slow_fast@58.pass``
+     - 94.23% from A to B and 94.27% from B to A with A slow and B fast, the
+       same slips, no NACK episode and no RETRY
+     - At least 92% (T1), no retry (R14)
    * - ``make build/top/degraded_three@46.pass``
      - 70.60% and 70.49% of 18.4 Gbit/s on three lanes, 94.14% and 93.98% of
        three quarters of the link
@@ -1297,14 +1380,18 @@ No test covers the following.
 * More than one wake against the partner, because ``partner_wake`` stops after
   its first wake (see Known failures). Back to back, ``wake_latency`` wakes
   lane 1 six times on each side and then the other lanes together.
-* A SKIP row falling due during a waking lane's lead rows or right after its
-  join (R19). Every wake in the lane tests runs with the block's SKIP rows,
-  but no test places one there.
-* A damaged SKIP word on the only mapped lane, or on a waking lane right
-  before its join (R18).
-* Two ends on separate clocks. Both testbenches run the two ends from one
-  clock and model a clock offset by dropping and repeating SKIP words in the
-  PHY model.
+* A due SKIP row when another ALIGN row follows right after a join, for
+  example on a change of health. ``skip_in_wake`` checks that no SKIP row goes
+  right after a join, but no ALIGN row comes there in that test.
+* A damaged SKIP word on a lane that the block itself wakes, because the block
+  never sends SKIP in a lead. ``partner_skip_damage_waking`` damages one that
+  the partner puts into its own lead.
+* Separate clocks against the link partner. The partner testbench runs both
+  ends from one clock and models the offset in the PHY model. The elastic
+  buffers of the back-to-back clock tests keep their lanes within one word of
+  each other, so the 8 cycles that a drop on one lane and a repeat on another
+  can add are not reached, and the spread at the receive ports stays below
+  32 cycles.
 * The broadcast receive queue overflow and its drop counter, and the ECC of
   the broadcast queues, at the partner level.
 * The SECDED of the broadcast queues at the top level.
