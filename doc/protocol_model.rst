@@ -17,47 +17,107 @@ what each model leaves out say where the small sizes stop.
 Running the models
 ------------------
 
-You run both models with ``make model`` from the top of the repository, or
-``make -C model``. The target needs the ``rumur`` package and a C compiler. It
-generates the checkers with ``rumur --pack-state off --deadlock-detection
-stuck --threads 2``, compiles them with ``cc -O2 -mcx16`` and runs them under a
-300-second limit. Generated C, checkers and logs are written to
-``build/model/``. A run fails on an assertion or invariant, an ``error``
-statement, a deadlock, an unproved liveness property, a cover statement that
-was never hit, a missing tool or a time-out. The target is not part of CI.
+You run the models with ``make model`` from the top of the repository, or
+``make -C model``. The target needs the ``rumur`` package and a C compiler and
+fails if either is missing. It runs three checkers: the pipeline model and two
+settings of the message model. ``model/setting.sh`` writes each setting as a
+copy of ``gsl_retry_msg.m`` with some constants changed. The checkers are
+generated with ``rumur --pack-state off --deadlock-detection stuck --threads
+2``, compiled with ``cc -O2 -mcx16`` and run under a 300-second limit each.
+Settings, generated C, checkers and logs are written to ``build/model/``, or
+to ``model/`` under the folder you pass as ``BUILD``. A run fails on an
+assertion or invariant, an ``error`` statement, a deadlock, an unproved
+liveness property, a cover statement that was never hit, a missing tool or a
+time-out. The target is not part of CI.
 
-The message model has four run options, constants at the top of the file.
-Each option removes a group of cases. The model follows the link start-up of
-the interface specification with every option at its full value, but that run
-takes longer than five minutes, so ``make model`` runs the cut-down setting in
-the table.
+Message model settings
+~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Run options
+With its constants at the values in the file, the message model covers every
+case of the link start-up in the interface specification, but that run takes
+far longer than five minutes. ``make model`` therefore runs two smaller
+settings. The window setting keeps the window of 2 in 4 sequence numbers and
+channels of two words, and has no resets. The reset setting starts from block
+reset and keeps every option at its full value, with a window of 1 in 3
+sequence numbers and channels of one word.
+
+.. list-table::
    :header-rows: 1
 
-   * - Option
-     - Full
-     - ``make model``
-     - Effect of the cut-down value
+   * - Constant
+     - File
+     - Window setting
+     - Reset setting
+     - Effect of the smaller value
+   * - ``SEQ_COUNT``, ``SLOTS``
+     - 4, 2
+     - 4, 2
+     - 3, 1
+     - One frame outstanding, so no two frames share the window
+   * - ``FWD_DEPTH``, ``REV_DEPTH``
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - One word on its way in each direction, so no NACK overtakes and no
+       word follows a RETRY before the RETRY has arrived
+   * - ``BUFFER_FRAMES``
+     - 2
+     - 1
+     - 1
+     - The receiver promises at most one frame at a time
    * - ``DISTURB_AFTER_INIT_DRAINED``
      - 0
      - 1
+     - 0
      - A disturbance happens only once no INIT word is on its way
    * - ``ONE_INIT_IN_FLIGHT``
      - 0
      - 1
+     - 0
      - An end repeats its INIT on the interval only when none of its INIT
        words is on its way. Words sent at once are not limited
    * - ``START_WITH_LINK_UP``
      - 0
      - 1
+     - 0
      - The run starts with both ends up after a start-up without losses,
        instead of from block reset
    * - ``RESETS``
      - 1
      - 0
-     - No link soft reset and no block reset, so the only disturbances are the
-       credit upset and the loss of every lane
+     - 1
+     - No link soft reset and no block reset
+   * - ``LINK_FAULTS``
+     - 1
+     - 1
+     - 1
+     - No credit upset and no loss of every lane
+   * - ``INIT_FAULTS``
+     - 1
+     - 0
+     - 1
+     - INIT words are never lost or corrupted
+
+The FCT count wraps at 8 in both settings, as in the file. Every setting keeps
+every assertion, invariant and liveness property.
+
+Two reductions change no verdict and apply to every setting. While an end is
+not up, the fields that its next link-up sets again are undefined: the
+sender's polarity, send pointer, RETRY flag, FCT count and charged frames, and
+the receiver's FCT count, switch flag and episode ghost. The receiver's
+promises are zeroed instead, because the buffer invariant reads them. The
+episode ghost is also undefined in the normal state, because the next episode
+sets it before any NACK reads it. Once the run's disturbance is over, no
+credit upset is left and no INIT word is on its way, both ends stay up for
+good, so their toggles and PT are undefined as well.
+
+A setting also leaves out the cover statements of cases it cannot reach, each
+marked by a comment at the end of its line. The window setting leaves out the
+seven marked "reset setting only", and the reset setting leaves out the five
+marked "window setting only", so each of these is hit in the other setting.
+Both leave out the four marked "not reachable", which no setting hits (see
+`Covers that no setting reaches`_). Every other cover must be hit in both
+settings, because rumur checks liveness only when every cover is hit.
 
 Results
 -------
@@ -77,46 +137,49 @@ error that either thread finds, so its state count varies from run to run.
      - 83,534 to 93,636
      - 1 to 3 s
      - Fails, see `Counterexamples`_
-   * - ``gsl_retry_msg``, earlier handshake, ``make model`` options
+   * - ``gsl_retry_msg``, earlier handshake, window setting's options with a
+       buffer of 2 frames
      - 286,305
      - 3 s
      - Fails (stale NACK causes a resend)
-   * - ``gsl_retry_msg``, adopted handshake, every option at its full value
+   * - ``gsl_retry_msg``, adopted handshake, every constant as in the file
      - 16,710,000
      - stopped at 595 s
      - No error found before the run was stopped
-   * - ``gsl_retry_msg``, adopted handshake, options as ``make model`` but
-       starting from block reset
-     - 21,100,000
-     - stopped at 292 s
-     - No error found before the run was stopped
-   * - ``gsl_retry_msg``, adopted handshake, ``make model`` options
+   * - ``gsl_retry_msg``, adopted handshake, window setting's options with a
+       buffer of 2 frames and all seven covers, before the reductions
      - 29,214,440
      - 373 s
      - No assertion, invariant or deadlock error. Seven cover statements not
        hit, so liveness was not checked
-   * - ``gsl_retry_msg``, adopted handshake, ``make model`` options and the
-       FCT count modulo 4
-     - 15,463,328
-     - 188 s
-     - No assertion, invariant or deadlock error. The same seven cover
-       statements not hit
-   * - ``gsl_retry_tx_pipe``
+   * - ``gsl_retry_msg``, adopted handshake, reset setting's sizes with every
+       option at its full value, both disturbance groups, an FCT count that
+       wraps at 4 and all covers
+     - 10,418,671
+     - 609 s
+     - No assertion, invariant or deadlock error. The four covers marked
+       "not reachable" not hit, so liveness was not checked
+   * - ``gsl_retry_msg_window``, ``make model``
+     - 4,217,176
+     - 119 to 139 s
+     - Passes. Every kept cover hit, liveness proved
+   * - ``gsl_retry_msg_resets``, ``make model``
+     - 555,605
+     - 15 to 16 s
+     - Passes. Every kept cover hit, liveness proved
+   * - ``gsl_retry_tx_pipe``, ``make model``
      - 2,608
-     - 21 to 23 s
+     - 13 to 47 s
      - Passes
 
-The earlier handshake still fails within seconds with the ``make model``
-options, so the cut-down run keeps the fault in view. The adopted handshake
-has been checked in full only at the cut-down setting, and that run takes
-longer than the five-minute limit, so ``make model`` fails on its time limit
-until the model is cut down further. The seven covers that the cut-down run
-did not hit are "partner went up and restarted while this side waited",
-"partner's new exchange taken in INIT", "acknowledge of another exchange",
-"stale INIT ignored in INIT", "acknowledge of another exchange ignored when
-up", "restart at the receiver after start-up" and "frame ignored outside UP".
-The cut-down setting removes the resets and the start-up from block reset that
-they need. The directed unit and partner tests cover those cases.
+The run times of ``make model`` include the liveness check, and the whole
+target took 2 minutes 28 seconds in its last run, with the machine's load
+between 17 and 25 on 8 cores. The earlier handshake failed within seconds at
+the earlier cut-down options. It
+has not been run at the present settings. The full-option run at the reset
+setting's sizes explored its whole state space, so at those sizes no
+assertion, invariant or deadlock error exists with every option at its full
+value. Its liveness was not checked.
 
 Message model
 -------------
@@ -175,10 +238,10 @@ channels are emptied).
      - Model
      - Design
    * - Sequence numbers
-     - 4
+     - 4 (3 in the reset setting)
      - 128
    * - Retry slots (window)
-     - 2
+     - 2 (1 in the reset setting)
      - 16
    * - Forward channel
      - 2 words
@@ -187,7 +250,7 @@ channels are emptied).
      - 2 words
      - channel latency
    * - Receive buffer
-     - 2 frames, one VC
+     - 2 frames (1 in both settings), one VC
      - 4 frames per VC, 8 VCs
    * - FCT count
      - modulo 8
@@ -246,7 +309,7 @@ What the message model leaves out
 
 * A window of 2 in 4 sequence numbers. The ratio of sequence space to window
   is 2, smaller than the design's 8, so stale words alias more often in the
-  model than in the design.
+  model than in the design. The reset setting's ratio is 3.
 * More than one disturbance in a run. Start-up and the disturbance give two
   handshakes, and time-outs add exchanges to either.
 * Timers. ACK coalescing, the NACK repeat interval, FCT refresh, the INIT
@@ -257,9 +320,51 @@ What the message model leaves out
 * Frame contents. A frame is one channel word with its sequence field and a
   payload tag, so the loss of an EDF followed by a RETRY (an abort) is seen as
   a frame error.
-* In ``make model``, the cases that the cut-down options remove (link soft
-  reset, block reset, start-up from block reset, a disturbance with INIT words
-  on their way and more than one interval INIT of an end on its way).
+* A lane loss seen by one end only, and a disturbance while an end is not up.
+
+``make model`` leaves out more, because each setting is smaller than the
+file. The table gives each case that neither setting has and the directed
+tests that cover it instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case left out
+     - Directed tests
+   * - Resets and start-up from block reset with two frames outstanding, with
+       two words on their way in a channel or with a NACK overtaking across
+       the reset
+     - ``resets``, ``partner_reset`` (seeds 10 and 5), ``partner_restart_nack``,
+       ``partner_stale_nack``
+   * - With a window of 2, a lost or corrupted INIT word, a disturbance while
+       an INIT word is on its way, and two interval INIT words of one end on
+       their way
+     - ``partner_init_lost``, ``partner_init_timeout_ack``,
+       ``partner_init_timeout_restart``, the crossing cases of
+       ``dv/unit/link_ctrl``
+   * - A receive buffer of two frames, where the promises and ACKs of two
+       frames cross, also across a credit upset or the loss of every lane
+     - ``credit_upset``, ``partner_credit_overrun``, ``partner_last_lane``,
+       ``last_lane_break``, ``partner_seq_wrap``, ``partner_ack_behind``
+
+Covers that no setting reaches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four cover statements are hit in no setting, and neither in the full-option
+run at the reset setting's sizes, which explored its whole state space:
+"partner went up and restarted while this side waited", "partner's new
+exchange taken in INIT", "acknowledge of another exchange" and "acknowledge
+of another exchange ignored when up". Each needs the partner to leave UP, or
+change its toggle, without a reset while this end waits in INIT after it has
+seen the partner. In the model an end leaves UP without a reset only on the
+partner's request, which an end that has seen the partner never sends, on a
+credit violation, which needs a credit upset while both ends are up, or on the
+loss of every lane, which takes both ends down. A lane loss seen by one end
+only would reach these cases, and the model does not have it. The branches
+stay in the model because the design must handle them. The directed tests
+``partner_init_timeout_ack``, ``partner_init_timeout_restart`` and the
+crossing cases of ``dv/unit/link_ctrl`` exercise the start-up crossings, but
+whether they reach these four branches has not been measured.
 
 Pipeline model
 --------------
@@ -574,8 +679,14 @@ show it.
 Reachability
 ------------
 
-Each case below is a rumur ``cover`` statement, and ``make model`` fails if any
-of them is never hit.
+Each case below is a rumur ``cover`` statement, and ``make model`` fails if a
+setting that keeps a cover never hits it. The reset setting alone keeps "stale
+INIT ignored in INIT", "restart at the receiver after start-up", "frame
+ignored outside UP", "NACK ignored outside UP" and the three covers of INIT
+loss and corruption. The
+window setting alone keeps "idle frame right after RETRY" and the four covers
+of NACKs overtaking. The four covers named in `Covers that no setting
+reaches`_ are kept by neither setting.
 
 .. list-table::
    :header-rows: 1

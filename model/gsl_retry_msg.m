@@ -9,11 +9,13 @@ const
   CREDIT_COUNT: 8;
   TOGGLE_UNSET: 2;
 
-  -- Run options, cut down from 0, 0, 0 and 1 to bound the run time
-  DISTURB_AFTER_INIT_DRAINED: 1;
-  ONE_INIT_IN_FLIGHT: 1;
-  START_WITH_LINK_UP: 1;
-  RESETS: 0;
+  -- Run options at their full values, each setting of make model changes some
+  DISTURB_AFTER_INIT_DRAINED: 0;
+  ONE_INIT_IN_FLIGHT: 0;
+  START_WITH_LINK_UP: 0;
+  RESETS: 1;
+  LINK_FAULTS: 1;
+  INIT_FAULTS: 1;
 
 type
   seq_t: 0..SEQ_COUNT-1;
@@ -237,8 +239,10 @@ end;
 
 procedure fwd_pop();
 begin
-  for i: 0..FWD_DEPTH-2 do
-    fwd[i] := fwd[i+1];
+  for i: 0..FWD_DEPTH-1 do
+    if i < FWD_DEPTH - 1 then
+      fwd[i] := fwd[i+1];
+    end;
   end;
   undefine fwd[FWD_DEPTH-1];
   fwd_count := fwd_count - 1;
@@ -267,8 +271,10 @@ end;
 
 procedure rev_pop();
 begin
-  for i: 0..REV_DEPTH-2 do
-    rev[i] := rev[i+1];
+  for i: 0..REV_DEPTH-1 do
+    if i < REV_DEPTH - 1 then
+      rev[i] := rev[i+1];
+    end;
   end;
   undefine rev[REV_DEPTH-1];
   rev_count := rev_count - 1;
@@ -299,7 +305,9 @@ begin
       end;
     end;
   end;
-  rx_episode_served := true;
+  if hs[SIDE_B].link = LINK_UP & rx_state = RX_ERROR then
+    rx_episode_served := true;
+  end;
 end;
 
 -- Receiver error episode, the NACK goes at once when the link is up
@@ -319,6 +327,24 @@ procedure rx_recover();
 begin
   rx_state := RX_NORMAL;
   undefine rx_switch_seen;
+  undefine rx_episode_served;
+end;
+
+-- Forget what the next link-up sets again, so idle ends do not multiply the states
+procedure leave_up(s: side_t);
+begin
+  if s = SIDE_A then
+    undefine tx_pol;
+    undefine tx_next;
+    undefine tx_retry_first;
+    undefine tx_fct;
+    undefine tx_charged;
+  else
+    undefine rx_switch_seen;
+    undefine rx_episode_served;
+    undefine rx_fct;
+    rx_promised := 0;
+  end;
 end;
 
 -- Link start-up
@@ -436,6 +462,7 @@ begin
     hs[s].up_on_toggle := false;
   end;
   hs[s].link := LINK_INIT;
+  leave_up(s);
   clear_exchange(s);
   send_request(s);
 end;
@@ -465,6 +492,7 @@ begin
     end;
   end;
   hs[s].link := LINK_DOWN;
+  leave_up(s);
   leave_exchange(s);
 end;
 
@@ -476,7 +504,7 @@ begin
   forced := false;
   if hs[s].seen then
     if !w.fresh & hs[s].partner_fresh & hs[s].taken_toggle != w.toggle then
-      cover "partner went up and restarted while this side waited" true;
+      cover "partner went up and restarted while this side waited" true; -- not reachable
       init_timeout(s, true);
       hs[s].fresh := true;
       forced := true;
@@ -484,7 +512,7 @@ begin
   end;
   if hs[s].seen then
     if hs[s].taken_toggle != w.toggle then
-      cover "partner's new exchange taken in INIT" true;
+      cover "partner's new exchange taken in INIT" true; -- not reachable
       hs[s].ack_sent := false;
     end;
   end;
@@ -499,7 +527,7 @@ begin
     if w.echo = hs[s].toggle then
       hs[s].ack_received := true;
     else
-      cover "acknowledge of another exchange" true;
+      cover "acknowledge of another exchange" true; -- not reachable
     end;
   end;
   if !w.ack | !hs[s].ack_sent then
@@ -515,7 +543,7 @@ begin
   case LINK_DOWN:
   case LINK_INIT:
     if init_stale(s, w) then
-      cover "stale INIT ignored in INIT" true;
+      cover "stale INIT ignored in INIT" true; -- reset setting only
     else
       take_init(s, w, pol, seq);
     end;
@@ -528,7 +556,7 @@ begin
       cover "repeated acknowledge answered when up" true;
       send_init_word(s, true, w.toggle, w.old);
     else
-      cover "acknowledge of another exchange ignored when up" true;
+      cover "acknowledge of another exchange ignored when up" true; -- not reachable
     end;
   end;
 end;
@@ -588,6 +616,21 @@ begin
   rx_promised := 0;
 end;
 
+-- Once the run's disturbance is over and no INIT word is left, both ends stay up, so the
+-- handshake fields are never read again and are forgotten
+procedure settle();
+begin
+  if disturb_left = 0 & !upset_pending &
+     hs[SIDE_A].link = LINK_UP & hs[SIDE_B].link = LINK_UP &
+     !fwd_has(INIT) & !rev_has(RINIT) then
+    for s: side_t do
+      undefine hs[s].toggle;
+      undefine hs[s].saved_toggle;
+      undefine hs[s].up_on_toggle;
+    end;
+  end;
+end;
+
 procedure go_up(s: side_t);
 var restart: boolean;
 begin
@@ -605,13 +648,14 @@ begin
   else
     serve_episode();
     if restart then
-      cover "restart at the receiver after start-up" disturb_left = 0;
+      cover "restart at the receiver after start-up" disturb_left = 0; -- reset setting only
       receiver_restart();
     else
       receiver_resume();
     end;
   end;
   leave_exchange(s);
+  settle();
 end;
 
 -- Block reset of one side, which takes down both sides' lanes
@@ -634,6 +678,7 @@ begin
     receiver_restart();
     rx_used := 0;
   end;
+  leave_up(s);
 end;
 
 -- Receiver accept or credit check
@@ -698,7 +743,7 @@ begin
   rx_last_good := SEQ_COUNT - 1;
   undefine rx_switch_seen;
   rx_ack_pending := false;
-  rx_episode_served := true;
+  undefine rx_episode_served;
   rx_used := 0;
   rx_promised := 0;
   rx_fct := 0;
@@ -706,6 +751,12 @@ begin
 
   disturb_left := 1;
   upset_pending := false;
+
+  -- Forget the fields of ends that are not up
+  if START_WITH_LINK_UP = 0 then
+    leave_up(SIDE_A);
+    leave_up(SIDE_B);
+  end;
 end;
 
 -- Link start-up rules
@@ -791,8 +842,7 @@ rule "tx idle frame"
   !(tx_retry_first & resend_credit_ok())
 ==>
 begin
-  cover "idle frame right after RETRY"
-    fwd_count > 0 & fwd[fwd_count-1].kind = RETRY;
+  cover "idle frame right after RETRY" fwd_count > 0 & fwd[fwd_count-1].kind = RETRY; -- window setting only
   cover "idle frame while a resend waits for credit" resend_pending();
   fwd_push(SIF, tx_pol, seq_add(tx_next, SEQ_COUNT - 1), 0, false);
 end;
@@ -824,7 +874,7 @@ begin
   n := rev[0];
   rev_pop();
   if hs[SIDE_A].link != LINK_UP then
-    cover "NACK ignored outside UP" true;
+    cover "NACK ignored outside UP" true; -- reset setting only
   elsif n.pol = tx_pol & dist(tx_acked, n.seq) <= outstanding() then
     assert !n.stale "stale NACK causes a resend";
     cover "NACK at the acknowledged point" n.seq = tx_acked;
@@ -860,6 +910,7 @@ begin
   n := rev[0];
   rev_pop();
   receive_init(SIDE_A, n.init, n.pol, n.seq);
+  settle();
 end;
 
 -- Receiver rules
@@ -873,8 +924,9 @@ begin
   fwd_pop();
   if w.kind = INIT then
     receive_init(SIDE_B, w.init, 0, 0);
+    settle();
   elsif hs[SIDE_B].link != LINK_UP then
-    cover "frame ignored outside UP" w.kind = FRAME;
+    cover "frame ignored outside UP" w.kind = FRAME; -- reset setting only
   else
     switch rx_state
     case RX_NORMAL:
@@ -1003,55 +1055,59 @@ ruleset d: damage_t do
 end;
 
 rule "fwd corrupt word"
-  fwd_count > 0 & fwd[0].kind != FRAME & fwd[0].kind != BAD
+  fwd_count > 0 & fwd[0].kind != FRAME & fwd[0].kind != BAD &
+  (INIT_FAULTS = 1 | fwd[0].kind != INIT)
 ==>
 begin
   cover "SIF corrupted" fwd[0].kind = SIF;
   cover "RETRY corrupted" fwd[0].kind = RETRY;
-  cover "sender's INIT corrupted" fwd[0].kind = INIT;
+  cover "sender's INIT corrupted" fwd[0].kind = INIT; -- reset setting only
   fwd[0].kind := BAD;
   undefine fwd[0].pol;
   undefine fwd[0].seq;
   undefine fwd[0].tag;
   undefine fwd[0].init;
+  settle();
 end;
 
 rule "fwd lose word"
-  fwd_count > 0 & fwd[0].kind != BAD
+  fwd_count > 0 & fwd[0].kind != BAD & (INIT_FAULTS = 1 | fwd[0].kind != INIT)
 ==>
 begin
   cover "whole frame lost" fwd[0].kind = FRAME;
   cover "SIF lost" fwd[0].kind = SIF;
   cover "RETRY lost" fwd[0].kind = RETRY;
-  cover "sender's INIT lost" fwd[0].kind = INIT;
+  cover "sender's INIT lost" fwd[0].kind = INIT; -- reset setting only
   fwd_pop();
+  settle();
 end;
 
 -- Reverse channel faults
 
 rule "rev lose word"
-  rev_count > 0
+  rev_count > 0 & (INIT_FAULTS = 1 | rev[0].kind != RINIT)
 ==>
 begin
   cover "ACK lost or corrupted" rev[0].kind = ACK;
   cover "NACK lost or corrupted" rev[0].kind = NACK;
   cover "FCT lost or corrupted" rev[0].kind = FCT;
-  cover "receiver's INIT lost or corrupted" rev[0].kind = RINIT;
+  cover "receiver's INIT lost or corrupted" rev[0].kind = RINIT; -- reset setting only
   rev_pop();
+  settle();
 end;
 
 -- Fast-path NACK overtakes the word ahead once, never a NACK of the other polarity
-ruleset i: 1..REV_DEPTH-1 do
+ruleset i: 0..REV_DEPTH-1 do
   rule "rev nack overtakes"
-    i < rev_count & rev[i].kind = NACK & !rev[i].passed &
+    i > 0 & i < rev_count & rev[i].kind = NACK & !rev[i].passed &
     !(rev[i-1].kind = NACK & rev[i-1].pol != rev[i].pol)
   ==>
   var w: rev_word_t;
   begin
-    cover "NACK overtakes ACK" rev[i-1].kind = ACK;
-    cover "NACK overtakes NACK of its polarity" rev[i-1].kind = NACK;
-    cover "NACK overtakes FCT" rev[i-1].kind = FCT;
-    cover "NACK overtakes INIT" rev[i-1].kind = RINIT;
+    cover "NACK overtakes ACK" rev[i-1].kind = ACK; -- window setting only
+    cover "NACK overtakes NACK of its polarity" rev[i-1].kind = NACK; -- window setting only
+    cover "NACK overtakes FCT" rev[i-1].kind = FCT; -- window setting only
+    cover "NACK overtakes INIT" rev[i-1].kind = RINIT; -- window setting only
     w := rev[i];
     w.passed := true;
     rev[i] := rev[i-1];
@@ -1064,7 +1120,7 @@ end;
 ruleset d: disturb_t do
   rule "disturb"
     disturb_left > 0 & hs[SIDE_A].link = LINK_UP & hs[SIDE_B].link = LINK_UP &
-    (RESETS = 1 | d = CREDIT_UPSET | d = LANES_LOST) &
+    (d = CREDIT_UPSET | d = LANES_LOST ? LINK_FAULTS = 1 : RESETS = 1) &
     (DISTURB_AFTER_INIT_DRAINED = 0 | (!rev_has(RINIT) & !fwd_has(INIT)))
   ==>
   begin
