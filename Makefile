@@ -6,8 +6,12 @@ RTL_F       := rtl/gsl.f
 TOP         := gsl_top
 JOBS        ?= 4
 VERILATOR   ?= verilator
+# Every test build counts lines, branches and cover points. The hook file writes the coverage
+# of a run that ends in $fatal or a failed assertion, which Verilator itself drops.
+COVER_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FATAL $(CURDIR)/dv/cover/gsl_cover_exit.cpp
+COVER_SVA   := $(wildcard dv/cover/gsl_cover_*.sv)
 VSIM_FLAGS  := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -j $(JOBS) -Irtl -CFLAGS -O1
+               -Wno-fatal -j $(JOBS) -Irtl -CFLAGS -O1 $(COVER_FLAGS)
 RUN_FLAGS   := +verilator+rand+reset+2
 
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
@@ -17,7 +21,7 @@ test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/nul
 TOP_TESTS   := $(call test_list,dv/top/tests.txt)
 PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner formal mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner coverage formal mutants model synth pnr gate clean
 
 all: lint elab test
 
@@ -57,14 +61,17 @@ $(BUILD)/%/pass: FORCE
 	@mkdir -p $(BUILD)/$*
 	@echo "unit $*: building"
 	@rm -f $(BUILD)/$*/Vtb_$*.mk $(BUILD)/$*/Vtb_$*
-	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv \
+	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f $(COVER_SVA) dv/unit/$*/tb_$*.sv \
 	  --top-module tb_$* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$* -f Vtb_$*.mk >> $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*/build.log; echo "unit $*: BUILD FAILED"; exit 1; }
 	@echo "unit $*: running"
+	@rm -f $(BUILD)/$*/coverage.dat
 	@set -o pipefail; $(BUILD)/$*/Vtb_$* $(RUN_FLAGS) +verilator+seed+$$(cat dv/unit/$*/seed 2>/dev/null || echo 1) \
+	  +verilator+coverage+file+$(BUILD)/$*/coverage.dat \
 	  2>&1 | tee $(BUILD)/$*/run.log | sed -n '/PASS\|FAIL\|Error\|error\|%/p' | tail -n 40
 	@grep -q '^PASS' $(BUILD)/$*/run.log || { echo "unit $*: FAILED"; exit 1; }
+	@test -s $(BUILD)/$*/coverage.dat || { echo "unit $*: wrote no coverage"; exit 1; }
 	@touch $@
 
 # Top-level suites: back to back, and against the link partner
@@ -78,7 +85,7 @@ define build_suite
 	@mkdir -p $(BUILD)/$(1)
 	@echo "$(1): building"
 	@rm -f $(BUILD)/$(1)/V$(2).mk $(BUILD)/$(1)/V$(2)
-	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) -f dv/$(1)/files.f \
+	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) -f dv/$(1)/files.f \
 	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
@@ -98,9 +105,12 @@ $(BUILD)/partner/Vtb_partner: FORCE
 # Run one test; a test named in the known-failures list is reported, not failed
 define run_test
 	@name=$$(echo $(2) | cut -d@ -f1); seed=$$(echo $(2) | cut -d@ -f2); log=$(BUILD)/$(1)/$(2).log; \
+	  cov=$(BUILD)/$(1)/$(2).dat; rm -f $$cov; \
 	  echo "$(1) $$name (seed $$seed): running"; \
-	  timeout 600 $(BUILD)/$(1)/$(3) $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed > $$log 2>&1; \
+	  timeout 600 $(BUILD)/$(1)/$(3) $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed \
+	    +verilator+coverage+file+$$cov > $$log 2>&1; \
 	  sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' $$log | tail -n 20; \
+	  [ -s $$cov ] || { echo "$(1) $$name: wrote no coverage"; exit 1; }; \
 	  known=$$(awk -v t=$$name '$$1 == t { $$1 = ""; print }' $(KNOWN)); \
 	  if grep -q "^PASS $$name" $$log; then \
 	    if [ -n "$$known" ]; then echo "$(1) $$name: passes now, take it off the known failures"; exit 1; fi; \
@@ -114,6 +124,21 @@ $(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
 
 $(BUILD)/partner/%.pass: $(BUILD)/partner/Vtb_partner
 	$(call run_test,partner,$*,Vtb_partner)
+
+# Coverage merged over every unit, back-to-back and partner test, checked against the
+# exclusions and the cover point list of dv/cover
+COVER_DATA  := $(UNITS:%=$(BUILD)/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%.dat) \
+               $(PARTNER_TESTS:%=$(BUILD)/partner/%.dat)
+
+coverage: test-units test-top test-partner
+	@mkdir -p $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/merged.dat $(BUILD)/coverage/merged.info
+	@for f in $(COVER_DATA); do test -s $$f || { echo "coverage: $$f is missing"; exit 1; }; done
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(COVER_DATA)
+	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
+	python3 dv/cover/gsl_cover_check.py --merged $(BUILD)/coverage/merged.dat \
+	  --info $(BUILD)/coverage/merged.info --files $(RTL_F) --exclusions dv/cover/exclusions.tsv \
+	  --cover-points dv/cover/cover_points.tsv --report $(BUILD)/coverage/report.txt $(COVER_DATA)
 
 # SymbiYosys proofs
 formal:
@@ -130,10 +155,81 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	$(MAKE) -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  PROJECT_DIR=$(CURDIR) WORK_HOME=$(SYNTH_WORK) synth
+	  PROJECT_DIR=$(CURDIR) WORK_HOME=$(SYNTH_WORK) UNIT=gsl_top synth
+	set -o pipefail; python3 syn/synth_cells.py $(SYNTH_WORK)/reports/asap7/gsl_top/base/synth_stat.txt \
+	  | tee $(SYNTH_WORK)/cells.txt
 	SYNTH_RESULTS=$(SYNTH_WORK)/results/asap7/gsl_top/base FLOW_HOME=$(FLOW_HOME) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/sta.log
 	@grep -q 'worst setup slack' $(SYNTH_WORK)/sta.log || { echo "synth: no timing report"; exit 1; }
+	SYNTH_RESULTS=$(SYNTH_WORK)/results/asap7/gsl_top/base FLOW_HOME=$(FLOW_HOME) \
+	  BUDGET_DIR=$(SYNTH_WORK)/budgets sta -no_init -exit syn/budget.tcl > $(SYNTH_WORK)/budget.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_WORK)/budget.log; echo "synth: port budgets failed"; exit 1; }
+	@grep '^budget:' $(SYNTH_WORK)/budget.log
+
+# Layout of one unit (UNIT names its module), outside CI
+UNIT        ?= gsl_mac
+NUM_CORES   ?= 3
+PNR_WORK    := $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@test -s $(SYNTH_WORK)/budgets/$(UNIT).sdc || { echo "pnr: no port budgets for $(UNIT), run make synth first"; exit 1; }
+	GSL_PORT_BUDGETS=$(SYNTH_WORK)/budgets $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_DIR=$(CURDIR) WORK_HOME=$(PNR_WORK) \
+	  UNIT=$(UNIT) NUM_CORES=$(NUM_CORES) finish
+	$(MAKE) -s -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  PROJECT_DIR=$(CURDIR) WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run > $(PNR_WORK)/pnr_report.log 2>&1 \
+	  || { tail -n 20 $(PNR_WORK)/pnr_report.log; echo "pnr: report failed"; exit 1; }
+	python3 syn/pnr_check.py --unit $(UNIT) --report $(PNR_WORK)/pnr_report.log \
+	  --route-log $(PNR_WORK)/logs/asap7/$(UNIT)/base/5_2_route.log
+
+# Gate-level runs of the synthesized block, outside CI: reset from unknown state in Icarus
+# and one back-to-back test in Verilator, both with the library's cell models
+GATE_WORK   := $(CURDIR)/$(BUILD)/gate
+GATE_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LOGIC  := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
+                 $(GATE_CELLS)/asap7sc7p5t_$(group).v)
+GATE_TEST   ?= one_lane
+GATE_SEED   ?= 1
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "gate: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
+	@test -s $(SYNTH_WORK)/results/asap7/gsl_top/base/1_2_yosys.v || { echo "gate: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@echo "gate: preparing the netlist"
+	GATE_NETLIST=$(SYNTH_WORK)/results/asap7/gsl_top/base/1_2_yosys.v GATE_DIR=$(GATE_WORK) \
+	  FLOW_HOME=$(FLOW_HOME) yosys -q -l $(GATE_WORK)/netlist.log -c dv/gate/gate_netlist.tcl
+	@echo "gate: reset from unknown state in Icarus"
+	iverilog -g2012 -o $(GATE_WORK)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
+	  $(GATE_WORK)/gsl_top_cells.v rtl/macros/fakeregfile_128x64.sv \
+	  $(GATE_LOGIC) $(GATE_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELLS)/empty.v \
+	  > $(GATE_WORK)/reset_build.log 2>&1 \
+	  || { tail -n 20 $(GATE_WORK)/reset_build.log; echo "gate: reset bench build failed"; exit 1; }
+	@set -o pipefail; /usr/bin/time -f "gate: reset run took %e s" vvp -n $(GATE_WORK)/reset.vvp 2>&1 \
+	  | tee $(GATE_WORK)/reset.log | grep -v '^FAIL cycle' ; grep -m 5 '^FAIL cycle' $(GATE_WORK)/reset.log; \
+	  known=$$(awk '$$1 == "gate_reset" { $$1 = ""; print }' $(KNOWN)); \
+	  if grep -q '^PASS gate_reset' $(GATE_WORK)/reset.log; then \
+	    if [ -n "$$known" ]; then echo "gate: gate_reset passes now, take it off the known failures"; exit 1; fi; \
+	  elif [ -n "$$known" ]; then echo "gate: gate_reset KNOWN FAILURE,$$known"; \
+	  else echo "gate: reset from unknown state FAILED"; exit 1; fi
+	@echo "gate: building the back-to-back bench on the netlist"
+	@rm -f $(GATE_WORK)/b2b/Vtb_b2b
+	/usr/bin/time -f "gate: Verilator build took %e s" $(VERILATOR) --binary --timing --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  -Wno-TIMESCALEMOD -j $(JOBS) -Irtl -CFLAGS -O1 rtl/gsl_pkg.sv rtl/gsl_regs_pkg.sv \
+	  dv/gate/gsl_top_gate.sv $(GATE_WORK)/gsl_top_cells.v $(GATE_LOGIC) dv/gate/gsl_gate_cells.v \
+	  -f rtl/macros.f -f dv/top/files.f --top-module tb_b2b -Mdir $(GATE_WORK)/b2b \
+	  > $(GATE_WORK)/b2b_build.log 2>&1 \
+	  || { tail -c 3000 $(GATE_WORK)/b2b_build.log; echo "gate: Verilator build failed"; exit 1; }
+	@grep 'gate: Verilator build took' $(GATE_WORK)/b2b_build.log
+	@echo "gate: running $(GATE_TEST) on the netlist"
+	@set -o pipefail; /usr/bin/time -f "gate: $(GATE_TEST) took %e s" $(GATE_WORK)/b2b/Vtb_b2b $(RUN_FLAGS) \
+	  +TEST=$(GATE_TEST) +verilator+seed+$(GATE_SEED) 2>&1 | tee $(GATE_WORK)/$(GATE_TEST).log \
+	  | sed -n '/PASS\|FAIL\|RESULT\|Error\|took/p' | tail -n 20
+	@grep -q '^PASS $(GATE_TEST)' $(GATE_WORK)/$(GATE_TEST).log || { echo "gate: $(GATE_TEST) FAILED"; exit 1; }
+	@echo "gate: PASS"
 
 # Protocol models, outside CI
 model:
