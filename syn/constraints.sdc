@@ -3,9 +3,10 @@
 set clk_name clk
 set clk_port_name i_clk
 set clk_period 1739
+set clk_uncertainty 50
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
-set_clock_uncertainty 50 [get_clocks $clk_name]
+set_clock_uncertainty $clk_uncertainty [get_clocks $clk_name]
 
 # Split the ports
 # Ports that reach a pin of the block (PHY, AXI4-Stream, APB, tick, interrupt, reset) keep the
@@ -43,7 +44,8 @@ set unit_output_delay [expr {round($clk_period * (1.0 - $unit_output_share))}]
 
 # Take the maximum delays of a unit from the synthesized block
 # The default split cannot hold a path that passes through a unit without a flop, so a unit laid
-# out alone gets each port's time from the block's own timing (make synth writes them).
+# out alone gets each port's time from the block's own timing (make synth writes them). An
+# output's budget gives back the clock uncertainty, which the capturing unit already charges.
 array unset port_budget
 if {[current_design] ne "gsl_top"} {
   set budget_file $::env(GSL_PORT_BUDGETS)/[current_design].sdc
@@ -65,7 +67,7 @@ foreach port $unit_outputs {
   set name [get_full_name $port]
   set delay $unit_output_delay
   if {[info exists port_budget($name)]} {
-    set delay [expr {$clk_period - $port_budget($name)}]
+    set delay [expr {$clk_period - $port_budget($name) - $clk_uncertainty}]
   }
   set_output_delay -max $delay -clock $clk_name -reference_pin $reference_pin $port
   set_output_delay -min [expr {-$unit_hold_time}] -clock $clk_name -reference_pin $reference_pin $port
