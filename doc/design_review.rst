@@ -304,3 +304,64 @@ given.
      - A bad CRC on a SKIP word is a lane error, as on the other lane words.
      - ``dv/unit/lane``, a SKIP word with a bad CRC-8 (``1_7204B0BC``) passed
        on as a lane error word and counted as one CRC error
+   * - 21
+     - Broadcast filter table in a RAM, first plan. Broadcasts were stamped
+       with the time unit of their table slot. A local broadcast taken in the
+       last cycle of a time unit together with a link broadcast waits past the
+       sweep slot and is judged two units after a broadcast accepted 256 cycles
+       earlier, so it passes a minimum interval of two units. In the other
+       direction a broadcast 512 cycles later is judged one unit old.
+     - Wrong decision
+     - Every broadcast carries the time unit of its arrival through the wait
+       queues and the pipeline, and ages are taken between arrivals as
+       before. This needs the arrival order of row 22.
+     - ``dv/unit/bc``, whose model takes every age from arrival times while
+       the sweep takes a slot every 4 cycles, in every directed test, the
+       random rounds and ``test_wait_bound``
+   * - 22
+     - Broadcast filter table in a RAM, first plan. The link took the slot
+       unless a local broadcast had already been passed over once. A local
+       broadcast A waits behind the sweep, a local broadcast L on channel 9
+       arrives next and waits behind A, and a link broadcast K on channel 9
+       arrives a cycle later and is judged before L. K is accepted and L
+       rejected, the reverse of their arrival order.
+     - Wrong decision
+     - The slot goes to the oldest waiting broadcast, with the link first
+       among arrivals of one cycle and the sweep after each step. A shared
+       queue of ports keeps the arrival order. A broadcast is judged within 8
+       cycles of its arrival, and with four lanes at most two link broadcasts
+       wait.
+     - ``dv/unit/bc`` ``test_order``, this case with the link broadcast two to
+       four cycles after L, and the model's check that each decision comes 4
+       cycles after the slot the arrival order gives and within 8 cycles of
+       the arrival
+   * - 23
+     - Broadcast filter table in a RAM, first plan. Two stuck bits in one
+       entry stay uncorrectable after every rewrite, so a broadcast on that
+       channel is accepted whenever the entry is read from the RAM and the
+       channel loses its rate limit for good.
+     - Minor
+     - No change in the design, because a hard fault cannot be repaired by
+       rewriting. The specification states the outcome, and BCAST_ECC_DOUBLE
+       keeps rising, which shows the fault to software.
+     - Not covered yet, because no test holds a bit stuck in the RAM model
+   * - 24
+     - Broadcast filter table in a RAM, first plan. The plan claimed the local
+       port keeps one broadcast per cycle with every broadcast rejected, but
+       the sweep slot and each link broadcast hold one local broadcast back,
+       so ``o_bc_tx_tready`` falls once per time unit and per link broadcast.
+     - Minor
+     - The specification states the held rule with the judging cycle and
+       names the slots that the sweep and the link take.
+     - ``dv/unit/bc``, which checks ``o_bc_tx_tready`` in every cycle against
+       the held count of its model, and ``test_wait_bound`` with a link
+       broadcast in every cycle
+   * - 25
+     - BCAST_DROPPED rose by one when a receive queue overflow and a double-bit
+       drop in a broadcast queue fell in one cycle.
+     - Minor
+     - The broadcast unit reports the number of drops in a cycle, and the
+       statistics add it.
+     - ``dv/unit/bc`` ``test_wait_bound``, which fails unless some cycle has
+       two drops (a link broadcast without room to wait and a receive queue
+       overflow) and checks the count of every cycle against the model

@@ -1366,10 +1366,11 @@ accepted one and its time. A broadcast is accepted when any of these holds:
 
 A local broadcast arrives in the cycle it is taken from ``i_bc_tx_tdata``, and
 a broadcast from the link arrives in the cycle the retry receiver accepts its
-frame. Every broadcast is judged against all broadcasts accepted before it on
-its channel, however close they are, so two broadcasts in adjacent cycles see
-each other. When a link and a local broadcast arrive in the same cycle, the
-link broadcast is judged first (see `Requests that meet`_).
+frame. Broadcasts are judged one at a time in the order they arrived, as
+described in `Table lookups`_. Every broadcast is judged against all broadcasts
+accepted before it on its channel, however close they are, so two broadcasts in
+adjacent cycles see each other. When a link and a local broadcast arrive in the
+same cycle, the link broadcast is judged first (see `Requests that meet`_).
 
 The age of a channel is counted in broadcast time units. A time unit counter
 steps once every 256 cycles from block reset, and the age is the number of
@@ -1386,9 +1387,9 @@ units, at the latest when it reaches 131,328 units, long before the stamp
 could wrap at 262,144 units. The largest limit, 65,535 units, is below the
 point at which a channel can be marked.
 
-The filter table is held in flops without ECC. An upset in an entry can change
-the outcome for broadcasts on that channel until one of them is accepted and
-rewrites the entry.
+The port and time stamp of each channel are held in a RAM with SECDED, and
+whether the channel was ever accepted is held in flops tripled with majority
+voting. `Memory errors and upsets`_ gives the outcome of a table error.
 
 The LATE flag is carried from input to output and never filtered, so it is
 neither a cause of rejection nor of acceptance. A rejected broadcast is
@@ -1410,11 +1411,45 @@ below a quarter of the stamp range.
      - Function
    * - ``BC_TIME_UNIT``
      - 256
-     - Cycles per broadcast time unit, at least 2.
+     - Cycles per broadcast time unit, at least 4.
    * - ``BC_STAMP_W``
      - 18
      - Width of the time stamp in bits, at least 10. Both limits must be at
        most 2^(``BC_STAMP_W`` - 2) units.
+
+Table lookups
+~~~~~~~~~~~~~
+
+The table serves one lookup per cycle, called the table slot. In each cycle
+the slot goes to the first of these:
+
+#. the background sweep, in the cycle after each step of the time unit
+   counter,
+#. the oldest waiting broadcast,
+#. a broadcast from the link that arrives in this cycle,
+#. a local broadcast taken in this cycle.
+
+A broadcast that does not get the slot in its arrival cycle waits. Waiting
+broadcasts are served in the order they arrived, and of a link and a local
+broadcast that arrived in the same cycle the link broadcast goes first. Up to
+two broadcasts from the link and four local broadcasts can wait. A broadcast is
+judged in the cycle in which it gets the slot, and its outcome takes effect at
+the end of the third cycle after that one, as the queue rules below state. Its
+age is still taken from the arrival times.
+
+A broadcast is judged no later than 8 cycles after it arrives. With four lanes
+a broadcast frame is at least four words, so broadcasts from the link arrive at
+least four cycles apart and never more than two wait.
+
+A broadcast from the link that does not get the slot in its arrival cycle is
+dropped without being judged when two broadcasts from the link are still
+waiting at the end of that cycle. It is counted in BCAST_DROPPED, and the
+filter table is not changed. This can only happen when the link delivers
+broadcasts faster than one every four cycles.
+
+The sweep takes one slot in each time unit and every broadcast from the link
+takes one, so a local source that never pauses sees ``o_bc_tx_tready`` fall
+for about one cycle per time unit and per link broadcast.
 
 Queues and rate limit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1427,19 +1462,22 @@ they arrived, with payload, type and LATE unchanged.
 were held at the end of the previous cycle. A local broadcast is held from the
 cycle it is taken until one of these:
 
-* the filter rejects it, at the end of the second cycle after the one in which
-  it was taken,
+* the filter rejects it, at the end of the third cycle after the one in which
+  it is judged,
 * the MAC grants it to the link,
 * an uncorrectable error in the queue drops it.
 
 A local broadcast that the filter rejects is still taken from the port and
-then dropped, and while it is judged it holds a place in the queue.
+then dropped, and while it waits and while it is judged it holds a place in the
+queue. An accepted local broadcast enters the transmit queue at the end of the
+third cycle after the one in which it is judged.
 
 Broadcasts have no flow control on the link. A broadcast from the link that
 the filter accepts is dropped, and counted in BCAST_DROPPED, when the receive
-queue holds eight at the end of the cycle after its arrival. An accepted
-broadcast is held from the end of the second cycle after its arrival until the
-end of the cycle in which it is transferred on ``o_bc_rx``.
+queue holds eight at the end of the second cycle after the one in which it is
+judged. An accepted broadcast is held from the end of the third cycle after the
+one in which it is judged until the end of the cycle in which it is
+transferred on ``o_bc_rx``.
 
 Both queues carry SECDED. A single-bit error is corrected and not counted. A
 double-bit error drops that one broadcast and counts it in BCAST_DROPPED,
@@ -1861,6 +1899,46 @@ packet, no byte of that packet is delivered. The packet end of every stored word
 is also kept in three copies outside its code word, so the cut stops at the
 right word even when the bad word is the last of its packet.
 
+The broadcast filter table is read once per lookup, and the entry's outcome
+depends on whether the channel was accepted since block reset. An entry of a
+channel that was never accepted is not decoded, so whatever the RAM holds
+there is never counted. For a channel that was accepted, the table behaves as
+below. Each error is counted once, because every lookup that finds a corrected
+error writes the entry back and a lookup that follows within four cycles uses
+the entry being written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Error found by
+     - Outcome
+     - Counted in, interrupt
+   * - A broadcast, corrected
+     - The broadcast is judged on the corrected entry, which is written back.
+     - BCAST_ECC_SINGLE, ``irq_ecc_single``
+   * - A broadcast, uncorrectable
+     - The broadcast is accepted as though it were the first on its channel,
+       and its entry is written.
+     - BCAST_ECC_DOUBLE, ``irq_ecc_double``
+   * - The sweep, corrected
+     - The corrected entry is written back, marked idle if its age calls for
+       it.
+     - BCAST_ECC_SINGLE, ``irq_ecc_single``
+   * - The sweep, uncorrectable
+     - The channel is treated as never accepted, so its next broadcast is
+       accepted as the first.
+     - BCAST_ECC_DOUBLE, ``irq_ecc_double``
+
+No broadcast is lost to a table error. The cost is that an uncorrectable error
+can let through one broadcast that the filter would have rejected. A hard fault
+of two bits in one entry stays uncorrectable when the entry is rewritten, so a
+broadcast on that channel is then accepted whenever the channel had no lookup
+in the four cycles before it, and BCAST_ECC_DOUBLE keeps rising. An upset in one
+copy of the tripled bits is repaired at the next clock edge. Broadcasts waiting
+for the table slot and being judged are held for a few cycles in flops without
+ECC.
+
 An upset in any other control register is repaired by the protocol. Retry
 repairs the data, the FCT refresh and the credit resynchronization repair the
 credits, the periodic ALIGN rows repeat the map, and a lane realigns itself.
@@ -1881,7 +1959,11 @@ Block reset
 ~~~~~~~~~~~
 
 Every register, buffer pointer, credit and counter returns to its reset value,
-and the fresh flag is set.
+and the fresh flag is set. The broadcast filter forgets every channel, so the
+first broadcast on each channel after reset is accepted. Its table RAM is not
+cleared, and an entry is not read for a decision or counted as an ECC error
+until a broadcast on its channel has been accepted after the reset. Waiting
+broadcasts and broadcasts being judged are lost and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -2047,12 +2129,27 @@ the same cycle.
      - The write wins. The events of that cycle are lost.
    * - APB write clearing an interrupt status bit and a new cause of that bit
      - The cause wins and the bit stays set, so no interrupt is lost.
-   * - Link and local broadcast at the filter
-     - The link broadcast is filtered first and the local broadcast sees its
-       outcome. If the link broadcast is accepted, the local one on the same
-       channel has an age of zero from another port, so it is accepted only
-       when ``bc_timeout`` is zero. When both are rejected in one cycle,
-       BCAST_LOCAL_REJECTED and BCAST_LINK_REJECTED each count one.
+   * - Link and local broadcast arriving in one cycle
+     - The link broadcast is judged first and the local broadcast, judged in a
+       later cycle, sees its outcome. If the link broadcast is accepted, the
+       local one on the same channel has an age of zero from another port, so
+       it is accepted only when ``bc_timeout`` is zero.
+   * - Broadcasts and the sweep for one table slot
+     - The sweep takes the slot and the broadcasts wait, oldest first, as
+       given in `Table lookups`_.
+   * - Two lookups of one channel up to four cycles apart, from either port or
+       the sweep
+     - The later lookup sees the outcome of the earlier one, exactly as if the
+       table had been updated at once.
+   * - A table error and a second lookup of the entry within four cycles
+     - Only the first lookup finds the error. The second uses the entry the
+       first writes, and the error is counted once.
+   * - A broadcast from the link arriving while two wait
+     - It gets the slot only when nothing waits. Otherwise it is dropped and
+       counted in BCAST_DROPPED, unless the oldest waiting link broadcast gets
+       the slot in that cycle.
+   * - Several broadcast drops in one cycle
+     - BCAST_DROPPED counts every one.
 
 
 Register access
@@ -2198,6 +2295,12 @@ values.
      - fixed
    * - Broadcast receive queue
      - 8 broadcasts
+     - fixed
+   * - Broadcasts waiting for the table slot
+     - 2 from the link, 4 local
+     - fixed
+   * - Broadcast judged after its arrival
+     - within 8 cycles
      - fixed
    * - Standby requests of enabled lanes fall after reset
      - within 4 cycles

@@ -554,10 +554,12 @@ leaves the bit set, so no interrupt is lost.
        itself unhealthy.
    * - 3
      - ``irq_ecc_double``
-     - A double-bit ECC error in a VC buffer or in the retry buffer.
+     - A double-bit ECC error in a VC buffer, in the retry buffer or in the
+       broadcast filter table.
    * - 4
      - ``irq_ecc_single``
-     - A corrected single-bit ECC error in a VC buffer or in the retry buffer.
+     - A corrected single-bit ECC error in a VC buffer, in the retry buffer or
+       in the broadcast filter table.
    * - 5
      - ``irq_credit_violation``
      - A received frame exceeded its VC's credits.
@@ -589,7 +591,9 @@ Statistics
 
 Every counter is 32 bits and saturates at ``FFFF_FFFF``. It adds every event of
 a cycle, so NACKS_IGNORED can rise by up to six in one cycle (one for each
-lane's fast path and one for the deframer) and VC_ECC_SINGLE(n) and
+lane's fast path and one for the deframer), BCAST_DROPPED by up to four (a
+link broadcast without room to wait, a receive queue overflow and a double-bit
+error in each broadcast queue) and VC_ECC_SINGLE(n) and
 VC_ECC_DOUBLE(n) rise by two when both buffers of VC n see an error in the same
 cycle. A write to a counter clears it, and when the write's access phase falls
 in the cycle of events, the write wins and those events are not counted. An
@@ -658,8 +662,9 @@ the value from before it.
      - Local broadcasts rejected by the acceptance filter
    * - ``2B4``
      - BCAST_DROPPED
-     - Broadcasts from the link dropped at a full receive queue, and
-       broadcasts dropped for a double-bit error in a broadcast queue
+     - Broadcasts from the link dropped at a full receive queue or for want of
+       the table slot, and broadcasts dropped for a double-bit error in a
+       broadcast queue
    * - ``2B8``
      - BCAST_LINK_REJECTED
      - Broadcasts from the link rejected by the acceptance filter
@@ -675,6 +680,12 @@ the value from before it.
    * - ``2C8``
      - BCAST_RX_FRAMES
      - Broadcast frames accepted by the retry receiver
+   * - ``2CC``
+     - BCAST_ECC_SINGLE
+     - Corrected single-bit errors in the broadcast filter table
+   * - ``2D0``
+     - BCAST_ECC_DOUBLE
+     - Double-bit errors in the broadcast filter table
    * - ``300`` + 32n
      - VC_TX_FRAMES(n)
      - Data frames of VC n sent for the first time

@@ -811,11 +811,20 @@ Every unit test runs on seed 1.
        with two broadcasts granted, a block reset in mid-traffic with a
        transfer in the first cycle after it, and twelve rounds of random
        traffic. A second instance at the default 256-cycle unit and 18-bit
-       stamp is checked around limits of 2 and 4 units. Where a unit
-       boundary falls between two broadcasts, the age is uncertain by one
-       unit and the model accepts either outcome, so a fault that miscounts
-       the age by one unit there would pass
-     - Broadcast acceptance and queues, RST
+       stamp is checked around limits of 2 and 4 units. The model follows
+       the time unit counter and the table slot rules exactly, so every
+       decision must come 4 cycles after the slot the arrival order gives,
+       within 8 cycles of its arrival, with the age counted exactly. It also
+       places two broadcasts on one channel one to six cycles apart for
+       every pair of ports, a local broadcast queued behind the sweep ahead
+       of a later link broadcast, and a link broadcast in every cycle against
+       a local stream, which must drop link broadcasts at the wait queue and
+       count two drops in one cycle. Single-bit errors in a stamp, port and
+       check bit and double-bit errors are placed in table entries before a
+       broadcast, before the sweep, before two broadcasts in adjacent cycles
+       and in entries never accepted, and the decision, the ECC events and
+       their count are checked against the specification
+     - Broadcast acceptance, table lookups and queues, memory errors, RST
    * - ``dv/unit/framer``
      - The framer and deframer against reference models: CRC units and the
        specification's worked words, INIT only before link-up, clean traffic

@@ -3,8 +3,10 @@
 module gsl_bc
   import gsl_pkg::*;
 #(
-    parameter int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
-    parameter int unsigned STAMP_W   = BC_STAMP_W_DEFAULT
+    parameter  int unsigned CHANNELS  = BC_CHANNELS,
+    parameter  int unsigned TIME_UNIT = BC_TIME_UNIT_DEFAULT,
+    parameter  int unsigned STAMP_W   = BC_STAMP_W_DEFAULT,
+    localparam int unsigned DROP_W    = 3
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -37,58 +39,95 @@ module gsl_bc
     input logic [BC_USER_W-1:0] i_rx_field,
 
     // Events
-    output logic o_local_accepted,
-    output logic o_link_accepted,
-    output logic o_local_rejected,
-    output logic o_link_rejected,
-    output logic o_dropped
+    output logic              o_local_accepted,
+    output logic              o_link_accepted,
+    output logic              o_local_rejected,
+    output logic              o_link_rejected,
+    output logic [DROP_W-1:0] o_dropped,
+    output logic              o_ecc_single,
+    output logic              o_ecc_double
 );
 
   localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W;
+  localparam int unsigned CHANNEL_W = $clog2(CHANNELS);
+  localparam int unsigned LINK_WAIT_DEPTH = 2;
+  localparam int unsigned WAIT_W = STAMP_W + ENTRY_W;
+  localparam int unsigned ORDER_DEPTH = LINK_WAIT_DEPTH + BC_TX_QUEUE_DEPTH;
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam logic PORT_LINK = 1'b0;
+  localparam logic PORT_LOCAL = 1'b1;
   localparam int unsigned TX_COUNT_W = $clog2(BC_TX_QUEUE_DEPTH + 1);
   localparam int unsigned RX_COUNT_W = $clog2(BC_RX_QUEUE_DEPTH + 1);
 
   // Ports
-  logic                                 local_take;
-  logic                                 tx_ready_r;
-  logic [TX_COUNT_W-1:0]                tx_held_r;
-  logic [TX_COUNT_W-1:0]                tx_held_nxt;
+  logic                                    local_take;
+  logic                                    tx_ready_r;
+  logic [   TX_COUNT_W-1:0]                tx_held_r;
+  logic [   TX_COUNT_W-1:0]                tx_held_nxt;
 
-  // Payloads beside the filter
-  logic [   ENTRY_W-1:0]                link_entry_a;
-  logic [   ENTRY_W-1:0]                link_entry_b;
-  logic [   ENTRY_W-1:0]                local_entry_a;
-  logic [   ENTRY_W-1:0]                local_entry_b;
+  // Waiting broadcasts and the table slot
+  logic [      STAMP_W-1:0]                now;
+  logic                                    link_arrival;
+  logic [       WAIT_W-1:0]                link_arrival_data;
+  logic                                    link_waiting;
+  logic                                    link_wait_full;
+  logic [       WAIT_W-1:0]                link_wait_data;
+  logic                                    link_direct;
+  logic                                    link_push;
+  logic                                    link_pop;
+  logic                                    link_drop;
+  logic [       WAIT_W-1:0]                local_arrival_data;
+  logic                                    local_waiting;
+  logic                                    local_wait_full;
+  logic [       WAIT_W-1:0]                local_wait_data;
+  logic                                    local_direct;
+  logic                                    local_push;
+  logic                                    local_pop;
+  logic [  ORDER_DEPTH-1:0]                order_r;
+  logic [  ORDER_DEPTH-1:0]                order_nxt;
+  logic [ORDER_COUNT_W-1:0]                order_count_r;
+  logic [ORDER_COUNT_W-1:0]                order_count_nxt;
+  logic                                    waiting;
+  logic                                    sweep_slot;
+  logic                                    slot_link;
+  logic                                    slot_local;
+  logic [       WAIT_W-1:0]                slot_data;
 
   // Filter decisions
-  logic                                 link_done;
-  logic                                 link_accept;
-  logic                                 local_done;
-  logic                                 local_accept;
-  logic                                 local_reject;
+  logic                                    done;
+  logic                                    done_port;
+  logic                                    accept;
+  logic [      ENTRY_W-1:0]                done_data;
+  logic                                    ecc_single;
+  logic                                    ecc_double;
+  logic                                    link_done;
+  logic                                    link_accept;
+  logic                                    local_done;
+  logic                                    local_accept;
+  logic                                    local_reject;
 
   // Queues
-  logic                                 tx_push;
-  logic                                 tx_valid;
-  logic [   ENTRY_W-1:0]                tx_entry;
-  logic                                 tx_double;
+  logic                                    tx_push;
+  logic                                    tx_valid;
+  logic [      ENTRY_W-1:0]                tx_entry;
+  logic                                    tx_double;
   // The transmit side keeps its own count, which includes the filter stages
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TX_COUNT_W-1:0]                tx_count;
+  logic [   TX_COUNT_W-1:0]                tx_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 rx_push;
-  logic                                 rx_full;
-  logic                                 rx_overflow;
-  logic [RX_COUNT_W-1:0]                rx_count;
-  logic                                 rx_valid;
-  logic [   ENTRY_W-1:0]                rx_entry;
-  logic                                 rx_double;
+  logic                                    rx_push;
+  logic                                    rx_full;
+  logic                                    rx_overflow;
+  logic [   RX_COUNT_W-1:0]                rx_count;
+  logic                                    rx_valid;
+  logic [      ENTRY_W-1:0]                rx_entry;
+  logic                                    rx_double;
 
   // Granted payloads
-  logic [           1:0][BC_DATA_W-1:0] granted_data_r;
-  logic                                 granted_wr_r;
-  logic                                 granted_rd_r;
-  logic [           1:0]                granted_count_r;
+  logic [              1:0][BC_DATA_W-1:0] granted_data_r;
+  logic                                    granted_wr_r;
+  logic                                    granted_rd_r;
+  logic [              1:0]                granted_count_r;
 
   // Take local broadcasts while fewer than four are held
   assign local_take = i_bc_tx_tvalid && tx_ready_r;
@@ -110,33 +149,117 @@ module gsl_bc
 
   assign o_bc_tx_tready = tx_ready_r;
 
-  // Carry the payloads through the filter stages
-  always_ff @(posedge i_clk) begin
-    if (i_rx_valid) link_entry_a <= {i_rx_field, i_rx_data};
-    if (local_take) local_entry_a <= {i_bc_tx_tuser, i_bc_tx_tdata};
-    link_entry_b  <= link_entry_a;
-    local_entry_b <= local_entry_a;
+  // Stamp each arrival with the time unit it arrived in
+  assign link_arrival       = i_rx_valid;
+  assign link_arrival_data  = {now, i_rx_field, i_rx_data};
+  assign local_arrival_data = {now, i_bc_tx_tuser, i_bc_tx_tdata};
+
+  // Serve the oldest waiting broadcast, else an arrival with the link first
+  assign waiting    = (order_count_r != '0);
+  assign slot_link  = !sweep_slot && (waiting ? (order_r[0] == PORT_LINK) : link_arrival);
+  assign slot_local = !sweep_slot && (waiting ? (order_r[0] == PORT_LOCAL) :
+                                      (local_take && !link_arrival));
+  assign link_direct = slot_link && !waiting;
+  assign local_direct = slot_local && !waiting;
+
+  always_comb begin
+    if (slot_local) slot_data = local_waiting ? local_wait_data : local_arrival_data;
+    else slot_data = link_waiting ? link_wait_data : link_arrival_data;
   end
+
+  // Queue what did not get the slot, dropping a link broadcast that finds no room
+  assign link_pop   = slot_link && waiting;
+  assign link_drop  = link_arrival && !link_direct && link_wait_full && !link_pop;
+  assign link_push  = link_arrival && !link_direct && !link_drop;
+  assign local_pop  = slot_local && waiting;
+  assign local_push = local_take && !local_direct;
+
+  // Keep the port of every waiting broadcast in arrival order
+  always_comb begin
+    order_nxt       = order_r;
+    order_count_nxt = order_count_r;
+    if (link_pop || local_pop) begin
+      order_nxt       = order_nxt >> 1;
+      order_count_nxt = order_count_nxt - 1'b1;
+    end
+    if (link_push && (32'(order_count_nxt) < ORDER_DEPTH)) begin
+      order_nxt[order_count_nxt] = PORT_LINK;
+      order_count_nxt            = order_count_nxt + 1'b1;
+    end
+    if (local_push && (32'(order_count_nxt) < ORDER_DEPTH)) begin
+      order_nxt[order_count_nxt] = PORT_LOCAL;
+      order_count_nxt            = order_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_r       <= '0;
+      order_count_r <= '0;
+    end else begin
+      order_r       <= order_nxt;
+      order_count_r <= order_count_nxt;
+    end
+  end
+
+  gsl_bc_wait #(
+      .DEPTH(LINK_WAIT_DEPTH),
+      .WIDTH(WAIT_W)
+  ) u_link_wait (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (link_push),
+      .i_push_data(link_arrival_data),
+      .i_pop      (link_pop),
+      .o_valid    (link_waiting),
+      .o_full     (link_wait_full),
+      .o_data     (link_wait_data)
+  );
+
+  gsl_bc_wait #(
+      .DEPTH(BC_TX_QUEUE_DEPTH),
+      .WIDTH(WAIT_W)
+  ) u_local_wait (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (local_push),
+      .i_push_data(local_arrival_data),
+      .i_pop      (local_pop),
+      .o_valid    (local_waiting),
+      .o_full     (local_wait_full),
+      .o_data     (local_wait_data)
+  );
 
   // Acceptance filter
   gsl_bc_filter #(
+      .CHANNELS (CHANNELS),
       .TIME_UNIT(TIME_UNIT),
-      .STAMP_W  (STAMP_W)
+      .STAMP_W  (STAMP_W),
+      .TAG_W    (ENTRY_W)
   ) u_filter (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_min_interval (i_bc_min_interval),
-      .i_timeout      (i_bc_timeout),
-      .i_link_valid   (i_rx_valid),
-      .i_link_channel (i_rx_field[BC_CHANNEL_W-1:0]),
-      .i_local_valid  (local_take),
-      .i_local_channel(i_bc_tx_tuser[BC_CHANNEL_W-1:0]),
-      .o_link_done    (link_done),
-      .o_link_accept  (link_accept),
-      .o_local_done   (local_done),
-      .o_local_accept (local_accept)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_min_interval(i_bc_min_interval),
+      .i_timeout     (i_bc_timeout),
+      .o_now         (now),
+      .o_sweep_slot  (sweep_slot),
+      .i_valid       (slot_link || slot_local),
+      .i_port        (slot_local ? PORT_LOCAL : PORT_LINK),
+      .i_channel     (slot_data[BC_DATA_W+:CHANNEL_W]),
+      .i_stamp       (slot_data[ENTRY_W+:STAMP_W]),
+      .i_tag         (slot_data[ENTRY_W-1:0]),
+      .o_done        (done),
+      .o_done_port   (done_port),
+      .o_accept      (accept),
+      .o_tag         (done_data),
+      .o_ecc_single  (ecc_single),
+      .o_ecc_double  (ecc_double)
   );
 
+  assign link_done    = done && (done_port == PORT_LINK);
+  assign link_accept  = accept;
+  assign local_done   = done && (done_port == PORT_LOCAL);
+  assign local_accept = accept;
   assign local_reject = local_done && !local_accept;
 
   // Transmit queue
@@ -148,7 +271,7 @@ module gsl_bc
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (tx_push),
-      .i_push_data(local_entry_b),
+      .i_push_data(done_data),
       .o_count    (tx_count),
       .o_valid    (tx_valid),
       .o_data     (tx_entry),
@@ -189,7 +312,7 @@ module gsl_bc
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (rx_push),
-      .i_push_data(link_entry_b),
+      .i_push_data(done_data),
       .o_count    (rx_count),
       .o_valid    (rx_valid),
       .o_data     (rx_entry),
@@ -208,17 +331,48 @@ module gsl_bc
       o_link_accepted  <= 1'b0;
       o_local_rejected <= 1'b0;
       o_link_rejected  <= 1'b0;
-      o_dropped        <= 1'b0;
+      o_dropped        <= '0;
+      o_ecc_single     <= 1'b0;
+      o_ecc_double     <= 1'b0;
     end else begin
       o_local_accepted <= local_done && local_accept;
       o_link_accepted  <= link_done && link_accept;
       o_local_rejected <= local_reject;
       o_link_rejected  <= link_done && !link_accept;
-      o_dropped        <= rx_overflow || tx_double || rx_double;
+      o_dropped        <= DROP_W'(link_drop) + DROP_W'(rx_overflow) + DROP_W'(tx_double) +
+                          DROP_W'(rx_double);
+      o_ecc_single     <= ecc_single;
+      o_ecc_double     <= ecc_double;
     end
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (CHANNEL_W <= BC_CHANNEL_W)
+    else $error("gsl_bc: more channels than the channel field can name");
+  end
+
+  // The local broadcasts held include every waiting one
+  a_local_wait_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) local_push |-> !local_wait_full);
+
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(slot_link && slot_local) && !((slot_link || slot_local) && sweep_slot));
+
+  a_arrival_kept_or_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_arrival |-> (link_push || link_drop || link_direct));
+
+  a_order_matches_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    waiting |-> (!slot_link || link_waiting) && (!slot_local || local_waiting));
+
+  a_order_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(order_count_r) - 32'(link_pop || local_pop) + 32'(link_push) + 32'(local_push) <=
+      ORDER_DEPTH);
+
   a_grant_needs_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_tx_pending);
 

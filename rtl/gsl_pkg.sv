@@ -360,9 +360,11 @@ package gsl_pkg;
     logic                 bc_link_accepted;
     logic                 bc_local_rejected;
     logic                 bc_link_rejected;
-    logic                 bc_dropped;
+    logic [2:0]           bc_dropped;
     logic                 bc_tx_frame;
     logic                 bc_rx_frame;
+    logic                 bc_ecc_single;
+    logic                 bc_ecc_double;
   } gsl_events_t;
 
 endpackage

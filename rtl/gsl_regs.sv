@@ -477,8 +477,10 @@ module gsl_regs
     irq_set[IRQ_LINK_DOWN]        = !i_status.link_up && link_up_r;
     irq_set[IRQ_LANE_UNHEALTHY]   = (|i_events.lane_unhealthy) ||
                                     (|(lane_healthy_r & ~i_status.lane_rx_healthy & rx_map_r));
-    irq_set[IRQ_ECC_DOUBLE]       = (|i_events.vc_tx_ecc_double) || (|i_events.vc_rx_ecc_double) || i_events.retry_ecc_double;
-    irq_set[IRQ_ECC_SINGLE]       = (|i_events.vc_tx_ecc_single) || (|i_events.vc_rx_ecc_single) || i_events.retry_ecc_single;
+    irq_set[IRQ_ECC_DOUBLE]       = (|i_events.vc_tx_ecc_double) || (|i_events.vc_rx_ecc_double) || i_events.retry_ecc_double ||
+                                    i_events.bc_ecc_double;
+    irq_set[IRQ_ECC_SINGLE]       = (|i_events.vc_tx_ecc_single) || (|i_events.vc_rx_ecc_single) || i_events.retry_ecc_single ||
+                                    i_events.bc_ecc_single;
     irq_set[IRQ_CREDIT_VIOLATION] = |i_events.vc_credit_violation;
     irq_set[IRQ_NACK_RECEIVED]    = i_events.nack_received;
     irq_set[IRQ_NACK_SENT]        = i_events.nack_sent;
@@ -487,7 +489,7 @@ module gsl_regs
     irq_set[IRQ_RESTART]          = i_events.link_restart;
     irq_set[IRQ_RESYNC]           = i_events.credit_resync;
     irq_set[IRQ_BCAST_LOSS]       = i_events.bc_local_rejected || i_events.bc_link_rejected ||
-                                    i_events.bc_dropped;
+                                    (i_events.bc_dropped != '0);
     irq_set[IRQ_VC_BABBLING]      = |(i_status.vc_babbling & ~babbling_r);
   end
 

@@ -92,7 +92,9 @@ package gsl_regs_pkg;
   localparam int unsigned BCAST_LINK_ACCEPTED = 16;
   localparam int unsigned BCAST_TX_FRAMES = 17;
   localparam int unsigned BCAST_RX_FRAMES = 18;
-  localparam int unsigned LINK_STATS = 19;
+  localparam int unsigned BCAST_ECC_SINGLE = 19;
+  localparam int unsigned BCAST_ECC_DOUBLE = 20;
+  localparam int unsigned LINK_STATS = 21;
 
   // VC counters
   localparam int unsigned VC_TX_FRAMES = 0;

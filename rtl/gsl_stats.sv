@@ -78,6 +78,8 @@ module gsl_stats
     link_step[BCAST_LINK_ACCEPTED]  = STAT_STEP_W'(i_events.bc_link_accepted);
     link_step[BCAST_TX_FRAMES]      = STAT_STEP_W'(i_events.bc_tx_frame);
     link_step[BCAST_RX_FRAMES]      = STAT_STEP_W'(i_events.bc_rx_frame);
+    link_step[BCAST_ECC_SINGLE]     = STAT_STEP_W'(i_events.bc_ecc_single);
+    link_step[BCAST_ECC_DOUBLE]     = STAT_STEP_W'(i_events.bc_ecc_double);
 
     for (int vc = 0; vc < NUM_VC; vc++) begin
       vc_step[vc][VC_TX_FRAMES]         = STAT_STEP_W'(i_events.vc_tx_frame[vc]);

@@ -243,7 +243,9 @@ module gsl_top
   logic                                                bc_link_accepted;
   logic                                                bc_local_rejected;
   logic                                                bc_link_rejected;
-  logic                                                bc_dropped;
+  logic            [             2:0]                  bc_dropped;
+  logic                                                bc_ecc_single;
+  logic                                                bc_ecc_double;
 
   // Register block
   gsl_regs u_regs (
@@ -701,7 +703,9 @@ module gsl_top
       .o_link_accepted  (bc_link_accepted),
       .o_local_rejected (bc_local_rejected),
       .o_link_rejected  (bc_link_rejected),
-      .o_dropped        (bc_dropped)
+      .o_dropped        (bc_dropped),
+      .o_ecc_single     (bc_ecc_single),
+      .o_ecc_double     (bc_ecc_double)
   );
 
   // Status
@@ -763,6 +767,8 @@ module gsl_top
     events.bc_dropped            = bc_dropped;
     events.bc_tx_frame           = sdf_sent && sdf_first && sdf_bcast;
     events.bc_rx_frame           = rx_bc_valid;
+    events.bc_ecc_single         = bc_ecc_single;
+    events.bc_ecc_double         = bc_ecc_double;
   end
 
 endmodule

@@ -230,6 +230,8 @@
 #define GSL_BCAST_LINK_ACCEPTED_OFFSET     0x2C0u
 #define GSL_BCAST_TX_FRAMES_OFFSET         0x2C4u
 #define GSL_BCAST_RX_FRAMES_OFFSET         0x2C8u
+#define GSL_BCAST_ECC_SINGLE_OFFSET        0x2CCu
+#define GSL_BCAST_ECC_DOUBLE_OFFSET        0x2D0u
 
 /* VC counters, n = 0 to 7 */
 #define GSL_VC_TX_FRAMES_OFFSET(n)         (0x300u + 32u * (n))

@@ -9,9 +9,16 @@ module tb_bc;
   localparam int unsigned LIMIT_MAX = STAMP_UNITS / 4;
   localparam int unsigned TX_DEPTH = BC_TX_QUEUE_DEPTH;
   localparam int unsigned RX_DEPTH = BC_RX_QUEUE_DEPTH;
-  localparam int unsigned DECIDE_CYCLES = 3;
-  localparam int unsigned WATCHDOG_CYCLES = 500000;
+  localparam int unsigned LINK_WAIT_DEPTH = 2;
+  localparam int unsigned LOCAL_WAIT_DEPTH = BC_TX_QUEUE_DEPTH;
+  localparam int unsigned EVENT_CYCLES = 4;
+  localparam int unsigned WAIT_MAX = 8;
+  localparam int unsigned DECIDE_CYCLES = 5;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned DRAIN_CYCLES = 4000;
+  localparam int unsigned TILE_DEPTH = 128;
+  localparam int unsigned ENTRY_BITS = STAMP_W + 2;
+  localparam int unsigned UNIT_W = $clog2(TIME_UNIT);
 
   localparam int PORT_LINK = 0;
   localparam int PORT_LOCAL = 1;
@@ -23,9 +30,14 @@ module tb_bc;
   localparam int DROP_TX_ECC = 1;
   localparam int DROP_RX_ECC = 2;
 
+  localparam int UPSET_NONE = 0;
+  localparam int UPSET_SINGLE = 1;
+  localparam int UPSET_DOUBLE = 2;
+
   typedef struct {
     int                   port;
     longint               cycle;
+    longint               slot;
     logic [BC_DATA_W-1:0] data;
     logic [BC_USER_W-1:0] field;
     int                   expect_result;
@@ -35,7 +47,8 @@ module tb_bc;
   typedef struct {
     bit     seen;
     int     port;
-    longint cycle;
+    longint stamp;
+    int     upset;
   } channel_t;
 
   logic   clk;
@@ -69,7 +82,9 @@ module tb_bc;
   logic link_accepted;
   logic local_rejected;
   logic link_rejected;
-  logic dropped;
+  logic [2:0] dropped;
+  logic ecc_single;
+  logic ecc_double;
 
   gsl_bc #(
       .TIME_UNIT(TIME_UNIT),
@@ -100,7 +115,9 @@ module tb_bc;
       .o_link_accepted  (link_accepted),
       .o_local_rejected (local_rejected),
       .o_link_rejected  (link_rejected),
-      .o_dropped        (dropped)
+      .o_dropped        (dropped),
+      .o_ecc_single     (ecc_single),
+      .o_ecc_double     (ecc_double)
   );
 
   // Second unit at the default time unit and stamp width
@@ -113,7 +130,9 @@ module tb_bc;
   logic wide_fill_taken;
   logic wide_link_valid;
   logic [BC_USER_W-1:0] wide_link_field;
-  logic [4:0] wide_events;
+  logic [3:0] wide_events;
+  logic [2:0] wide_dropped;
+  logic [1:0] wide_ecc;
   int wide_local_accepted;
   int wide_local_rejected;
   int wide_link_accepted;
@@ -152,7 +171,9 @@ module tb_bc;
       .o_link_accepted  (wide_events[1]),
       .o_local_rejected (wide_events[2]),
       .o_link_rejected  (wide_events[3]),
-      .o_dropped        (wide_events[4])
+      .o_dropped        (wide_dropped),
+      .o_ecc_single     (wide_ecc[0]),
+      .o_ecc_double     (wide_ecc[1])
   );
 
   always @(posedge clk) begin
@@ -162,7 +183,8 @@ module tb_bc;
     if (wide_events[1]) wide_link_accepted++;
     if (wide_events[2]) wide_local_rejected++;
     if (wide_events[3]) wide_link_rejected++;
-    if (wide_events[4]) fail("drop on the default unit");
+    if (rst_n && (wide_dropped != '0)) fail("drop on the default unit");
+    if (rst_n && (wide_ecc != '0)) fail("table ECC event on the default unit");
   end
 
   // Stimulus knobs
@@ -185,11 +207,13 @@ module tb_bc;
 
   // Model state
   channel_t table_model[BC_CHANNELS];
-  bcast_t inputs[$];
-  longint link_decisions[$];
-  bit link_results[$];
-  longint local_decisions[$];
-  bit local_results[$];
+  bcast_t link_waiting[$];
+  bcast_t local_waiting[$];
+  bcast_t lookups[$];
+  int order[$];
+  bit after_reset;
+  longint release_cycle;
+  int wait_drops_last;
   bcast_t tx_expected[$];
   bcast_t granted[$];
   bcast_t rx_expected[$];
@@ -214,11 +238,15 @@ module tb_bc;
   // Statistics
   int count_accepted;
   int count_rejected;
-  int count_uncertain;
   int count_overflow;
+  int count_wait_drops;
+  int count_drop_cycles;
   int count_ecc;
+  int count_table_single;
+  int count_table_double;
   int count_delivered;
   int count_granted;
+  longint local_wait_longest;
 
   function automatic void fail(string message);
     $display("FAIL %s (cycle %0d)", message, cycle);
@@ -230,6 +258,7 @@ module tb_bc;
     bcast_t item;
     item.port          = port;
     item.cycle         = 0;
+    item.slot          = 0;
     item.data          = {$urandom(), $urandom()};
     item.field         = {3'($urandom()), late, channel};
     item.expect_result = expect_result;
@@ -318,35 +347,46 @@ module tb_bc;
     if (restart) restart_request = 1'b0;
   end
 
+  // Time base of the specification, counted from the first cycle after reset
+  function automatic longint units_at(longint at_cycle);
+    return (at_cycle - release_cycle) / TIME_UNIT;
+  endfunction
+
+  function automatic bit sweep_at(longint at_cycle);
+    return (at_cycle - release_cycle >= TIME_UNIT) && ((at_cycle - release_cycle) % TIME_UNIT == 0);
+  endfunction
+
+  function automatic int sweep_channel_at(longint at_cycle);
+    return int'((units_at(at_cycle) - 1) % BC_CHANNELS);
+  endfunction
+
   // Filter model
+  int single_now;
+  int double_now;
+
   function automatic bit pass_at(bit same_port, longint age);
     return (same_port && (age >= longint'(min_interval))) || (age >= longint'(timeout));
   endfunction
 
-  // Returns 0 or 1 for a certain result and 2 when the time unit leaves it open
-  function automatic int model_decide(bcast_t item);
-    channel_t entry;
-    longint elapsed;
-    bit low;
-    bit high;
-    entry = table_model[item.field[7:0]];
-    if (!entry.seen) return 1;
-    elapsed = item.cycle - entry.cycle;
-    low = pass_at(entry.port == item.port, elapsed / TIME_UNIT);
-    high = pass_at(entry.port == item.port, (elapsed + TIME_UNIT - 1) / TIME_UNIT);
-    return (low == high) ? int'(low) : 2;
+  function automatic bit model_decide(bcast_t item, channel_t entry);
+    if (!entry.seen) return 1'b1;
+    if (entry.upset == UPSET_DOUBLE) return 1'b1;
+    return pass_at(entry.port == item.port, units_at(item.cycle) - entry.stamp);
   endfunction
 
   function automatic void model_reset();
-    foreach (table_model[c]) table_model[c].seen = 1'b0;
-    inputs.delete();
-    link_decisions.delete();
-    link_results.delete();
-    local_decisions.delete();
-    local_results.delete();
+    foreach (table_model[c]) begin
+      table_model[c].seen  = 1'b0;
+      table_model[c].upset = UPSET_NONE;
+    end
+    link_waiting.delete();
+    local_waiting.delete();
+    lookups.delete();
     tx_expected.delete();
     granted.delete();
     rx_expected.delete();
+    order.delete();
+    wait_drops_last   = 0;
     tx_taken          = 0;
     tx_rejected       = 0;
     tx_granted        = 0;
@@ -360,21 +400,21 @@ module tb_bc;
   endfunction
 
   // Check one decision against the model and queue the accepted broadcast
-  function automatic bit process_decision(bcast_t item, longint decided, bit accepted);
-    int expected;
+  function automatic bit process_decision(bcast_t item, bit accepted);
+    channel_t entry;
+    bit expected;
     bit overflow;
-    if (decided - item.cycle != DECIDE_CYCLES) begin
+    entry = table_model[item.field[7:0]];
+    expected = model_decide(item, entry);
+    if (entry.seen && (entry.upset == UPSET_SINGLE)) single_now++;
+    if (entry.seen && (entry.upset == UPSET_DOUBLE)) double_now++;
+    table_model[item.field[7:0]].upset = UPSET_NONE;
+    if (accepted != expected) begin
       fail($sformatf(
-           "port %0d broadcast of cycle %0d decided at cycle %0d", item.port, item.cycle, decided));
-    end
-    expected = model_decide(item);
-    if (expected == 2) begin
-      count_uncertain++;
-    end else if (accepted != expected[0]) begin
-      fail($sformatf(
-           "port %0d channel %0d: accepted %0d, model says %0d",
+           "port %0d channel %0d judged at cycle %0d: accepted %0d, model says %0d",
            item.port,
            item.field[7:0],
+           item.slot,
            accepted,
            expected
            ));
@@ -392,7 +432,7 @@ module tb_bc;
       count_accepted++;
       table_model[item.field[7:0]].seen  = 1'b1;
       table_model[item.field[7:0]].port  = item.port;
-      table_model[item.field[7:0]].cycle = item.cycle;
+      table_model[item.field[7:0]].stamp = units_at(item.cycle);
       if (item.port == PORT_LOCAL) begin
         tx_expected.push_back(item);
       end else if (rx_kept - rx_delivered_lag2 - rx_ecc_dropped >= RX_DEPTH) begin
@@ -409,6 +449,75 @@ module tb_bc;
     return overflow;
   endfunction
 
+  // A sweep visit repairs or clears an upset entry
+  function automatic void process_sweep(longint slot);
+    int channel;
+    channel = sweep_channel_at(slot);
+    if (table_model[channel].seen && (table_model[channel].upset == UPSET_SINGLE)) begin
+      single_now++;
+    end
+    if (table_model[channel].seen && (table_model[channel].upset == UPSET_DOUBLE)) begin
+      double_now++;
+      table_model[channel].seen = 1'b0;
+    end
+    table_model[channel].upset = UPSET_NONE;
+  endfunction
+
+  // Hand out the table slot of this cycle by the specification's rules
+  function automatic int arbitrate(bit link_arrival, bcast_t link_item, bit local_arrival,
+                                   bcast_t local_item);
+    bcast_t item;
+    bit served;
+    int drops;
+
+    served = 1'b0;
+    if (!sweep_at(cycle)) begin
+      if (order.size() != 0) begin
+        if (order.pop_front() == PORT_LINK) item = link_waiting.pop_front();
+        else item = local_waiting.pop_front();
+        served = 1'b1;
+      end else if (link_arrival) begin
+        item = link_item;
+        link_arrival = 1'b0;
+        served = 1'b1;
+      end else if (local_arrival) begin
+        item = local_item;
+        local_arrival = 1'b0;
+        served = 1'b1;
+      end
+    end
+    if (served) begin
+      item.slot = cycle;
+      if (item.slot - item.cycle > WAIT_MAX) begin
+        fail($sformatf(
+             "port %0d broadcast judged %0d cycles after its arrival",
+             item.port,
+             item.slot - item.cycle
+             ));
+      end
+      if ((item.port == PORT_LOCAL) && (item.slot - item.cycle > local_wait_longest)) begin
+        local_wait_longest = item.slot - item.cycle;
+      end
+      lookups.push_back(item);
+    end
+
+    drops = 0;
+    if (link_arrival) begin
+      if (link_waiting.size() >= LINK_WAIT_DEPTH) begin
+        drops++;
+      end else begin
+        link_waiting.push_back(link_item);
+        order.push_back(PORT_LINK);
+      end
+    end
+    if (local_arrival) begin
+      if (local_waiting.size() >= LOCAL_WAIT_DEPTH) fail("local wait queue overflow in the model");
+      local_waiting.push_back(local_item);
+      order.push_back(PORT_LOCAL);
+    end
+    return drops;
+  endfunction
+
   // Check the unit against the model every cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -420,17 +529,28 @@ module tb_bc;
         if (tx_tready) fail("local TREADY high in reset");
         if (rx_tvalid) fail("receive TVALID high in reset");
         if (tx_pending) fail("transmit pending in reset");
-        if (local_accepted || link_accepted || local_rejected || link_rejected || dropped) begin
+        if (local_accepted || link_accepted || local_rejected || link_rejected || (dropped != '0) ||
+            ecc_single || ecc_double) begin
           fail("event in reset");
         end
       end
       ready_after_reset = 1'b0;
+      after_reset = 1'b1;
       model_reset();
     end else begin
       bit overflow_now;
       bit tx_ready_model;
+      bit link_arrival;
+      bit local_arrival;
+      bcast_t link_item;
+      bcast_t local_item;
       bcast_t item;
       int held;
+      int drops_expected;
+      longint slot;
+
+      if (after_reset) release_cycle = cycle;
+      after_reset = 1'b0;
 
       if (expect_first_take && !(tx_tvalid && tx_tready)) begin
         fail("no transfer in the first cycle after reset");
@@ -438,56 +558,63 @@ module tb_bc;
       expect_first_take = (reset_cycles != 0) && first_take_wanted;
       reset_cycles = 0;
 
-      // Drops for an uncorrectable error
-      if (dropped && (drop_kind == DROP_TX_ECC)) begin
-        if ((tx_expected.size() == 0) || !tx_expected[0].doomed) fail("unexpected transmit drop");
-        void'(tx_expected.pop_front());
-        tx_ecc_dropped++;
-        count_ecc++;
-      end
-      if (dropped && (drop_kind == DROP_RX_ECC)) begin
-        if ((rx_expected.size() == 0) || !rx_expected[0].doomed) fail("unexpected receive drop");
-        void'(rx_expected.pop_front());
-        rx_ecc_dropped++;
-        count_ecc++;
-      end
-
-      // Inputs of this cycle, link first
-      if (link_valid) begin
-        item       = make_bcast(PORT_LINK, link_field[7:0], 1'b0, link_expect_r);
-        item.data  = link_data;
-        item.field = link_field;
-        item.cycle = cycle;
-        inputs.push_back(item);
-      end
-      if (local_accepted || link_accepted || local_rejected || link_rejected) begin
-        if (local_accepted || local_rejected) begin
-          local_decisions.push_back(cycle);
-          local_results.push_back(local_accepted);
-        end
-        if (link_accepted || link_rejected) begin
-          link_decisions.push_back(cycle);
-          link_results.push_back(link_accepted);
-        end
-      end
-
-      // Decide in arrival order
+      // Decisions of the slot four cycles back
+      slot = cycle - EVENT_CYCLES;
       overflow_now = 1'b0;
-      while (inputs.size() != 0) begin
-        item = inputs[0];
+      single_now = 0;
+      double_now = 0;
+      if ((slot >= release_cycle) && sweep_at(slot)) process_sweep(slot);
+      if ((lookups.size() != 0) && (lookups[0].slot == slot)) begin
+        item = lookups.pop_front();
         if (item.port == PORT_LINK) begin
-          if (link_decisions.size() == 0) break;
-          overflow_now |= process_decision(
-              item, link_decisions.pop_front(), link_results.pop_front()
-          );
+          if (local_accepted || local_rejected || !(link_accepted ^ link_rejected)) begin
+            fail($sformatf("link broadcast of slot %0d has no decision", slot));
+          end
+          overflow_now = process_decision(item, link_accepted);
         end else begin
-          if (local_decisions.size() == 0) break;
-          void'(process_decision(item, local_decisions.pop_front(), local_results.pop_front()));
+          if (link_accepted || link_rejected || !(local_accepted ^ local_rejected)) begin
+            fail($sformatf("local broadcast of slot %0d has no decision", slot));
+          end
+          void'(process_decision(item, local_accepted));
         end
-        void'(inputs.pop_front());
+      end else if (local_accepted || link_accepted || local_rejected || link_rejected) begin
+        fail($sformatf("decision without a broadcast in slot %0d", slot));
       end
-      if ((drop_kind == DROP_OVERFLOW) && (dropped != overflow_now)) begin
-        fail($sformatf("drop event %0d, model overflow %0d", dropped, overflow_now));
+      if ((lookups.size() != 0) && (lookups[0].slot <= slot)) fail("broadcast never decided");
+      if ((ecc_single != (single_now != 0)) || (ecc_double != (double_now != 0))) begin
+        fail($sformatf(
+             "table ECC events %0d and %0d, model expects %0d and %0d",
+             ecc_single,
+             ecc_double,
+             single_now,
+             double_now
+             ));
+      end
+      count_table_single += int'(ecc_single);
+      count_table_double += int'(ecc_double);
+
+      // Drops for an uncorrectable error in a queue
+      drops_expected = wait_drops_last + int'(overflow_now);
+      if (dropped > 3'd1) count_drop_cycles++;
+      if (drop_kind == DROP_OVERFLOW) begin
+        if (int'(dropped) != drops_expected) begin
+          fail($sformatf("%0d drops, model expects %0d", dropped, drops_expected));
+        end
+      end else begin
+        repeat (int'(dropped) - drops_expected) begin
+          if (drop_kind == DROP_TX_ECC) begin
+            if ((tx_expected.size() == 0) || !tx_expected[0].doomed)
+              fail("unexpected transmit drop");
+            void'(tx_expected.pop_front());
+            tx_ecc_dropped++;
+          end else begin
+            if ((rx_expected.size() == 0) || !rx_expected[0].doomed)
+              fail("unexpected receive drop");
+            void'(rx_expected.pop_front());
+            rx_ecc_dropped++;
+          end
+          count_ecc++;
+        end
       end
 
       // Local TREADY from the broadcasts held
@@ -498,14 +625,24 @@ module tb_bc;
       end
       ready_after_reset = 1'b1;
 
-      if (tx_tvalid && tx_tready) begin
-        item       = make_bcast(PORT_LOCAL, tx_tuser[7:0], 1'b0, local_expect_r);
-        item.data  = tx_tdata;
-        item.field = tx_tuser;
-        item.cycle = cycle;
-        inputs.push_back(item);
+      // Arrivals of this cycle and the table slot
+      link_arrival  = link_valid;
+      local_arrival = tx_tvalid && tx_tready;
+      if (link_arrival) begin
+        link_item       = make_bcast(PORT_LINK, link_field[7:0], 1'b0, link_expect_r);
+        link_item.data  = link_data;
+        link_item.field = link_field;
+        link_item.cycle = cycle;
+      end
+      if (local_arrival) begin
+        local_item       = make_bcast(PORT_LOCAL, tx_tuser[7:0], 1'b0, local_expect_r);
+        local_item.data  = tx_tdata;
+        local_item.field = tx_tuser;
+        local_item.cycle = cycle;
         tx_taken++;
       end
+      wait_drops_last = arbitrate(link_arrival, link_item, local_arrival, local_item);
+      count_wait_drops += wait_drops_last;
 
       // Grants, fills and restart
       if (grant) begin
@@ -531,9 +668,9 @@ module tb_bc;
 
       // Receive stream
       if (rx_hold_r) begin
-        if (!rx_tvalid) fail("receive TVALID fell start_count TREADY");
+        if (!rx_tvalid) fail("receive TVALID fell before TREADY");
         if ((rx_tdata != rx_hold_data) || (rx_tuser != rx_hold_user)) begin
-          fail("receive payload changed start_count TREADY");
+          fail("receive payload changed before TREADY");
         end
       end
       rx_hold_r    = rx_tvalid && !rx_tready;
@@ -564,9 +701,10 @@ module tb_bc;
 
   logic [7:0] next_channel;
 
+  // Channels 100 to 149 belong to the sweep test and 200 up to random traffic
   function automatic logic [7:0] fresh_channel();
-    if (next_channel >= 8'd99) fail("fresh channels used up");
-    next_channel = next_channel + 1'b1;
+    if (next_channel >= 8'd199) fail("fresh channels used up");
+    next_channel = (next_channel == 8'd99) ? 8'd150 : next_channel + 1'b1;
     return next_channel;
   endfunction
 
@@ -598,8 +736,8 @@ module tb_bc;
     open_all();
     waited = 0;
     while ((local_plan.size() != 0) || (link_plan.size() != 0) || tx_tvalid ||
-           (inputs.size() != 0) || (tx_expected.size() != 0) || (granted.size() != 0) ||
-           (rx_expected.size() != 0)) begin
+           (link_waiting.size() != 0) || (local_waiting.size() != 0) || (lookups.size() != 0) ||
+           (tx_expected.size() != 0) || (granted.size() != 0) || (rx_expected.size() != 0)) begin
       @(negedge clk);
       waited++;
       if (waited > DRAIN_CYCLES) begin
@@ -613,21 +751,14 @@ module tb_bc;
       end
     end
     idle(8);
-    if ((local_decisions.size() != 0) || (link_decisions.size() != 0)) begin
-      fail($sformatf(
-           "%s: %0d local and %0d link decisions without a broadcast",
-           name,
-           local_decisions.size(),
-           link_decisions.size()
-           ));
-    end
   endtask
 
   function automatic void report(string name);
     $display(
-        "  %s: %0d accepted, %0d rejected, %0d open by the time unit, %0d overflow drops, %0d ECC drops, %0d granted, %0d delivered",
-        name, count_accepted, count_rejected, count_uncertain, count_overflow, count_ecc,
-        count_granted, count_delivered);
+        "  %s: %0d accepted, %0d rejected, %0d overflow drops, %0d wait drops, %0d queue ECC drops, %0d table ECC events, %0d granted, %0d delivered, longest local wait %0d",
+        name, count_accepted, count_rejected, count_overflow, count_wait_drops, count_ecc,
+        count_table_single + count_table_double, count_granted, count_delivered,
+        local_wait_longest);
   endfunction
 
   // Directed tests
@@ -1076,6 +1207,225 @@ module tb_bc;
              wide_local_accepted + wide_link_accepted, wide_local_rejected + wide_link_rejected);
   endtask
 
+  // Flip bits of one table entry in the RAM model
+  task automatic upset_table(logic [7:0] channel, int first_bit, int second_bit);
+    int address;
+    address = int'(channel) % TILE_DEPTH;
+    if (int'(channel) < TILE_DEPTH) begin
+      dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[address][first_bit] ^= 1'b1;
+      if (second_bit >= 0) begin
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[address][second_bit] ^= 1'b1;
+      end
+    end else begin
+      dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[address][first_bit] ^= 1'b1;
+      if (second_bit >= 0) begin
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[address][second_bit] ^= 1'b1;
+      end
+    end
+  endtask
+
+  // Upset an entry while no lookup of it is in flight and tell the model
+  task automatic upset_entry(logic [7:0] channel, int first_bit, int second_bit);
+    while (dut.u_filter.sweep_channel_r == channel + 8'd1) idle(1);
+    upset_table(channel, first_bit, second_bit);
+    table_model[channel].upset = (second_bit >= 0) ? UPSET_DOUBLE : UPSET_SINGLE;
+  endtask
+
+  task automatic expect_table_events(string name, int singles, int doubles);
+    if ((count_table_single != singles) || (count_table_double != doubles)) begin
+      fail($sformatf(
+           "%s: %0d corrected and %0d uncorrectable table errors, expected %0d and %0d",
+           name,
+           count_table_single,
+           count_table_double,
+           singles,
+           doubles
+           ));
+    end
+  endtask
+
+  task automatic test_table_upset();
+    logic [7:0] channel;
+    int singles;
+    int doubles;
+    $display("test table upset: single-bit and double-bit errors in the channel table");
+    configure(10, 50);
+    singles = count_table_single;
+    doubles = count_table_double;
+
+    // Corrected stamp bit, the decision follows the true age and the entry is written back
+    prime(channel, PORT_LOCAL);
+    idle(5 * TIME_UNIT);
+    upset_entry(channel, 4, -1);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("stamp bit", singles + 1, doubles);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("after write-back", singles + 1, doubles);
+
+    // Corrected port bit
+    prime(channel, PORT_LINK);
+    idle(12 * TIME_UNIT);
+    upset_entry(channel, STAMP_W, -1);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    send_link(channel, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("port bit", singles + 2, doubles);
+
+    // Corrected check bit
+    prime(channel, PORT_LINK);
+    idle(2 * TIME_UNIT);
+    upset_entry(channel, ENTRY_BITS + 3, -1);
+    send_link(channel, 1'b1, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("check bit", singles + 3, doubles);
+
+    // Uncorrectable entry, accepted as the first on its channel and rewritten
+    prime(channel, PORT_LOCAL);
+    idle(2 * TIME_UNIT);
+    upset_entry(channel, 2, 7);
+    send_link(channel, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("double", singles + 3, doubles + 1);
+
+    // One upset met by broadcasts of both ports in adjacent cycles counts once
+    prime(channel, PORT_LOCAL);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 1, -1);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    prime(channel, PORT_LINK);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 0, 9);
+    send_local(channel, 1'b0, EXPECT_ACCEPT);
+    idle(1);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("adjacent", singles + 4, doubles + 2);
+
+    // Errors in entries that were never accepted are not counted
+    channel = fresh_channel();
+    upset_entry(channel, 3, -1);
+    upset_table(fresh_channel(), 5, 6);
+    send_link(channel, 1'b0, EXPECT_ACCEPT);
+    send_local(next_channel, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("never accepted", singles + 4, doubles + 2);
+    quiesce("table upset");
+    report("table upset");
+  endtask
+
+  // Upset entries just before the sweep visits them
+  task automatic test_sweep_upset();
+    logic [7:0] corrected;
+    logic [7:0] cleared;
+    int singles;
+    int doubles;
+    $display("test sweep upset: the sweep corrects one entry and drops an uncorrectable one");
+    configure(10, 200);
+    singles = count_table_single;
+    doubles = count_table_double;
+    prime(corrected, PORT_LOCAL);
+    idle(8);
+    prime(cleared, PORT_LINK);
+    idle(8);
+    while (dut.u_filter.sweep_channel_r != corrected - 8'd4) idle(1);
+    upset_entry(corrected, 5, -1);
+    upset_entry(cleared, 6, 12);
+    while (dut.u_filter.sweep_channel_r != cleared + 8'd2) idle(1);
+    idle(2 * TIME_UNIT);
+    expect_table_events("sweep", singles + 1, doubles + 1);
+    send_link(corrected, 1'b0, EXPECT_REJECT);
+    idle(4);
+    send_local(cleared, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("after sweep", singles + 1, doubles + 1);
+    quiesce("sweep upset");
+    report("sweep upset");
+  endtask
+
+  // Two broadcasts on one channel at each distance the history covers and one past it
+  task automatic test_forwarding();
+    logic [7:0] channel;
+    int first_port;
+    int second_port;
+    $display("test forwarding: two broadcasts on one channel one to six cycles apart");
+    configure(10, 40);
+    for (int distance = 1; distance <= 6; distance++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        first_port  = pair / 2;
+        second_port = pair % 2;
+
+        // A first broadcast, then one that sees it
+        channel = fresh_channel();
+        if (first_port == PORT_LOCAL) send_local(channel, 1'b0, EXPECT_ACCEPT);
+        else send_link(channel, 1'b0, EXPECT_ACCEPT);
+        idle(distance);
+        if (second_port == PORT_LOCAL) send_local(channel, 1'b0, EXPECT_REJECT);
+        else send_link(channel, 1'b0, EXPECT_REJECT);
+        idle(8);
+
+        // An old entry renewed, then one that must see the renewal
+        idle(45 * TIME_UNIT);
+        if (first_port == PORT_LOCAL) send_local(channel, 1'b0, EXPECT_ACCEPT);
+        else send_link(channel, 1'b0, EXPECT_ACCEPT);
+        idle(distance);
+        if (second_port == PORT_LOCAL) send_local(channel, 1'b1, EXPECT_REJECT);
+        else send_link(channel, 1'b1, EXPECT_REJECT);
+        idle(8);
+      end
+      quiesce($sformatf("forwarding at %0d", distance));
+    end
+    report("forwarding");
+  endtask
+
+  // Arrival order across a sweep slot
+  task automatic test_order();
+    logic [7:0] channel;
+    $display("test order: a local broadcast queued behind the sweep goes before a later link one");
+    configure(10, 100);
+    for (int lag = 0; lag < 3; lag++) begin
+      channel = fresh_channel();
+      while (dut.u_filter.unit_count_r != UNIT_W'(TIME_UNIT - 1)) idle(1);
+      send_local(fresh_channel(), 1'b0, EXPECT_ACCEPT);
+      send_local(channel, 1'b0, EXPECT_ACCEPT);
+      idle(2 + lag);
+      send_link(channel, 1'b0, EXPECT_REJECT);
+      quiesce("order");
+    end
+    report("order");
+  endtask
+
+  // A link broadcast in every cycle against a local stream
+  task automatic test_wait_bound();
+    int drops;
+    $display("test wait bound: link broadcasts in every cycle and local broadcasts queued");
+    configure(0, 0);
+    channel_pool = '{8'hE0, 8'hE1, 8'hE2, 8'hE3};
+    drops        = count_wait_drops;
+    local_wait_longest = 0;
+    link_gap     = 0;
+    link_rate    = 100;
+    local_rate   = 100;
+    link_auto    = 1'b1;
+    local_auto   = 1'b1;
+    sink_rate    = 10;
+    idle(3000);
+    quiesce("wait bound");
+    $display(
+        "  longest local wait %0d cycles, %0d link broadcasts dropped at the wait queue, %0d cycles with two drops",
+        local_wait_longest, count_wait_drops - drops, count_drop_cycles);
+    if (count_wait_drops == drops) fail("no link broadcast dropped at a full wait queue");
+    if (count_drop_cycles == 0) fail("never two drops in one cycle");
+    if (local_wait_longest < 2) fail("local broadcasts never waited");
+    report("wait bound");
+  endtask
+
   // Random traffic with a few channels, so that requests meet often
   task automatic random_round(int cycles, bit with_restart);
     int unsigned min_choice[6] = '{0, 1, 2, 5, 12, 40};
@@ -1128,34 +1478,37 @@ module tb_bc;
   endtask
 
   initial begin
-    rst_n             = 1'b0;
-    cycle             = 0;
-    restart           = 1'b0;
-    restart_request   = 1'b0;
-    tx_tvalid         = 1'b0;
-    link_valid        = 1'b0;
-    grant             = 1'b0;
-    fill_taken        = 1'b0;
-    rx_tready         = 1'b0;
-    mac_outstanding   = 0;
-    local_auto        = 1'b0;
-    link_auto         = 1'b0;
-    local_rate        = 0;
-    link_rate         = 0;
-    link_gap          = 4;
-    link_idle         = 0;
-    drop_kind         = DROP_OVERFLOW;
-    next_channel      = 8'd0;
-    first_take_wanted = 1'b0;
-    expect_first_take = 1'b0;
-    reset_cycles      = 0;
-    channel_pool      = '{8'd1};
-    wide_tx_tvalid    = 1'b0;
-    wide_tx_tuser     = '0;
-    wide_link_valid   = 1'b0;
-    wide_link_field   = '0;
-    wide_grant        = 1'b0;
-    wide_fill_taken   = 1'b0;
+    rst_n              = 1'b0;
+    cycle              = 0;
+    release_cycle      = 0;
+    after_reset        = 1'b0;
+    restart            = 1'b0;
+    restart_request    = 1'b0;
+    tx_tvalid          = 1'b0;
+    link_valid         = 1'b0;
+    grant              = 1'b0;
+    fill_taken         = 1'b0;
+    rx_tready          = 1'b0;
+    mac_outstanding    = 0;
+    local_auto         = 1'b0;
+    link_auto          = 1'b0;
+    local_rate         = 0;
+    link_rate          = 0;
+    link_gap           = 4;
+    link_idle          = 0;
+    drop_kind          = DROP_OVERFLOW;
+    next_channel       = 8'd0;
+    first_take_wanted  = 1'b0;
+    expect_first_take  = 1'b0;
+    reset_cycles       = 0;
+    local_wait_longest = 0;
+    channel_pool       = '{8'd1};
+    wide_tx_tvalid     = 1'b0;
+    wide_tx_tuser      = '0;
+    wide_link_valid    = 1'b0;
+    wide_link_field    = '0;
+    wide_grant         = 1'b0;
+    wide_fill_taken    = 1'b0;
     configure(0, 0);
     open_all();
 
@@ -1164,10 +1517,15 @@ module tb_bc;
     test_first_ever();
     test_limits();
     test_meeting();
+    test_forwarding();
+    test_order();
+    test_table_upset();
+    test_sweep_upset();
     test_tx_full();
     test_rx_overflow();
     test_ecc();
     test_restart();
+    test_wait_bound();
     test_wrap();
     test_sweep_meets_write();
     test_random();

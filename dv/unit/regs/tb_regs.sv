@@ -7,7 +7,7 @@ module tb_regs;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned ADDR_SPACE = 4096;
   localparam int unsigned LANE_COUNTERS = 4;
-  localparam int unsigned LINK_COUNTERS = 19;
+  localparam int unsigned LINK_COUNTERS = 21;
   localparam int unsigned VC_COUNTERS = 7;
   localparam int unsigned RANDOM_EVENT_CYCLES = 3000;
 
@@ -298,15 +298,17 @@ module tb_regs;
   function automatic logic [31:0] irq_of(input gsl_events_t pulse);
     logic [31:0] bits;
     bits     = '0;
-    bits[3]  = (|pulse.vc_tx_ecc_double) || (|pulse.vc_rx_ecc_double) || pulse.retry_ecc_double;
-    bits[4]  = (|pulse.vc_tx_ecc_single) || (|pulse.vc_rx_ecc_single) || pulse.retry_ecc_single;
+    bits[3]  = (|pulse.vc_tx_ecc_double) || (|pulse.vc_rx_ecc_double) || pulse.retry_ecc_double ||
+               pulse.bc_ecc_double;
+    bits[4]  = (|pulse.vc_tx_ecc_single) || (|pulse.vc_rx_ecc_single) || pulse.retry_ecc_single ||
+               pulse.bc_ecc_single;
     bits[5]  = |pulse.vc_credit_violation;
     bits[6]  = pulse.nack_received;
     bits[7]  = pulse.nack_sent;
     bits[8]  = pulse.frame_crc_error || pulse.frame_structure_error || pulse.ctrl_crc_error;
     bits[9]  = pulse.link_restart;
     bits[10] = pulse.credit_resync;
-    bits[11] = pulse.bc_local_rejected || pulse.bc_link_rejected || pulse.bc_dropped;
+    bits[11] = pulse.bc_local_rejected || pulse.bc_link_rejected || (pulse.bc_dropped != '0);
     bits[2]  = |pulse.lane_unhealthy;
     return bits;
   endfunction
@@ -467,7 +469,9 @@ module tb_regs;
         15: return 32'(pulse.bc_local_accepted);
         16: return 32'(pulse.bc_link_accepted);
         17: return 32'(pulse.bc_tx_frame);
-        default: return 32'(pulse.bc_rx_frame);
+        18: return 32'(pulse.bc_rx_frame);
+        19: return 32'(pulse.bc_ecc_single);
+        default: return 32'(pulse.bc_ecc_double);
       endcase
     end
     if (offset >= 'h300 && offset < 'h400 && (offset % 32) < 4 * VC_COUNTERS) begin
@@ -490,6 +494,7 @@ module tb_regs;
     int offset;
     offset = int'(addr);
     if (offset == 'h294) return 7;
+    if (offset == 'h2B4) return 4;
     if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) return 2;
     return 1;
   endfunction
@@ -503,6 +508,8 @@ module tb_regs;
     pulse  = '0;
     if (offset == 'h294) begin
       pulse.nack_ignored = 3'(amount);
+    end else if (offset == 'h2B4) begin
+      pulse.bc_dropped = 3'(amount);
     end else if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) begin
       vc = (offset - 'h300) / 32;
       if ((offset % 32) == 'h14) begin
@@ -770,6 +777,8 @@ module tb_regs;
     pulse.bc_link_accepted  = 1'b1;
     pulse.bc_tx_frame       = 1'b1;
     pulse.bc_rx_frame       = 1'b1;
+    pulse.bc_ecc_single     = 1'b1;
+    pulse.bc_ecc_double     = 1'b1;
     pulse_events(pulse, 2);
     for (int index = 12; index < LINK_COUNTERS; index++) begin
       expect_count(12'h280 + 12'(4 * index), 32'd2, "broadcast counters side by side");
