@@ -297,6 +297,16 @@ cycle does not allow its VC.
        the reset side's port must be taken in the first cycle after a block
        reset and must arrive
      - RST
+   * - ``bcast_table_upset``
+     - 53
+     - Broadcasts from both sides on other channels while a single-bit error
+       is placed in a stamp bit of one entry of B's filter table and a
+       double-bit error in another. B's next local broadcast on the first
+       channel must be rejected as before, and on the second accepted as the
+       first on its channel and then rejected at A. BCAST_ECC_SINGLE and
+       BCAST_ECC_DOUBLE must read one at B and zero at A, with
+       ``irq_ecc_single`` and ``irq_ecc_double`` set at B only
+     - Memory errors
    * - ``vc_share``
      - 38
      - Eight saturated VCs at one priority, for reservations of one eighth
