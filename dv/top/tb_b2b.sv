@@ -770,6 +770,7 @@ module tb_b2b #(
   `include "gsl_tb_tests.svh"
   `include "gsl_tb_tests_lanes.svh"
   `include "gsl_tb_tests_bcast.svh"
+  `include "gsl_tb_tests_bcast_upset.svh"
   `include "gsl_tb_tests_mac.svh"
 
   // Pick the test
@@ -795,7 +796,9 @@ module tb_b2b #(
     if (tb_encoding_errors() != 0) $fatal(1, "FAIL: testbench encoders disagree with the examples");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_lane";
     $display("[%0d] test %s", cycle, test_name);
-    if (!known_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
+    if (!known_test(test_name) && !known_upset(test_name)) begin
+      $fatal(1, "FAIL %s: unknown test", test_name);
+    end
     armed_test = test_name;
   end
 
