@@ -13,7 +13,7 @@ MAKEFLAGS += -j2
 
 # Start the two longest tasks first
 PROOFS    := retry_tx.prove mac.cover retry_rx.prove retry_rx.cover mac.prove vc_rx.prove \
-             vc_rx.cover retry_tx.cover retry_tx.window
+             vc_rx.cover retry_tx.cover retry_tx.window bc_filter.prove bc_filter.cover
 
 .PHONY: all lint sim clean FORCE
 
