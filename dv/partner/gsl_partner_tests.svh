@@ -1582,6 +1582,9 @@ task automatic test_wake();
   longint        start;
   int            wakes;
   int            worst;
+  int            fastest;
+  int            measured;
+  int            first_wake[PT_LANES];
   int            value;
   logic   [31:0] status;
   wake_delay = 100;
@@ -1592,7 +1595,7 @@ task automatic test_wake();
   end
   start_one_lane();
   load_in_background(300);
-  worst = 0;
+  foreach (tap[l]) first_wake[l] = tap[l].wake_part.size();
   for (int count = 2; count <= 4; count++) begin
     wakes = tap[count-1].wakes;
     $display("[%0d] lane count %0d", cycle, count);
@@ -1610,13 +1613,25 @@ task automatic test_wake();
       end
       give_up(start, 5000, $sformatf("lane %0d carried no data after its wake", count - 1));
     end
-    value = int'(tap[count-1].wake_part[$]);
-    if (value > worst) worst = value;
     wait_maps(count == 4 ? 5'h0F : (5'h1F >> (5 - count)), 5'h01, 5000, $sformatf(
               "block on %0d lanes", count));
   end
-  $display("RESULT %s: controller's part of the wake %0d cycles at most (target 64)", test_name,
-           worst);
+
+  // Measure every wake that the lane counts made
+  worst = 0;
+  fastest = 0;
+  measured = 0;
+  foreach (tap[l]) begin
+    for (int w = first_wake[l]; w < tap[l].wake_part.size(); w++) begin
+      value = int'(tap[l].wake_part[w]);
+      if (measured == 0 || value < fastest) fastest = value;
+      if (value > worst) worst = value;
+      measured++;
+    end
+  end
+  $display("RESULT %s: controller's part of %0d wakes %0d to %0d cycles (target 64)", test_name,
+           measured, fastest, worst);
+  require(measured >= 3, "fewer than three wakes were measured");
   require(worst <= 64, "the controller's part of a wake exceeds 64 cycles");
 
   // Back to one lane, then the partner wakes a lane of its own

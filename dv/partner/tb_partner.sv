@@ -98,6 +98,7 @@ module tb_partner;
   logic              apb_pready;
   logic [31:0]       apb_prdata;
   logic              apb_pslverr;
+  bit                apb_busy;
   logic              irq;
 
   gsl_top u_top (
@@ -466,9 +467,13 @@ module tb_partner;
     else $error("VC %0d receive beat changed before it was taken", vc);
   end
 
-  // APB access with zero or more wait states
+  // APB access with zero or more wait states. PSEL is released at the next
+  // falling edge, and only if no access has started by then, because Verilator's
+  // timing mode can keep the first of two nonblocking assignments to PSEL in one
+  // time step, which dropped the second of two back-to-back accesses.
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                             output logic [31:0] rdata);
+    apb_busy = 1'b1;
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite <= write;
@@ -481,8 +486,16 @@ module tb_partner;
     if (apb_pslverr) begin
       $fatal(1, "FAIL %s: APB access to %03h answered PSLVERR", test_name, address);
     end
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    apb_busy = 1'b0;
+    fork
+      begin
+        @(negedge clk);
+        if (!apb_busy) begin
+          apb_psel <= 1'b0;
+          apb_penable <= 1'b0;
+        end
+      end
+    join_none
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
