@@ -1263,6 +1263,387 @@ unit against their own tests, not in one run of the whole table. M18 and M19
 have left the table, because their link control lines were removed when the
 INIT handshake was rewritten.
 
+Coverage
+--------
+
+Every unit, back-to-back and partner build is compiled with
+``--coverage-line`` and ``--coverage-user``, so each test run writes its own
+coverage data next to its log: ``build/<unit>/coverage.dat``,
+``build/top/<test>@<seed>.dat`` and ``build/partner/<test>@<seed>.dat``. The
+builds also take ``dv/cover/gsl_cover_exit.cpp`` in place of Verilator's own
+fatal handler, so a run that ends in ``$fatal`` or a failed assertion still
+writes its data. A test that writes no data fails, a known failure included.
+
+``make coverage`` runs every test, merges their data with
+``verilator_coverage --write``, writes the merged lines as lcov with
+``verilator_coverage --write-info`` and checks the result with
+``dv/cover/gsl_cover_check.py``. The report, one row per unit of the README
+and one for the block, is written to ``build/coverage/report.txt``. Only the
+files of ``rtl/gsl.f`` are counted, not the macro models, the testbenches or
+the bind files.
+
+Lines and branches are counted as follows.
+
+* A line is one DA record of the lcov output. Verilator gives a line a record
+  when a statement block, an arm of an ``if`` or ``case`` or a ternary
+  starts on it or spans it. A line is covered when its count is at least one.
+* A branch is one coverage point of kind ``if``, ``else``, ``elsif``,
+  ``case`` (every case item, the default included), ``cond_then`` or
+  ``cond_else`` in the merged data, summed over every instance and every
+  test. A branch is covered when it was taken at least once. The BRDA
+  records of the lcov output are not used, because they leave out case items
+  and count a branch only from ten hits.
+* Verilator puts no point on a continuous assignment without a condition, or
+  in a package.
+
+The target fails when the block's line or branch coverage is below 90%, when
+a file of ``rtl/gsl.f`` has no section in the data and no exclusion row, when
+a line of the data, the lcov file or an exclusion cannot be parsed, when the
+text of an exclusion is not found exactly once, or when a cover point of
+``dv/cover/cover_points.tsv`` is missing from the data, is not hit, or is not
+hit by the test named for it.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/cover/exclusions.tsv`` with the file, the
+line, the kinds of point it removes, the text of the line and the reason. A
+row is found again by its text when its line moves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - ``rtl/gsl_pkg.sv`` and ``rtl/gsl_regs_pkg.sv``, whole files
+     - Packages of types, constants and functions. Verilator 5.052 puts no
+       coverage point in a package.
+   * - ``rtl/gsl_tmr_reg.sv``, whole file
+     - Three register copies and a continuous vote, which carries no point.
+   * - The constant functions of ``gsl_crc8``, ``gsl_crc16``,
+       ``gsl_secded_enc``, ``gsl_secded_dec`` and ``gsl_regs``
+       (``cfg_reset_value``), eight rows
+     - Each is evaluated at elaboration to build a constant table and never
+       runs in simulation.
+   * - The case items of ``times_lanes`` in ``gsl_ml_policy``
+     - Each item is a ``return``, and Verilator 5.052 never counts a case
+       item that returns from a function. The function runs whenever the
+       policy passes ``PS_CAPACITY``, which is counted.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the verification plan are SVA cover properties in bind
+modules under ``dv/cover``, which every test build binds into the RTL, so
+they see internal signals. Verilator counts them with ``--coverage-user``. A
+point is counted over every instance of its module, so a lane state is hit
+when any lane reaches it. ``dv/cover/cover_points.tsv`` names the test that
+must hit each point, and the target checks that test's own data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Where and what
+     - Test
+   * - ``c_rx_normal``
+     - ``gsl_retry_rx``, receiver in NORMAL
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_wait``
+     - ``gsl_retry_rx``, receiver in the error state before the switch
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_switched``
+     - ``gsl_retry_rx``, receiver in the error state after the switch
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_q_one``
+     - ``gsl_retry_rx``, receiver in NORMAL with Q at one
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_normal_to_wait``
+     - ``gsl_retry_rx``, an error flips Q and starts an episode
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_wait_to_switched``
+     - ``gsl_retry_rx``, a word of polarity Q before recovery
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_wait_to_normal``
+     - ``gsl_retry_rx``, recovery on the first word after the switch
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_wait_new_episode``
+     - ``gsl_retry_rx``, an error in the error state starts a new episode
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_switched_to_normal``
+     - ``gsl_retry_rx``, recovery after the switch
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_switched_to_wait``
+     - ``gsl_retry_rx``, an error after the switch starts a new episode
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_resume_in_episode``
+     - ``gsl_retry_rx``, a resume in an episode
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_restart_in_episode``
+     - ``gsl_retry_rx``, a restart in an episode
+     - ``dv/unit/retry_rx``
+   * - ``c_rx_nack_repeated``
+     - ``gsl_retry_rx``, a NACK repeated in the same episode (C1)
+     - ``lost_nack``
+   * - ``c_rx_lost_nack_recovered``
+     - ``gsl_retry_rx``, recovery after a repeated NACK (C1)
+     - ``lost_nack``
+   * - ``c_tx_retry_resend``
+     - ``gsl_retry_tx``, a NACK taken with frames to resend
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_retry_only``
+     - ``gsl_retry_tx``, a NACK taken with nothing to resend
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_retry_sent``
+     - ``gsl_retry_tx``, RETRY sent ahead of a resend
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_retry_only_sent``
+     - ``gsl_retry_tx``, RETRY sent with nothing to resend
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_while_retry_owed``
+     - ``gsl_retry_tx``, a NACK taken while a RETRY is still owed
+     - None, see below
+   * - ``c_tx_resume_drops_retry``
+     - ``gsl_retry_tx``, a resume while a RETRY is owed
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_restart_drops_retry``
+     - ``gsl_retry_tx``, a restart while a RETRY is owed
+     - None, see below
+   * - ``c_tx_polarity_to_one``
+     - ``gsl_retry_tx``, polarity flipped from zero
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_polarity_to_zero``
+     - ``gsl_retry_tx``, polarity flipped from one
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_resend_0``
+     - ``gsl_retry_tx``, a second NACK source in the cycle a NACK is taken
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_resend_1``
+     - ``gsl_retry_tx``, a NACK in the first cycle after one is taken, before the resent START goes
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_resend_2``
+     - ``gsl_retry_tx``, the same in the second cycle
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_resend_3``
+     - ``gsl_retry_tx``, the same in the third cycle
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_nack_resend_4``
+     - ``gsl_retry_tx``, the same in the fourth cycle
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_wrap_full``
+     - ``gsl_retry_tx``, 16 frames outstanding across the sequence wrap (C4)
+     - ``seq_wrap``
+   * - ``c_tx_tick_cancels``
+     - ``gsl_retry_tx``, a tick cancels a granted frame
+     - ``sched_tick``
+   * - ``c_tx_tick_at_sdf``
+     - ``gsl_retry_tx``, a tick in the cycle the frame's START is taken
+     - ``dv/unit/retry_tx``
+   * - ``c_tx_tick_waiting_kept``
+     - ``gsl_retry_tx``, a tick that keeps a waiting frame of a VC the next slot allows
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_at_gen``
+     - ``gsl_retry_tx_send``, a cancel before the generator has issued the frame
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_past_gen``
+     - ``gsl_retry_tx_send``, a cancel after the generator has issued part of the frame
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_at_read``
+     - ``gsl_retry_tx_send``, a cancel with the frame in the read stage
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_at_decode``
+     - ``gsl_retry_tx_send``, a cancel with the frame in the decode stage
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_in_fifo``
+     - ``gsl_retry_tx_send``, a cancel with the frame in the item FIFO
+     - ``dv/unit/retry_tx``
+   * - ``c_send_cancel_at_head``
+     - ``gsl_retry_tx_send``, a cancel with the frame's START at the FIFO head
+     - ``dv/unit/retry_tx``
+   * - ``c_send_fifo_full``
+     - ``gsl_retry_tx_send``, item FIFO full
+     - ``dv/unit/retry_tx``
+   * - ``c_lane_disabled``
+     - ``gsl_lane``, lane in DISABLED
+     - ``dv/unit/lane``
+   * - ``c_lane_waking``
+     - ``gsl_lane``, lane in WAKING
+     - ``dv/unit/lane``
+   * - ``c_lane_aligning``
+     - ``gsl_lane``, lane in ALIGNING
+     - ``dv/unit/lane``
+   * - ``c_lane_started``
+     - ``gsl_lane``, lane in STARTED
+     - ``dv/unit/lane``
+   * - ``c_lane_active``
+     - ``gsl_lane``, lane in ACTIVE
+     - ``dv/unit/lane``
+   * - ``c_lane_lost``
+     - ``gsl_lane``, lane from ACTIVE back to ALIGNING
+     - ``lane_fail_oneway``
+   * - ``c_ml_spare_promoted``
+     - ``gsl_ml_tx``, the ALIGN row that maps the spare in place of a data lane
+     - ``spare_promotion``
+   * - ``c_ml_spare_lost_in_promotion``
+     - ``gsl_ml_tx``, the spare lost in one direction while promoted (C3)
+     - ``partner_spare_fail_promotion``
+   * - ``c_ml_degraded_three``
+     - ``gsl_ml_tx``, the ALIGN row that maps three lanes
+     - ``degraded_three``
+   * - ``c_deframer_end_crc_error``
+     - ``gsl_deframer``, an end word with a CRC-16 error (C2)
+     - ``bad_edf``
+   * - ``c_deframer_end_code_error``
+     - ``gsl_deframer``, an end word with a code error (C2)
+     - ``bad_edf``
+   * - ``c_mac_tick_in_arbiter``
+     - ``gsl_mac``, a tick with requests in the arbiter
+     - ``dv/unit/mac``
+   * - ``c_mac_tick_at_decision``
+     - ``gsl_mac``, a tick in the cycle a grant would be decided
+     - ``dv/unit/mac``
+   * - ``c_mac_tick_at_grant``
+     - ``gsl_mac``, a tick that withdraws a grant at the port
+     - ``dv/unit/mac``
+   * - ``c_mac_no_free_slot``
+     - ``gsl_mac``, a winner held with no free retry slot (retry buffer full)
+     - ``seq_wrap``
+   * - ``c_mac_bcast_first``
+     - ``gsl_mac``, a broadcast granted ahead of a waiting VC
+     - ``dv/unit/mac``
+   * - ``c_vc_tx_full``
+     - ``gsl_vc_tx``, VC transmit buffer full
+     - ``dv/unit/vc``
+   * - ``c_vc_rx_full``
+     - ``gsl_vc_rx``, VC receive buffer full
+     - None, see below
+   * - ``c_bc_local_accept``
+     - ``gsl_bc``, filter accepts on the local port
+     - ``dv/unit/bc``
+   * - ``c_bc_local_reject``
+     - ``gsl_bc``, filter rejects on the local port
+     - ``dv/unit/bc``
+   * - ``c_bc_link_accept``
+     - ``gsl_bc``, filter accepts on the link port
+     - ``dv/unit/bc``
+   * - ``c_bc_link_reject``
+     - ``gsl_bc``, filter rejects on the link port
+     - ``dv/unit/bc``
+   * - ``c_bc_tx_queue_full``
+     - ``gsl_bc``, broadcast transmit queue full
+     - ``bcast_babble_slot``
+   * - ``c_bc_rx_queue_full``
+     - ``gsl_bc``, broadcast receive queue full
+     - ``bcast_overflow``
+   * - ``c_bc_rx_overflow``
+     - ``gsl_bc``, a broadcast dropped at the full receive queue
+     - ``bcast_overflow``
+   * - ``c_top_block_reset_in_traffic``
+     - ``gsl_top``, block reset within 256 cycles of a VC beat
+     - ``resets``
+   * - ``c_top_soft_reset_in_traffic``
+     - ``gsl_top``, link soft reset within 256 cycles of a VC beat
+     - ``resets``
+   * - ``c_top_partner_reset_in_traffic``
+     - ``gsl_top``, a restart caused by the partner within 256 cycles of a VC beat
+     - ``resets``
+   * - ``c_top_apb_after_reset``
+     - ``gsl_top``, an APB access in the first cycle after block reset
+     - ``resets``
+   * - ``c_top_vc_beat_after_reset``
+     - ``gsl_top``, a VC beat in the first cycle after block reset
+     - ``resets``
+   * - ``c_top_bcast_beat_after_reset``
+     - ``gsl_top``, a broadcast taken in the first cycle after block reset
+     - ``bcast_resets``
+   * - ``c_top_babble_at_slot_change``
+     - ``gsl_top``, a local broadcast rejected within 32 cycles of a tick (C5)
+     - ``bcast_babble_slot``
+
+Three points are hit by no test, and ``dv/cover/cover_points.tsv`` gives each
+the reason in place of a test. The check reports them as known gaps and fails
+once one is hit, so the list is kept current.
+
+* ``c_tx_nack_while_retry_owed``. A NACK that the sender takes carries the
+  polarity it holds, and the receiver sends that polarity only after it has
+  seen the RETRY or a resent frame. A partner that follows the specification
+  therefore never has a second NACK taken while the RETRY is owed.
+* ``c_tx_restart_drops_retry``. No test places a link restart in the few
+  cycles between a processed NACK and its RETRY.
+* ``c_vc_rx_full``. No test brings a receive RAM to 256 words. Words already
+  moved to the read-ahead FIFO leave its count, and a credit is promised only
+  once 64 words are free, so the RAM may never fill. The point should cover
+  every promised word held with the sink stalled instead.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The figures below were printed by the check of ``make coverage`` over the
+runs of every unit, back-to-back and partner test, with 112 lines excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines covered
+     - Branches covered
+   * - ``lane``
+     - 98.4% (252 of 256)
+     - 96.7% (119 of 123)
+   * - ``ml``
+     - 99.8% (404 of 405)
+     - 99.5% (186 of 187)
+   * - framer/deframer
+     - 98.7% (301 of 305)
+     - 99.1% (114 of 115)
+   * - ``retry_tx``
+     - 99.8% (458 of 459)
+     - 99.4% (168 of 169)
+   * - ``retry_rx``
+     - 100.0% (109 of 109)
+     - 94.9% (56 of 59)
+   * - ``link_ctrl``
+     - 100.0% (192 of 192)
+     - 100.0% (61 of 61)
+   * - ``mac``
+     - 98.8% (240 of 243)
+     - 95.7% (110 of 115)
+   * - ``vc``
+     - 100.0% (469 of 469)
+     - 99.1% (232 of 234)
+   * - ``bc``
+     - 100.0% (211 of 211)
+     - 100.0% (81 of 81)
+   * - regs/stats
+     - 100.0% (294 of 294)
+     - 100.0% (86 of 86)
+   * - ``common``
+     - 100.0% (81 of 81)
+     - 100.0% (14 of 14)
+   * - Block
+     - 99.6% (3,011 of 3,024)
+     - 98.6% (1,227 of 1,244)
+
+No test takes the following branches of the RTL.
+
+* A data word past the 64th of a frame in ``gsl_deframer``.
+* A lane leaving STARTED for ALIGNING on a loss or a crossed lane, the error
+  bucket at its limit, and the defaults of the lane and alignment state
+  machines, which only an upset of the state register reaches.
+* The INIT time-out forced by the partner's toggle in ``gsl_link_ctrl``.
+* The release of a charged credit in ``gsl_mac`` and a slot count of zero in
+  ``gsl_mac_sched``.
+* The default of the policy state machine in ``gsl_ml_policy``.
+* A NACK repeat interval or ACK timer of zero and a saturated count of
+  unacknowledged frames in ``gsl_retry_rx``.
+* The early load of a resent frame of one word in ``gsl_retry_tx_send``, and
+  its branch for a loaded START without word 0, which ``gsl_retry_tx`` never
+  drives, because it sets both together.
+* One ``else`` arm each in ``gsl_vc_rx`` and ``gsl_vc_tx``.
+
 Results
 -------
 
@@ -1419,6 +1800,5 @@ No test covers the following.
   is lost or sent twice, but not how many grants were cancelled. Only the
   retry transmitter's unit test checks each cancel, against its own model of
   the MAC.
-* Coverage. No line, branch or cover-point coverage is measured.
 * Gate-level simulation of the synthesized netlist.
 * Layout.

@@ -86,12 +86,15 @@ module gsl_cover_top
   logic [5:0] since_tick_r;
   logic       own_restart_r;
   logic       in_reset_r;
+  logic       first_cycle_r;
   logic       traffic;
 
   // Track traffic, ticks and the cause of the next link restart
   always_ff @(posedge i_clk) begin
-    in_reset_r <= !i_rst_n;
-    if (!i_rst_n || (tx_beats != '0) || (rx_beats != '0)) since_beat_r <= '0;
+    in_reset_r    <= !i_rst_n;
+    first_cycle_r <= in_reset_r && i_rst_n;
+    if (!i_rst_n) since_beat_r <= '1;
+    else if ((tx_beats != '0) || (rx_beats != '0)) since_beat_r <= '0;
     else if (since_beat_r != '1) since_beat_r <= since_beat_r + 1'b1;
     if (!i_rst_n || i_tick) since_tick_r <= '0;
     else if (since_tick_r != '1) since_tick_r <= since_tick_r + 1'b1;
@@ -110,13 +113,14 @@ module gsl_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     link_restart && !own_restart_r && traffic);
 
-  // An access in the first cycle after block reset
+  // An access in the first cycle after block reset. The block leaves reset at the first edge
+  // that samples i_rst_n high, so that cycle ends at the edge after it.
   c_top_apb_after_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) in_reset_r && apb_select);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) first_cycle_r && apb_select);
   c_top_vc_beat_after_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) in_reset_r && (tx_beats != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) first_cycle_r && (tx_beats != '0));
   c_top_bcast_beat_after_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) in_reset_r && bc_tx_beat);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) first_cycle_r && bc_tx_beat);
 
   // A babbling broadcast source held back at a slot change
   c_top_babble_at_slot_change :
