@@ -36,6 +36,9 @@ foreach inst [concat [get_cells *] [get_cells */*]] {
   lappend modules $module
   foreach hpin [get_pins -of_objects $inst] {
     set port [string range [get_full_name $hpin] [string length $prefix] end]
+    if {$port eq "i_clk"} {
+      continue
+    }
     set direction [get_property $hpin direction]
     set drivers {}
     set loads {}
