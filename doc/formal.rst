@@ -1,19 +1,22 @@
 Formal proofs
 =============
 
-Four blocks carry SymbiYosys proofs of the retry and credit invariants: the
-retry receiver (``gsl_retry_rx``), the MAC grant stage (``gsl_mac``), one VC
-receive buffer (``gsl_vc_rx``) and the retry transmitter (``gsl_retry_tx``).
-All four proofs are unbounded. The first three run on the full-size RTL. The
-retry transmitter takes its window, slot size and sequence width as
-parameters, and its proof runs at a reduced size (see `Retry transmitter`_).
+Five blocks carry SymbiYosys proofs of the retry and credit invariants and
+of table forwarding: the retry receiver (``gsl_retry_rx``), the MAC grant
+stage (``gsl_mac``), one VC receive buffer (``gsl_vc_rx``), the retry
+transmitter (``gsl_retry_tx``) and the broadcast acceptance filter
+(``gsl_bc_filter``). All five proofs are unbounded. The first three run on
+the full-size RTL. The retry transmitter and the filter take their sizes as
+parameters, and their proofs run at reduced sizes (see `Retry transmitter`_
+and `Broadcast filter`_).
 
 Each block has a harness in ``formal/`` that instantiates the unchanged RTL,
 constrains its inputs to what its neighbours can legally drive, keeps a few
 ghost registers written from the specification, and states every property as
 an immediate assertion. The RTL is read with ``read_slang -D SYNTHESIS``, so
 the RTL's own concurrent assertions are left out of the proofs. The main
-properties of the first three blocks also exist as concurrent SVA assertions
+properties of the retry receiver, the MAC, the VC receive buffer and the
+filter also exist as concurrent SVA assertions
 in ``formal/gsl_formal_sva.sv``, bound into the RTL module with ``bind``, so
 that you can add the file to any Verilator build. The retry transmitter's
 properties are written as concurrent SVA at the end of ``gsl_retry_tx``
@@ -22,8 +25,8 @@ top-level test. The helper assertions (``a_open_frame``, ``a_all_promised``,
 ``a_idle_rewound``, ``a_cut_alone``, ``a_fct_match``, ``a_granted_match`` and
 the retry transmitter's ``h_*``) and ``a_accept_polarity``, ``a_promises``,
 ``a_committed_inside``, ``a_accept_in_promise``, ``a_newest_counted``,
-``a_bcast_waiting``, ``a_outstanding`` and ``a_cancel_unstarted`` are in the
-harnesses only.
+``a_bcast_waiting``, ``a_outstanding``, ``a_cancel_unstarted``, the filter's
+``h_valid`` and ``h_table`` and ``a_no_ecc_error`` are in the harnesses only.
 
 Running the proofs
 ------------------
@@ -43,7 +46,7 @@ unless you pass ``BUILD``).
    * - Target
      - What it does
    * - ``make -C formal``
-     - Runs all nine proof and cover tasks, two at a time
+     - Runs all eleven proof and cover tasks, two at a time
    * - ``make -C formal retry_rx.prove``
      - Runs one task (``<block>.<task>``)
    * - ``make -C formal lint``
@@ -97,6 +100,14 @@ makefile now starts both first.
      - proved at reduced size
      - 197 s, 9 s and 40 s
      - 12, 30
+   * - ``gsl_bc_filter``
+     - ``smtbmc yices``, 6-induction
+     - proved at reduced size
+     - 4 s, 3 s
+     - 16
+
+The filter's two tasks were added after that run and were timed on their
+own.
 
 Retry receiver
 ~~~~~~~~~~~~~~
@@ -328,6 +339,47 @@ the link up, the fill side and framer ready, and ACKs, ticks and the fast
 path quiet. It reaches a full window (``c_full_window``) and a resent START
 with the window full (``c_full_resend``), both at step 20.
 
+Broadcast filter
+~~~~~~~~~~~~~~~~
+
+The acceptance filter (``gsl_bc_filter``) keeps its channel table in a RAM and
+updates it by read, decide and write. A lookup reads the table three cycles
+before it decides, so the entry it reads can be stale when an earlier lookup
+of the same channel is still in the pipeline. The filter then takes the entry
+from the results of its last four lookups instead. The proof checks that this
+forwarding loses no update, in particular between two requests on one
+channel in adjacent cycles.
+
+The harness runs the filter with 4 channels, a 4-cycle time unit and a 4-bit
+stamp, which its elaboration checks allow. The RAM is
+replaced by ``formal/gsl_ram_1r1w_flops.sv``, which has the wrapper's timing
+and keeps its words in visible flops, so the harness can tie them to its
+model. The model holds, for every channel, the valid flag and entry that the
+last lookup of that channel decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``a_no_lost_update``
+     - Every lookup decides on exactly the valid flag and entry that the
+       previous lookup of its channel left, whether it came from the RAM or
+       was forwarded
+   * - ``a_no_ecc_error``
+     - No ECC error is reported, because nothing upsets the RAM in the proof
+
+The helper assertions ``h_valid`` and ``h_table`` tie the valid bits and the
+RAM words, one write behind, to the model, and the induction closes at depth
+6. The environment keeps both limits within a quarter of the stamp range and
+sends no request in the sweep slot, as the filter's own assertions require.
+Ports, channels, stamps and tags are free. The cover task reaches two
+accepted requests on one channel in adjacent cycles (``c_adjacent``).
+``a_no_lost_update`` is also bound into ``gsl_bc_filter`` by the bind file,
+where it leaves out a lookup that finds a double-bit error, because the
+top-level tests place such errors on purpose.
+
 What the proofs leave out
 -------------------------
 
@@ -338,7 +390,11 @@ What the proofs leave out
   top-level test ``seq_wrap`` covers wraps at full size in simulation. The
   frame length ports keep their full width, and the environment limits a
   grant to the 2-word slot.
-* The RAMs are replaced by ``formal/gsl_ram_1r1w_free.sv``, whose read data
+* The filter is proved with 4 channels and a 4-bit stamp, with no RAM
+  upsets, and only for forwarding. The acceptance rules and the age sweep
+  run in the proof but are not checked by it.
+* Except in the filter proof, the RAMs are replaced by
+  ``formal/gsl_ram_1r1w_free.sv``, whose read data
   is free, and the VC receive buffer's stream output (``gsl_vc_axis_out``) is
   cut, so its pop is free. The proofs therefore cover pointers, credits and
   sequence state, not the data that comes out.

@@ -1191,9 +1191,15 @@ and what the proofs leave out. In short:
        word, a NACK processed exactly when it has polarity P and lies from A
        to E, no resend without one, owned slots and no overwrite, polarity
        flips only on a NACK, RETRY only when owed, and the tick cancel rules
+   * - ``gsl_bc_filter``
+     - Unbounded proof at 4 channels and a 4-bit stamp
+     - Table forwarding loses no update, so every lookup decides on the
+       entry that the previous lookup of its channel left, also for two
+       requests in adjacent cycles
 
 The main properties of the first three blocks run in every top-level test
-through the bind file, and in ``make -C formal sim``. Those of the retry
+through the bind file, and in ``make -C formal sim``. The filter's property
+runs in every top-level test through the bind file. Those of the retry
 transmitter are concurrent assertions in ``gsl_retry_tx`` itself and run in
 its unit test and every top-level test. The formal proofs document lists
 those that are in the proof harnesses only.

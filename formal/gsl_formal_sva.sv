@@ -1,6 +1,6 @@
 // Concurrent forms of the formal properties
 
-// The bind modules of the three blocks live in one file so a build adds them with one name.
+// The bind modules of the four blocks live in one file so a build adds them with one name.
 /* verilator lint_off DECLFILENAME */
 
 // Retry receiver
@@ -324,8 +324,62 @@ module gsl_vc_rx_sva
 
 endmodule
 
+// Broadcast filter
+module gsl_bc_filter_sva #(
+    parameter  int unsigned CHANNELS  = 256,
+    parameter  int unsigned STAMP_W   = 18,
+    localparam int unsigned CHANNEL_W = $clog2(CHANNELS),
+    localparam int unsigned ENTRY_W   = STAMP_W + 2,
+    localparam int unsigned RESULT_W  = CHANNEL_W + ENTRY_W + 3
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 lookup_d,
+    input logic [CHANNEL_W-1:0] channel_d,
+    input logic                 entry_valid,
+    input logic [  ENTRY_W-1:0] entry,
+    input logic                 double,
+    input logic [ RESULT_W-1:0] result
+);
+
+  logic                              result_lookup;
+  logic [CHANNEL_W-1:0]              result_channel;
+  logic                              result_valid;
+  logic [  ENTRY_W-1:0]              result_entry;
+
+  logic [ CHANNELS-1:0]              model_valid_r;
+  logic [ CHANNELS-1:0][ENTRY_W-1:0] model_entry_r;
+
+  // Split the result as the filter packs it
+  assign result_lookup  = result[RESULT_W-1];
+  assign result_channel = result[ENTRY_W+1+:CHANNEL_W];
+  assign result_valid   = result[ENTRY_W];
+  assign result_entry   = result[ENTRY_W-1:0];
+
+  // Keep each channel's entry as the last decision left it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_valid_r <= '0;
+    end else if (result_lookup) begin
+      model_valid_r[result_channel] <= result_valid;
+      model_entry_r[result_channel] <= result_entry;
+    end
+  end
+
+  // A double-bit error in the table replaces the entry it hides, so its lookup is left out
+  a_no_lost_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lookup_d && !double |-> (entry_valid == model_valid_r[channel_d]) &&
+      (!entry_valid || (entry == model_entry_r[channel_d])));
+
+endmodule
+
 bind gsl_retry_rx gsl_retry_rx_sva u_retry_rx_sva (.*);
 bind gsl_mac gsl_mac_sva u_mac_sva (.*);
 bind gsl_vc_rx gsl_vc_rx_sva u_vc_rx_sva (.*);
+bind gsl_bc_filter gsl_bc_filter_sva #(
+    .CHANNELS(CHANNELS),
+    .STAMP_W (STAMP_W)
+) u_bc_filter_sva (.*);
 
 /* verilator lint_on DECLFILENAME */
