@@ -66,10 +66,12 @@ Results
 -------
 
 The run times below were measured with ``make BUILD=build-formal formal``
-on a shared machine with a load average near 20 on its 8 cores. The nine
-tasks ran two at a time and took 5 minutes 18 seconds in all. The longest
-were the MAC cover (228 s) and the retry transmitter proof (197 s), and the
-makefile now starts both first.
+on a shared machine with a load average near 14 on its 8 cores. The eleven
+tasks ran two at a time and took 2 minutes 33 seconds in all. The longest
+were the MAC cover (136 s) and the retry transmitter proof (89 s), and the
+makefile starts both first. An earlier run of the first nine tasks at a load
+average near 20 took 5 minutes 18 seconds, with 228 s and 197 s for those
+two.
 
 .. list-table::
    :header-rows: 1
@@ -83,31 +85,28 @@ makefile now starts both first.
    * - ``gsl_retry_rx``
      - ``abc pdr``
      - proved
-     - 54 s, 19 s
+     - 19 s, 8 s
      - 60
    * - ``gsl_mac``
      - ``smtbmc yices``, 4-induction
      - proved
-     - 16 s, 228 s
+     - 7 s, 136 s
      - 64
    * - ``gsl_vc_rx``
      - ``smtbmc yices``, 4-induction
      - proved
-     - 5 s, 4 s
+     - 2 s, 3 s
      - 24
    * - ``gsl_retry_tx``
      - ``smtbmc --syn yices``, 4-induction
      - proved at reduced size
-     - 197 s, 9 s and 40 s
+     - 89 s, 4 s and 20 s
      - 12, 30
    * - ``gsl_bc_filter``
      - ``smtbmc yices``, 6-induction
      - proved at reduced size
-     - 4 s, 3 s
+     - 3 s, 1 s
      - 16
-
-The filter's two tasks were added after that run and were timed on their
-own.
 
 Retry receiver
 ~~~~~~~~~~~~~~
