@@ -1650,6 +1650,91 @@ No test takes the following branches of the RTL.
   drives, because it sets both together.
 * One ``else`` arm each in ``gsl_vc_rx`` and ``gsl_vc_tx``.
 
+Synthesis, layout and gate level
+--------------------------------
+
+These runs are outside CI. They need the OpenROAD flow scripts, which you
+name with ``FLOW_HOME``, and they take the ASAP7 register-file macro models
+from ``rtl/macros/``.
+
+``make synth`` synthesizes the whole block, keeps every unit and the
+broadcast filter as a module of its own, prints the cells of each unit, times
+the netlist before placement at the slow and fast corners, and writes a port
+budget for every unit and for the modules one level below it.
+
+The block is far larger than one layout run can take, so ``make pnr
+UNIT=<module>`` lays out one unit alone (for example ``make pnr
+UNIT=gsl_retry_rx``), from the same flow configuration and constraints. A
+unit's clock is ``i_clk`` at 1,739 ps. Each port between units takes its
+maximum delay from the synthesized block. The port time is the latest arrival
+at the port's driver plus half of the worst slack of its loads, so the units
+on the two sides keep equal shares and a path that crosses both fits one
+cycle. A port that reaches a pin of the block keeps the block's 500 ps
+budget. A port with no timed path gets 35% of the cycle for the logic before
+it and 60% for the logic after it. The minimum delays assume that an input
+changes no earlier than 20 ps after the edge, and every output must hold that
+long. All port times follow the clock at one flop of the unit, because after
+clock tree synthesis a neighbouring unit sees the same insertion delay. The
+run fails on a missing report, an unrouted net, a router DRC violation, or a
+negative setup or hold slack at either corner.
+
+``make gate`` simulates the synthesized netlist with the cell models of the
+flow's ASAP7 platform. Icarus starts the netlist from unknown state, holds
+reset for 16 cycles, and checks every control output (valid, ready,
+interrupt, PHY standby and symbol, APB response) against the reset table of
+the specification in the last reset cycle and the first cycle after it, and
+for known values over the next 64 cycles. Verilator then runs the
+back-to-back test ``one_lane`` (``GATE_TEST`` picks another) with a
+stand-in for ``gsl_top`` around the netlist.
+
+The units below have been laid out so far. A unit that misses is listed with
+its worst path. Every other unit is still to be laid out, the RAM units at
+reduced sizes (one VC buffer at a time), because a layout of 30,000 cells
+takes about an hour on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make pnr UNIT=``)
+     - Cells
+     - Setup WNS, slow / fast (ps)
+     - Hold WNS, slow / fast (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``gsl_retry_rx``
+     - 895
+     - −60 / +66
+     - +49 / +9
+     - 0
+     - 0
+   * - ``gsl_framer``
+     - 1,111
+     - −45 / +87
+     - +51 / +8
+     - 0
+     - 0
+
+Both misses are paths with no flop inside the unit, which pass through it
+between two neighbours (``i_frame_violation`` to ``o_frame_accept`` in the
+retry receiver, ``i_nack_req`` to ``o_frame_ready`` in the framer). Each
+crosses three units in one cycle, so an even split of the block's slack leaves
+the middle unit none to spend on wires. The retry receiver ran before the
+output budgets gave back the clock uncertainty, which accounts for 50 ps of
+its miss.
+
+On the netlist of the present configuration, the reset check passed (39 s in
+Icarus). On a netlist synthesized with the flow's own hierarchy, where small
+modules are merged into their parents, ``o_vc_tx_tready`` of VCs 0 to 3
+became unknown from the second cycle after reset. Each VC's next release
+pointer is built there from release FIFO entries that are never reset, in
+gates whose unknowns do not cancel in simulation, although the function does
+not depend on them. Resetting those entries would make the check independent
+of how the netlist is structured.
+
+The Verilator build of the back-to-back bench on the netlist (about 230,000
+cells per end, two ends) had not left Verilator's front end after 72 minutes
+on a shared machine, so no top-level test has run on the netlist yet.
+
 Results
 -------
 
@@ -1806,5 +1891,6 @@ No test covers the following.
   is lost or sent twice, but not how many grants were cancelled. Only the
   retry transmitter's unit test checks each cancel, against its own model of
   the MAC.
-* Gate-level simulation of the synthesized netlist.
-* Layout.
+* A top-level test on the synthesized netlist (see `Synthesis, layout and
+  gate level`_).
+* Layout of every unit other than the retry receiver and the framer.
