@@ -1618,8 +1618,8 @@ runs of every unit, back-to-back and partner test, with 112 lines excluded.
      - 98.8% (240 of 243)
      - 95.7% (110 of 115)
    * - ``vc``
-     - 100.0% (469 of 469)
-     - 99.1% (232 of 234)
+     - 100.0% (470 of 470)
+     - 99.2% (234 of 236)
    * - ``bc``
      - 100.0% (211 of 211)
      - 100.0% (81 of 81)
@@ -1630,8 +1630,8 @@ runs of every unit, back-to-back and partner test, with 112 lines excluded.
      - 100.0% (81 of 81)
      - 100.0% (14 of 14)
    * - Block
-     - 99.6% (3,011 of 3,024)
-     - 98.6% (1,227 of 1,244)
+     - 99.6% (3,012 of 3,025)
+     - 98.6% (1,229 of 1,246)
 
 No test takes the following branches of the RTL.
 

@@ -79,7 +79,7 @@ the Yices solver, GNU make and a C++ compiler. The test command, which CI runs
 through `.ci/run`, is:
 
 ```
-make -k -j8 JOBS=2 lint elab test formal && make JOBS=8 mutants
+make -k -j8 JOBS=2 lint elab test coverage formal && make JOBS=8 mutants
 ```
 
 A test named in `dv/known_failures.txt` runs and is reported as a known
@@ -91,6 +91,7 @@ is kept current.
 | `lint` | Verilator `-Wall` and slang on the shipped build, with the waivers and their reasons in `rtl/gsl_lint.vlt` |
 | `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `test` | Every unit test, the back-to-back tests and the link partner tests, each on a fixed seed from random initial state with assertions on |
+| `coverage` | Merges the coverage of every test and fails below 90% of the RTL's lines or branches, on a cover point of `dv/cover` that its test does not hit, or on data it cannot read (see `doc/verification.rst`) |
 | `formal` | Runs the SymbiYosys proofs of `formal/` (see `doc/formal.rst`) |
 | `mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `model` | Runs the Murphi models with rumur (outside CI) |
