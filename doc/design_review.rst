@@ -65,8 +65,9 @@ given.
        saturated traffic, which fails on a VC frame started after its slot.
        The MAC proof of no grant on a tick and of the free-slot balance with
        cancels, and the retry transmitter's cancel properties to a depth of
-       16 cycles. ``dv/unit/mac``, pacing case. No test measures broadcast
-       latency under saturated VC traffic on one lane
+       16 cycles. ``dv/unit/mac``, pacing case. ``top bcast_wait``, the wait
+       of a lone broadcast behind saturated VC frames on one lane and on four
+       lanes, checked against the bound given in the verification plan
    * - 4
      - Free-slot eligibility registered several stages before the grant lets
        two back-to-back grants take the last free slot. The second overwrites

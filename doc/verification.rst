@@ -154,6 +154,18 @@ SDF as sent 6 cycles before its first symbol at the PHY, from the credit loop
 steps in the specification. A VC frame fails the check when its slot at that
 cycle does not allow its VC.
 
+The specification bounds the wait of a broadcast in frames (Pacing and retry
+slots), not in cycles, so ``bcast_wait`` checks each wait against the sum of
+the steps that the specification does give. These are the filter's verdict
+(judged within 8 cycles and queued 3 cycles later, 11), a tick (1), the
+arbiter, fill and striper steps of the credit loop table (4, 9 and 6), the
+testbench's sampling (1), a row phase (3), one ALIGN row and one SKIP row (8),
+and the grant lookahead of 16 words, one whole frame of 66 words and every
+control word that A sent during the wait, each at one word time (1 cycle on
+four lanes and 4 on one lane). The bound is therefore 125 cycles plus one per
+control word on four lanes, and 371 cycles plus four per control word on one
+lane.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 6 56 20
@@ -297,6 +309,19 @@ cycle does not allow its VC.
        the reset side's port must be taken in the first cycle after a block
        reset and must arrive
      - RST
+   * - ``bcast_wait``
+     - 61
+     - Eight saturated VCs each way with 1 KB packets, first on one lane and
+       then on four lanes with up to 16 cycles of skew. A local broadcast of
+       A is offered alone, after A's last SBF and the grant interval, at a
+       random phase of the frames, 100 times on one lane and 200 times on
+       four. Its wait runs from its transfer at ``i_bc_tx`` to the first
+       symbol of its SBF at A's PHY transmit ports and must stay within the
+       bound above. At most one VC frame may reach the PHY more than 7 cycles
+       after the transfer and before the SBF, the retry window must never
+       fill, and the broadcast counters of A and B must match each part. It
+       prints the worst and the mean wait
+     - R3
    * - ``bcast_table_upset``
      - 53
      - Broadcasts from both sides on other channels while a single-bit error
@@ -521,6 +546,16 @@ must arrive exactly once and in order with its channel, LATE and type, no
 broadcast it rejects may arrive, and the accept and reject counters must fall
 between the model's sure and possible counts.
 
+``partner_bcast_flood`` checks ``o_bc_tx_tready`` in every cycle against the
+rule of Queues and rate limit in the specification. Grants cannot be seen at
+the ports, so the test counts the local broadcasts taken, the rejected ones
+that may or must have left the queue (3 to 11 cycles after the transfer, from
+Table lookups), and the block's SBFs at its transmit ports. An SBF proves a grant before it, and a grant shows as an SBF
+within 64 cycles on four lanes (the fill and striper steps, the grant
+lookahead, two ALIGN or SKIP rows and control words). TREADY must be high
+where fewer than four can be held and low where at least four must be held.
+In between, either value passes.
+
 In the lane tests the partner chooses its own map from the block's health
 reports (the m lowest usable lanes, with the hot spare), wakes a lane with an
 intent and a join row, and follows the recovery rules when no lane is left.
@@ -684,6 +719,33 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        and with windows straddling the wrap. Every broadcast and packet must
        arrive exactly once and in order
      - C4, I1
+   * - ``partner_bcast_flood``
+     - 27
+     - Four lanes, drawn skew up to 16 cycles, a minimum interval of 0 and the
+       longest time-out. Each port first claims 32 channels. The partner then
+       sends a broadcast frame in every row while a local broadcast waits at
+       ``i_bc_tx`` in every cycle, one in ten of each on a channel that the
+       other port claimed. Four parts of 8,000 cycles run with a grant
+       interval of 64 and of 0, each with a ready sink and with one ready 10%
+       of the time. Every local broadcast taken must reach the partner or be
+       rejected, every link broadcast must be accepted or rejected, every
+       accepted one must be delivered or dropped in a slow-sink part, and
+       each broadcast counter must equal the model's count. ``o_bc_tx_tready``
+       is checked in every cycle, as described below
+     - I1
+   * - ``partner_bcast_flood_reset``
+     - 28
+     - The flood with a grant interval of 0 and a ready sink. A block reset of
+       10 cycles in mid-flood, with no transfer on either broadcast port while
+       the block is in reset and a local broadcast taken in the first cycle
+       after it, which must be accepted and arrive once. Then a reset of the
+       partner as at power-up, with a partner broadcast queued in its first
+       cycle, which must be accepted and delivered once. Either of the two may
+       instead be missing when the block counts more than one restart after
+       its reset, because a restart drops granted broadcasts that were not
+       acknowledged, and the test then says so. Other broadcasts may be
+       missing only if they were in flight at a reset
+     - RST
    * - ``partner_lane_fail``
      - 31
      - Four lanes with skew drawn up to 32 cycles and traffic both ways. Each
@@ -992,6 +1054,9 @@ does not reach one of them fails.
      - At least one broadcast dropped at B, and eight kept
    * - ``bcast_resets``
      - A waiting broadcast taken in the first cycle after each block reset
+   * - ``bcast_wait``
+     - At least one VC frame ahead of a broadcast on one lane and on four
+       lanes
    * - ``vc_share``
      - A full window of 100,000 data words for each set
    * - ``vc_priority``
@@ -1040,6 +1105,14 @@ does not reach one of them fails.
    * - ``partner_bcast_reset``
      - A local broadcast taken in the first cycle after the block reset, and
        both broadcasts offered at the partner's link-up delivered
+   * - ``partner_bcast_flood``
+     - Rejections on both ports, at least one broadcast dropped at the full
+       receive queue, and cycles in which TREADY had to be high and had to be
+       low
+   * - ``partner_bcast_flood_reset``
+     - A local broadcast taken in the first cycle after the block reset, and
+       the partner's broadcast queued in its first cycle after its reset
+       delivered
    * - ``partner_lane_fail``
      - Every lane broken each way, seen by its sender, left out of both maps
        and back in them

@@ -397,9 +397,13 @@ package gsl_partner_streams_pkg;
             ));
     endfunction
 
-    // Mark everything not yet delivered as at risk, after a reset or a restart
+    // Mark everything not yet delivered as at risk, after a reset or a restart. A partner
+    // broadcast that has not started is still in the partner's queue and goes after it.
     function void at_risk_all();
-      foreach (events[i]) if (events[i].arrivals == 0) events[i].at_risk = 1;
+      foreach (events[i]) begin
+        if (events[i].port == PT_PORT_LINK && events[i].end_cycle == 0) continue;
+        if (events[i].arrivals == 0) events[i].at_risk = 1;
+      end
     endfunction
 
     // Block reset: what was in the block may be lost, and every channel is new again
@@ -487,6 +491,7 @@ package gsl_partner_streams_pkg;
     longint   wake_part         [$];
     pt_kind_e last_kinds        [2];
     int       silent_sleeps;
+    int       sbf_words;
 
     function new(int lane);
       this.lane = lane;
@@ -499,6 +504,7 @@ package gsl_partner_streams_pkg;
       rx_standby_cycles = 0;
       last_kinds = '{PT_IDLE, PT_IDLE};
       silent_sleeps = 0;
+      sbf_words = 0;
     endfunction
 
     function void clock(longint cycle, logic [7:0] symbol, logic k, logic tx_request, logic tx_ack,
@@ -547,6 +553,7 @@ package gsl_partner_streams_pkg;
       kind = pt_classify(word);
       last_kinds[1] = last_kinds[0];
       last_kinds[0] = kind;
+      if (kind == PT_SBF) sbf_words++;
       if (joined) return;
       if (kind inside {PT_ALIGN, PT_LANE_STATE, PT_SKIP, PT_STANDBY}) return;
 

@@ -2097,6 +2097,8 @@ task automatic run_test(string name);
     "partner_bcast_reset": test_bcast_reset();
     "partner_bcast_overflow": test_bcast_overflow();
     "partner_bcast_seq_wrap": test_bcast_seq_wrap();
+    "partner_bcast_flood": test_bcast_flood();
+    "partner_bcast_flood_reset": test_bcast_flood_reset();
     "partner_lane_fail": test_lane_fail();
     "partner_promotion": test_promotion();
     "partner_spare_fail_promotion": test_spare_fail_promotion();

@@ -508,6 +508,7 @@ module tb_partner;
   endtask
 
   `include "gsl_partner_tests.svh"
+  `include "gsl_partner_tests_bcast.svh"
   `include "gsl_partner_tests_lanes.svh"
 
   // Pick the test

@@ -548,3 +548,185 @@ task automatic test_bcast_resets();
   end
   bc_finish(0);
 endtask
+
+// Steps between a local broadcast's transfer and its SBF at the PHY, in cycles, from the
+// specification: the filter's verdict, judged within 8 cycles and in the queue at the end of
+// the third cycle after (Table lookups, Queues and rate limit), a tick's lost grant, and the
+// arbiter, fill and striper steps of the credit loop table. The tap samples one edge later,
+// and a word waits up to 3 cycles for its row.
+localparam int BC_WAIT_VERDICT = 8 + 3;
+localparam int BC_WAIT_FIXED = BC_WAIT_VERDICT + 1 + 4 + 9 + 6 + 1 + 3;
+
+// One periodic ALIGN row and one SKIP row can fall in a wait shorter than 256 rows
+localparam int BC_WAIT_ROWS = 2;
+
+// Frame words that may go first: the grant lookahead of the frame on the wire, and a whole
+// frame of 64 data words with its SDF and EDF granted just before
+localparam int BC_WAIT_LOOKAHEAD = 16;
+localparam int BC_WAIT_FRAME = 66;
+
+// Frame starts that side A sends while a wait is measured
+bit bc_wait_on;
+longint bc_wait_sbf[int];
+longint bc_wait_sdf[$];
+
+// Record every frame start of side A, called for each frame on the wire
+function automatic void bc_wait_frame(int side, tb_frame_t frame);
+  if (!bc_wait_on || side != A) return;
+  if (frame.broadcast && frame.first) bc_wait_sbf[int'(frame.payload[31:0])] = frame.start_cycle;
+  else if (!frame.broadcast) bc_wait_sdf.push_back(frame.start_cycle);
+endfunction
+
+// Control words that side A has sent, as counted on the reverse path of B's link
+function automatic int bc_wait_controls();
+  return link[B].acks_seen + link[B].nacks_seen + link[B].fcts_seen + link[A].retries;
+endfunction
+
+// Measure the wait of lone local broadcasts of A under saturated VC traffic both ways
+task automatic bc_wait_phase(int lanes, int count, output longint worst, output real mean,
+                             output longint worst_bound);
+  gsl_tb_bcast item;
+  longint      taken;
+  longint      sbf;
+  longint      wait_cycles;
+  longint      bound;
+  longint      total;
+  longint      least_slack;
+  int          controls;
+  int          word_cycles;
+  int          ahead;
+  int          most_ahead;
+  int          counts      [4];
+  lane_count = lanes;
+  max_skew = (lanes == 1) ? 0 : 16;
+  gap_percent = 0;
+  ready_percent = 100;
+  error_end_percent = 0;
+  length_mode = gsl_tb_axi_source::LENGTH_FIXED;
+  fixed_length = 1024;
+  word_cycles = 4 / lanes;
+  start_link();
+  bc_channel_delay();
+  load_traffic(100000, 2'b11);
+
+  // Let the traffic saturate the link both ways
+  repeat (6000) @(posedge clk);
+  $display("[%0d] %0d lanes saturated, frames A->B %0d, B->A %0d", cycle, lanes,
+           link[A].frames_new, link[B].frames_new);
+  bc_wait_on = 1;
+  bc_wait_sbf.delete();
+  bc_wait_sdf.delete();
+  worst = 0;
+  worst_bound = 0;
+  total = 0;
+  most_ahead = 0;
+  least_slack = 1 << 30;
+  for (int index = 0; index < count; index++) begin
+    // Offer one broadcast alone and wait for its SBF
+    controls = bc_wait_controls();
+    bc_send(A, 8'(index % 128), 1'($urandom), item);
+    taken = item.filter_cycle[BC_LOCAL];
+    while (!bc_wait_sbf.exists(
+        item.id
+    )) begin
+      @(posedge clk);
+      if (cycle - taken > 20000) begin
+        $fatal(1, "FAIL %s: no SBF for %s within 20000 cycles", test_name, item.describe());
+      end
+    end
+    sbf = bc_wait_sbf[item.id];
+    controls = bc_wait_controls() - controls;
+
+    // Count the VC frames that left the framer after the transfer and went first
+    ahead = 0;
+    while (bc_wait_sdf.size() > 0 && bc_wait_sdf[0] < sbf) begin
+      if (bc_wait_sdf[0] > taken + TB_FRAMER_TO_TAP) ahead++;
+      void'(bc_wait_sdf.pop_front());
+    end
+    if (ahead > most_ahead) most_ahead = ahead;
+
+    // Check the wait against the frames, words and rows allowed ahead of the SBF
+    wait_cycles = sbf - taken;
+    bound = BC_WAIT_FIXED + 4 * BC_WAIT_ROWS +
+            word_cycles * (BC_WAIT_LOOKAHEAD + BC_WAIT_FRAME + controls);
+    total += wait_cycles;
+    if (wait_cycles > worst) worst = wait_cycles;
+    if (bound > worst_bound) worst_bound = bound;
+    if (bound - wait_cycles < least_slack) least_slack = bound - wait_cycles;
+    if (index % 20 == 0 || wait_cycles > bound) begin
+      $display(
+          "[%0d] %0d lanes, broadcast %0d: taken %0d, SBF at the PHY %0d, wait %0d, bound %0d (%0d control words), %0d VC frames went first",
+          cycle, lanes, index, taken, sbf, wait_cycles, bound, controls, ahead);
+    end
+    if (wait_cycles > bound) begin
+      check_failed($sformatf(
+                   "%0d lanes: %s waited %0d cycles for its SBF, the bound is %0d",
+                   lanes,
+                   item.describe(),
+                   wait_cycles,
+                   bound
+                   ));
+    end
+    if (ahead > 1) begin
+      check_failed($sformatf(
+                   "%0d lanes: %0d VC frames started after %s was taken and before its SBF",
+                   lanes,
+                   ahead,
+                   item.describe()
+                   ));
+    end
+
+    // Space the next one past the grant interval, at a random phase of the frames
+    repeat (tb_range(80, 80 + 70 * word_cycles)) @(posedge clk);
+  end
+  bc_wait_on = 0;
+  mean = real'(total) / real'(count);
+  $display(
+      "RESULT %s: %0d lanes, %0d broadcasts: wait worst %0d cycles, mean %.1f, bound at most %0d, least slack %0d, at most %0d VC frames ahead, most outstanding %0d",
+      test_name, lanes, count, worst, mean, worst_bound, least_slack, most_ahead,
+      link[A].max_outstanding);
+  if (most_ahead == 0) check_failed($sformatf("%0d lanes: no VC frame ever went first", lanes));
+  if (link[A].max_outstanding >= TB_WINDOW) begin
+    check_failed($sformatf("%0d lanes: the retry window filled, so slots delayed broadcasts", lanes
+                 ));
+  end
+
+  // Drain and compare A's transmit counters and B's link counters with this phase
+  stop_traffic();
+  drain(200000);
+  repeat (BC_SETTLE + 2000) @(posedge clk);
+  bc_check_counter(A, REG_BCAST_LOCAL_ACCEPTED, "BCAST_LOCAL_ACCEPTED", count, count);
+  bc_check_counter(A, REG_BCAST_LOCAL_REJECTED, "BCAST_LOCAL_REJECTED", 0, 0);
+  bc_check_counter(A, REG_BCAST_TX_FRAMES, "BCAST_TX_FRAMES", count, count);
+  bc_check_counter(B, REG_BCAST_LINK_ACCEPTED, "BCAST_LINK_ACCEPTED", count, count);
+  bc_check_counter(B, REG_BCAST_DROPPED, "BCAST_DROPPED", 0, 0);
+endtask
+
+// Wait of a local broadcast behind saturated VC frames, on one lane and on four lanes
+task automatic test_bcast_wait();
+  localparam int ONE_LANE_COUNT = 100;
+  localparam int FOUR_LANE_COUNT = 200;
+  longint worst_one;
+  longint worst_four;
+  longint bound_one;
+  longint bound_four;
+  real    mean_one;
+  real    mean_four;
+  watchdog_limit = 1500000;
+  bc_wait_phase(1, ONE_LANE_COUNT, worst_one, mean_one, bound_one);
+  bc_wait_phase(4, FOUR_LANE_COUNT, worst_four, mean_four, bound_four);
+  $display(
+      "RESULT %s: one lane worst %0d cycles (bound %0d), mean %.1f; four lanes worst %0d cycles (bound %0d), mean %.1f",
+      test_name, worst_one, bound_one, mean_one, worst_four, bound_four, mean_four);
+  bc_finish(0);
+endtask
+
+initial begin
+  wait (armed_test.len() > 0);
+  if (armed_test == "bcast_wait") test_bcast_wait();
+end
+
+// Name the broadcast tests started here
+function automatic bit known_bcast_test(string name);
+  return name == "bcast_wait";
+endfunction

@@ -393,6 +393,7 @@ module tb_b2b #(
         tb_frame_t frame;
         frame = link[side].frames.pop_front();
         bc_board.on_wire(side, frame);
+        bc_wait_frame(side, frame);
         share[side].frame(frame);
         if (schedule_check[side] && !frame.broadcast && frame.first) begin
           schedule_frames[side]++;
@@ -796,7 +797,7 @@ module tb_b2b #(
     if (tb_encoding_errors() != 0) $fatal(1, "FAIL: testbench encoders disagree with the examples");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_lane";
     $display("[%0d] test %s", cycle, test_name);
-    if (!known_test(test_name) && !known_upset(test_name)) begin
+    if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
       $fatal(1, "FAIL %s: unknown test", test_name);
     end
     armed_test = test_name;
