@@ -49,7 +49,8 @@ half=$(( (count + 1) / 2 ))
     new=${op#*#}
     if [[ "$text" == *"$old"* ]]; then
       mutated=${text/"$old"/"$new"}
-      id=$(( $(grep -c '^M' "$table" 2>/dev/null || true) + 1 ))
+      # Number after the highest id, since rows whose lines are gone leave gaps
+      id=$(( $(cut -f1 "$table" | sed -n 's/^M0*//p' | sort -n | tail -n 1) + 1 ))
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" \
         "$(echo "$text" | sed 's/^[[:space:]]*//')" "$(echo "$mutated" | sed 's/^[[:space:]]*//')" \
         "$test" >> "$table"
