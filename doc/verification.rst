@@ -537,14 +537,17 @@ lane joins the map after link-up with its wake intent still set or while the
 partner's receiver sleeps without an intent, and when STANDBY arrives on a
 lane that the block's map still holds. A tap on each of the block's transmit
 lanes fails the test when a transmitter that was sending words is put to
-sleep without STANDBY among its last two words. Every test also runs a model
-of the block's broadcast acceptance filter. It judges each broadcast at its
-arrival, the cycle it is taken at ``i_bc_tx`` or the partner's end word plus
-the channel delay, and keeps every state a channel may be in when a verdict
-falls within the time unit's uncertainty. Each broadcast the model accepts
-must arrive exactly once and in order with its channel, LATE and type, no
-broadcast it rejects may arrive, and the accept and reject counters must fall
-between the model's sure and possible counts.
+sleep without STANDBY among its last two words, not counting SKIP words. A
+partner lane receiver that goes to sleep keeps the words already queued for
+deskew while the block's map still holds the lane, so the rows it sent before
+STANDBY still merge when another lane is up to 32 cycles late. Every test
+also runs a model of the block's broadcast acceptance filter. It judges each
+broadcast at its arrival, the cycle it is taken at ``i_bc_tx`` or the
+partner's end word plus the channel delay, and keeps every state a channel
+may be in when a verdict falls within the time unit's uncertainty. Each
+broadcast the model accepts must arrive exactly once and in order with its
+channel, LATE and type, no broadcast it rejects may arrive, and the accept and
+reject counters must fall between the model's sure and possible counts.
 
 ``partner_bcast_flood`` checks ``o_bc_tx_tready`` in every cycle against the
 rule of Queues and rate limit in the specification. Grants cannot be seen at
@@ -784,8 +787,7 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        count goes from one to four. At the block's transmit port the
        controller's part of each wake (first framer word on the lane less the
        fall of the transmit standby acknowledge) must be at most 64 cycles.
-       Then the block returns to one lane and the partner wakes one of its own.
-       Known failure, see below
+       Then the block returns to one lane and the partner wakes one of its own
      - T4, R7, R16
    * - ``partner_standby_quarter``
      - 36
@@ -1834,8 +1836,8 @@ with the make target given.
        resent frame
      - At most 24 cycles (T3)
    * - ``make build/partner/partner_wake@35.pass``
-     - Controller's part of the wake of lane 1, 32 cycles of skew with the
-       intent lane late, 63 cycles. Lane 2 is not woken (known failure)
+     - Controller's part of the wakes of lanes 1, 2 and 3, 32 cycles of skew
+       with the intent lane late, 63 cycles each
      - At most 64 cycles (T4)
    * - ``make build/partner/partner_standby_quarter@36.pass``
      - 60.0% of lane-cycles in standby each way, two lanes mapped each way,
@@ -1927,9 +1929,6 @@ those below.
 
    * - Test
      - Reason
-   * - ``partner_wake``
-     - The block wakes lane 1 with its controller's part at 63 cycles, but a
-       write of 0x103 to LANE_COUNT reads back 0x102, so lane 2 is never woken
    * - ``single_vc``
      - At the specification's 17 cycles of one-way channel latency and 32
        cycles of skew, one VC alone reaches 91.55% of 18.4 Gbit/s, because
@@ -1941,9 +1940,6 @@ Not verified yet
 
 No test covers the following.
 
-* More than one wake against the partner, because ``partner_wake`` stops after
-  its first wake (see Known failures). Back to back, ``wake_latency`` wakes
-  lane 1 six times on each side and then the other lanes together.
 * A due SKIP row when another ALIGN row follows right after a join, for
   example on a change of health. ``skip_in_wake`` checks that no SKIP row goes
   right after a join, but no ALIGN row comes there in that test.

@@ -115,6 +115,11 @@ package gsl_partner_pkg;
     endfunction
 
     function void lose_alignment();
+      lose_symbols();
+      unlock();
+    endfunction
+
+    function void lose_symbols();
       aligned = 0;
       candidate = 0;
       since_comma = 0;
@@ -123,7 +128,13 @@ package gsl_partner_pkg;
       leak_words = 0;
       after_skip = 0;
       words_since_skip = 0;
-      unlock();
+    endfunction
+
+    // Keep the rows already queued while the lane is still mapped. Another lane of the map can
+    // run up to 32 cycles behind, and its rows still need this lane's words.
+    function void sleep_receiver(bit mapped);
+      lose_symbols();
+      if (!mapped || queue_word.size() == 0) unlock();
     endfunction
 
     function void unlock();
@@ -1714,7 +1725,9 @@ package gsl_partner_pkg;
             lane.standby_cycle = cycle;
             lane.rx_sleep = 1;
             lane.intent_seen = 0;
-            lane.unlock();
+
+            // Count the STANDBY word's row, and keep the queue for the late lanes
+            if (lane.locked) lane.next_tag = (lane.next_tag + 1) % 32;
           end
           return;
         end
@@ -2185,7 +2198,7 @@ package gsl_partner_pkg;
       // Received symbols into words
       foreach (lanes[l]) begin
         if (!lanes[l].rx_awake()) begin
-          lanes[l].lose_alignment();
+          lanes[l].sleep_receiver(rx_map[l]);
           continue;
         end
         if (lanes[l].aligned && !signal_detect[l]) begin

@@ -513,7 +513,8 @@ package gsl_partner_streams_pkg;
       if (tx_ack) tx_standby_cycles++;
       if (rx_ack) rx_standby_cycles++;
 
-      // A transmitter that was sending words sleeps only right after STANDBY
+      // A transmitter that was sending words sleeps only right after STANDBY. SKIP words are left
+      // out of the last two, because a SKIP row can fall between STANDBY and the word after it.
       if (!last_request && tx_request && !in_reset && !tx_ack && phase_known &&
           last_kinds[0] != PT_STANDBY && last_kinds[1] != PT_STANDBY &&
           last_kinds[0] != PT_LANE_STATE) begin
@@ -522,6 +523,9 @@ package gsl_partner_streams_pkg;
             "[%0d] tap lane %0d: transmitter put to sleep with no STANDBY in its last two words",
             cycle, lane);
       end
+
+      // Measure no wake of a lane that sleeps again before it carries data, such as the spare
+      if (!last_request && tx_request) joined = 1;
 
       // Wake request and the PHY's acknowledge
       if (last_request && !tx_request) begin
@@ -551,8 +555,10 @@ package gsl_partner_streams_pkg;
       position = (position + 1) % 4;
       if (position != 0) return;
       kind = pt_classify(word);
-      last_kinds[1] = last_kinds[0];
-      last_kinds[0] = kind;
+      if (kind != PT_SKIP) begin
+        last_kinds[1] = last_kinds[0];
+        last_kinds[0] = kind;
+      end
       if (kind == PT_SBF) sbf_words++;
       if (joined) return;
       if (kind inside {PT_ALIGN, PT_LANE_STATE, PT_SKIP, PT_STANDBY}) return;
