@@ -18,8 +18,10 @@ UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
 KNOWN       := dv/known_failures.txt
 FORMAL_SVA  := formal/gsl_formal_sva.sv
 test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/null | awk '{print $$1 "@" $$2}')
-TOP_TESTS   := $(call test_list,dv/top/tests.txt)
-PARTNER_TESTS := $(call test_list,dv/partner/tests.txt)
+TOP_TESTS   := $(call test_list,dv/tests/cases/top_tests.txt)
+PARTNER_TESTS := $(call test_list,dv/tests/cases/partner_tests.txt)
+UNIT_SEEDS  := dv/tests/cases/unit_seeds.txt
+unit_seed    = $$(awk -v u=$(1) '$$1 == u { print $$2 }' $(UNIT_SEEDS) | grep . || echo 1)
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner coverage formal mutants model synth pnr gate clean
 
@@ -67,7 +69,7 @@ $(BUILD)/%/pass: FORCE
 	  || { tail -n 30 $(BUILD)/$*/build.log; echo "unit $*: BUILD FAILED"; exit 1; }
 	@echo "unit $*: running"
 	@rm -f $(BUILD)/$*/coverage.dat
-	@set -o pipefail; $(BUILD)/$*/Vtb_$* $(RUN_FLAGS) +verilator+seed+$$(cat dv/unit/$*/seed 2>/dev/null || echo 1) \
+	@set -o pipefail; $(BUILD)/$*/Vtb_$* $(RUN_FLAGS) +verilator+seed+$(call unit_seed,$*) \
 	  +verilator+coverage+file+$(BUILD)/$*/coverage.dat \
 	  2>&1 | tee $(BUILD)/$*/run.log | sed -n '/PASS\|FAIL\|Error\|error\|%/p' | tail -n 40
 	@grep -q '^PASS' $(BUILD)/$*/run.log || { echo "unit $*: FAILED"; exit 1; }
@@ -218,7 +220,7 @@ gate:
 	@rm -f $(GATE_WORK)/b2b/Vtb_b2b
 	/usr/bin/time -f "gate: Verilator build took %e s" $(VERILATOR) --binary --timing --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -Wno-TIMESCALEMOD -j $(JOBS) -Irtl -CFLAGS -O1 rtl/gsl_pkg.sv rtl/gsl_regs_pkg.sv \
+	  -Wno-TIMESCALEMOD -j $(JOBS) -Irtl -CFLAGS -O1 +define+GSL_GATE_LEVEL rtl/gsl_pkg.sv rtl/gsl_regs_pkg.sv \
 	  dv/gate/gsl_top_gate.sv $(GATE_WORK)/gsl_top_cells.v $(GATE_LOGIC) dv/gate/gsl_gate_cells.v \
 	  -f rtl/macros.f -f dv/top/files.f --top-module tb_b2b -Mdir $(GATE_WORK)/b2b \
 	  > $(GATE_WORK)/b2b_build.log 2>&1 \

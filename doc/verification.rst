@@ -51,11 +51,11 @@ Running the tests
    * - ``make build/<unit>/pass``
      - One unit testbench, for example ``make build/mac/pass``
    * - ``make test-top``
-     - Every test of ``dv/top/tests.txt`` on its seed
+     - Every test of ``dv/tests/cases/top_tests.txt`` on its seed
    * - ``make build/top/<name>@<seed>.pass``
      - One top-level test, for example ``make build/top/goodput@3.pass``
    * - ``make test-partner``
-     - Every test of ``dv/partner/tests.txt`` on its seed
+     - Every test of ``dv/tests/cases/partner_tests.txt`` on its seed
    * - ``make build/partner/<name>@<seed>.pass``
      - One partner test, for example
        ``make build/partner/partner_seq_wrap@11.pass``

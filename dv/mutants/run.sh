@@ -37,7 +37,7 @@ run_one() {
       -Mdir "$dir/obj" > "$dir/build.log" 2>&1; then
     printf '%s\tno-build\n' "$id" >> "$out/results.tsv"; return
   fi
-  "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$(cat "dv/unit/$test/seed" 2>/dev/null || echo 1)" \
+  "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$(awk -v u="$test" '$1 == u { print $2 }' dv/tests/cases/unit_seeds.txt | grep . || echo 1)" \
     > "$dir/run.log" 2>&1
   if grep -q '^PASS' "$dir/run.log" && ! grep -qi 'assert\|fatal\|FAIL' "$dir/run.log"; then
     # Prove a survivor equivalent where an eqy script is given for it

@@ -894,6 +894,8 @@ endtask
 `GSL_TB_TEST(skip_in_wake)
 `GSL_TB_TEST(clock_domains_fast_slow)
 `GSL_TB_TEST(clock_domains_slow_fast)
+`GSL_TB_TEST(clock_domains_wide_fast_slow)
+`GSL_TB_TEST(clock_domains_wide_slow_fast)
 `GSL_TB_TEST(bcast_accept)
 `GSL_TB_TEST(bcast_age_wrap)
 `GSL_TB_TEST(bcast_babble_slot)
@@ -938,6 +940,8 @@ function automatic bit known_test(string name);
       "skip_in_wake",
       "clock_domains_fast_slow",
       "clock_domains_slow_fast",
+      "clock_domains_wide_fast_slow",
+      "clock_domains_wide_slow_fast",
       "bcast_accept",
       "bcast_age_wrap",
       "bcast_babble_slot",

@@ -10,10 +10,15 @@ localparam logic [31:0] REG_IRQ_ECC_SINGLE = 32'h10;
 task automatic bc_upset_b(logic [7:0] channel, int first_bit, int second_bit);
   if (channel >= 8'd128)
     $fatal(1, "FAIL %s: channel %0d is not in the first tile", test_name, channel);
+  // Reach into the RTL hierarchy, which a synthesized netlist does not keep
+`ifndef GSL_GATE_LEVEL
   g_side[1].u_top.u_bc.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[channel][first_bit] ^= 1'b1;
   if (second_bit >= 0) begin
     g_side[1].u_top.u_bc.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[channel][second_bit] ^= 1'b1;
   end
+`else
+  $fatal(1, "FAIL %s: table upsets need the RTL hierarchy", test_name);
+`endif
   $display("[%0d] side B channel %0d: table bits %0d and %0d flipped", cycle, channel, first_bit,
            second_bit);
 endtask

@@ -1712,3 +1712,12 @@ endtask
 task automatic test_clock_domains_slow_fast();
   test_clock_domains();
 endtask
+
+// Each end 200 ppm off, twice the offset the specification allows between the ends
+task automatic test_clock_domains_wide_fast_slow();
+  test_clock_domains();
+endtask
+
+task automatic test_clock_domains_wide_slow_fast();
+  test_clock_domains();
+endtask

@@ -61,6 +61,14 @@ module tb_b2b #(
       split_clocks = 1;
       clock_ppm[A] = -100;
       clock_ppm[B] = 100;
+    end else if (name == "clock_domains_wide_fast_slow") begin
+      split_clocks = 1;
+      clock_ppm[A] = 200;
+      clock_ppm[B] = -200;
+    end else if (name == "clock_domains_wide_slow_fast") begin
+      split_clocks = 1;
+      clock_ppm[A] = -200;
+      clock_ppm[B] = 200;
     end
     if ($value$plusargs("PPM_A=%d", clock_ppm[A])) split_clocks = 1;
     if ($value$plusargs("PPM_B=%d", clock_ppm[B])) split_clocks = 1;
