@@ -1729,10 +1729,12 @@ receivers stay awake until they have deskewed a map that holds a lane and drop
 a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
 word has arrived on the lane since the lane became ACTIVE, because only a
 partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
-more word after it. When the
-partner's lane receives STANDBY, it raises its receive standby request. A lane
-receiver that sleeps counts no errors and reports the lane unhealthy, which is
-expected.
+more word after it. A SKIP row may fall between the STANDBY word and that word,
+and a SKIP word does not count as it. When the partner's lane receives
+STANDBY, it raises its receive standby request. A lane receiver that sleeps
+counts no errors and reports the lane unhealthy, which is expected. It keeps
+the words already in its deskew FIFO, so rows that another lane of the map
+delivers up to 32 cycles later still merge.
 
 A transmitter that has been put to sleep stays asleep for at least 12 rows
 before it is woken with an intent. Because of these two holds, a wake intent

@@ -244,7 +244,9 @@ module gsl_ml_tx
         if (align_row) begin
           map_r         <= wanted_map;
           sent_health_r <= health_r;
-          sent_intent_r <= intent_r;
+          // Announce no new wake in the ALIGN row behind a SKIP row, so that the SKIP row
+          // never sits in front of a wake's first ALIGN row. The next ALIGN row carries it.
+          sent_intent_r <= skip_ahead_r ? (intent_r & sent_intent_r) : intent_r;
           period_r      <= '0;
         end else if (!skip_row && (period_r != '1)) begin
           period_r <= period_r + 1'b1;
@@ -311,6 +313,13 @@ module gsl_ml_tx
   end
 
 `ifndef SYNTHESIS
+  // The ALIGN row behind a SKIP row starts no wake
+  a_no_wake_behind_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_phase && skip_ahead_r |=> (sent_intent_r & ~$past(
+      sent_intent_r
+  )) == '0);
+
   // At most four lanes carry data
   a_map_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(map_r) <= NUM_DATA_LANES);
