@@ -41,6 +41,8 @@ lint-slang:
 	@echo "lint-slang: clean"
 
 lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "lint-format: verible-verilog-format is missing"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "lint-format: no SystemVerilog files found"; exit 1; }
 	@status=0; for f in $(FORMAT_FILES); do \
 	  verible-verilog-format --flagfile=verible-format.flags --verify $$f > /dev/null 2>&1 \
 	    || { echo "lint-format: $$f is not in the project format"; status=1; }; \

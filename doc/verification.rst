@@ -1762,40 +1762,45 @@ for known values over the next 64 cycles. Verilator then runs the
 back-to-back test ``one_lane`` (``GATE_TEST`` picks another) with a
 stand-in for ``gsl_top`` around the netlist.
 
-The units below have been laid out so far. A unit that misses is listed with
-its worst path. Every other unit is still to be laid out, the RAM units at
-reduced sizes (one VC buffer at a time), because a layout of 30,000 cells
-takes about an hour on 8 cores.
+The units below have been laid out so far, each on its second run with the
+port budgets of the filter redesign's netlist. Every other unit is still to be
+laid out, the RAM units at reduced sizes (one VC buffer at a time), because a
+layout of 30,000 cells takes about an hour on 8 cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (``make pnr UNIT=``)
      - Cells
+     - Area (um2)
      - Setup WNS, slow / fast (ps)
      - Hold WNS, slow / fast (ps)
      - Router DRC
      - Unrouted nets
    * - ``gsl_retry_rx``
-     - 895
-     - −60 / +66
-     - +49 / +9
+     - 884
+     - 117
+     - +10 / +135
+     - +48 / +8
      - 0
      - 0
    * - ``gsl_framer``
-     - 1,111
-     - −45 / +87
-     - +51 / +8
+     - 1,089
+     - 132
+     - +82 / +238
+     - +49 / +10
      - 0
      - 0
 
-Both misses are paths with no flop inside the unit, which pass through it
+The first runs of both units missed setup at the slow corner (−60 ps and
+−45 ps). Their worst paths had no flop inside the unit and passed through it
 between two neighbours (``i_frame_violation`` to ``o_frame_accept`` in the
-retry receiver, ``i_nack_req`` to ``o_frame_ready`` in the framer). Each
-crosses three units in one cycle, so an even split of the block's slack leaves
-the middle unit none to spend on wires. The retry receiver ran before the
-output budgets gave back the clock uncertainty, which accounts for 50 ps of
-its miss.
+retry receiver, ``i_nack_req`` to ``o_frame_ready`` in the framer). The
+second runs take the output budgets that give back the clock uncertainty,
+which the capturing unit already charges. A one-VC layout of ``gsl_vc_tx``
+reached global route at +8 ps, but detailed route still had 1,213 violations
+when it was stopped, and ``make synth`` writes no budget for one VC, so that
+layout needs the VC instances added to the kept modules.
 
 On the netlist of the present configuration, the reset check passed (39 s in
 Icarus). On a netlist synthesized with the flow's own hierarchy, where small
@@ -1803,8 +1808,9 @@ modules are merged into their parents, ``o_vc_tx_tready`` of VCs 0 to 3
 became unknown from the second cycle after reset. Each VC's next release
 pointer is built there from release FIFO entries that are never reset, in
 gates whose unknowns do not cancel in simulation, although the function does
-not depend on them. Resetting those entries would make the check independent
-of how the netlist is structured.
+not depend on them. The VC FIFO now gives zero while it is empty, so the
+pointer no longer sees its unreset entries, but the reset check has not been
+rerun on a netlist with the flow's own hierarchy since.
 
 The Verilator build of the back-to-back bench on the netlist (about 230,000
 cells per end, two ends) had not left Verilator's front end after 72 minutes

@@ -50,7 +50,10 @@ tests and what each covers.
 - A broadcast channel with a 4-entry transmit queue and an 8-entry receive
   queue with SECDED, and one acceptance filter for local and link broadcasts
   by port of arrival, minimum interval and time-out, with an age that
-  saturates.
+  saturates. The filter's 256-entry channel table sits in a register-file RAM
+  with SECDED and tripled valid bits, takes one lookup per cycle in arrival
+  order with read-modify-write forwarding, and counts its own corrected and
+  uncorrectable errors.
 - 256-word TX and RX buffers per VC with SECDED and a 32-bit AXI4-Stream port
   each way.
 - APB4 registers with per-lane, per-VC and link statistics, and a C header in
@@ -64,19 +67,21 @@ tests and what each covers.
 | `dv/unit/` | Unit testbenches, one folder per unit with its file list |
 | `dv/top/` | Top-level testbench with two blocks back to back, reference model and scoreboard |
 | `dv/partner/` | Top-level testbench with a link partner written from the specification |
+| `dv/cover/` | Cover properties bound into the RTL, the coverage exclusions with their reasons, and the coverage check |
+| `dv/gate/` | Gate-level benches for the synthesized netlist |
 | `dv/mutants/` | Mutant table and scripts |
-| `dv/tests/cases/` | Seeds and test inputs |
+| `dv/tests/cases/` | Test lists with their seeds, and unit test seeds |
 | `model/` | Murphi models of the retry protocol |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
+| `syn/` | Elaboration check, OpenROAD flow configuration, timing constraints, port budgets and report checks |
 | `sw/` | C register header |
 | `doc/` | Specification and design documents |
 
 ## Building and testing
 
-You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy with
-the Yices solver, GNU make and a C++ compiler. The test command, which CI runs
-through `.ci/run`, is:
+You need Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys and
+eqy with the Yices solver, Python 3, GNU make and a C++ compiler. The test
+command, which CI runs through `.ci/run`, is:
 
 ```
 make -k -j8 JOBS=2 lint elab test coverage formal && make JOBS=8 mutants
@@ -88,14 +93,16 @@ is kept current.
 
 | Target | What it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the shipped build, with the waivers and their reasons in `rtl/gsl_lint.vlt` |
+| `lint` | Verilator `-Wall` and slang on the shipped build, with the waivers and their reasons in the RTL and `rtl/gsl_lint.vlt`, and a check that every SystemVerilog file is in the format of `verible-format.flags` |
 | `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `test` | Every unit test, the back-to-back tests and the link partner tests, each on a fixed seed from random initial state with assertions on |
 | `coverage` | Merges the coverage of every test and fails below 90% of the RTL's lines or branches, on a cover point of `dv/cover` that its test does not hit, or on data it cannot read (see `doc/verification.rst`) |
 | `formal` | Runs the SymbiYosys proofs of `formal/` (see `doc/formal.rst`) |
 | `mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `model` | Runs the Murphi models with rumur (outside CI) |
-| `synth` | Synthesizes the full design with the OpenROAD flow named by `FLOW_HOME` and reports timing at both corners (outside CI) |
+| `synth` | Synthesizes the full design with the OpenROAD flow named by `FLOW_HOME`, prints the cells of each unit, reports timing at both corners and writes port budgets for the unit layouts (outside CI) |
+| `pnr` | Lays out one unit, `make pnr UNIT=gsl_framer`, with the port budgets of `make synth`, and fails on a missing report, an unrouted net, a router DRC violation or a negative slack at either corner (outside CI) |
+| `gate` | Starts the synthesized netlist from unknown state in Icarus and checks every control output through reset, then builds the back-to-back bench on it (outside CI) |
 
 ## Measured results
 
@@ -107,32 +114,71 @@ committed, from random initial state with assertions on.
 | Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.250 | `make test`, top `goodput` |
-| Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% (the two 2% VCs got 1,984 and 2,016 words) | `make test`, top `vc_share` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
+| Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
-| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 19 wakes back to back, 49 to 63 cycles against the partner | `make test`, top `wake_latency` and partner `partner_wake` (its later wakes are a known failure) |
-| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 20 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
+| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.26% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
+| Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
+| A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 366 and mean 228 cycles on one lane, worst 101 and mean 60 on four | `make test`, top `bcast_wait` |
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.55% | `make test`, top `single_vc` (known failure) |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +11 ps (+705 ps at the fast corner) | `make synth` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,012 of 3,025), 98.6% of branches (1,231 of 1,248), 68 of 71 cover points hit | `make coverage` |
+| Time of the CI test command on 8 cores | at most 30 minutes | CI_MINUTES | `.ci/run` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +89 ps (+669 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 231,818 cells, including 40 register-file macros (the broadcast filter table in flops is 41,508 of them) | `make synth` |
+| Synthesized size | reported | 197,156 cells and 42 register-file macros | `make synth` |
+
+The synthesis figures come from the design with the broadcast filter in its
+RAM. They were taken before the last one-line change to the multi-lane
+transmitter's SKIP placement and have not been rerun since.
+
+Cells of each unit, from `make synth`, before and after the filter table moved
+into its RAM:
+
+| Unit | Cells before | Cells now |
+|---|---|---|
+| Lane units (5) | 5,292 | 5,337 |
+| Multi-lane | 23,672 | 23,682 |
+| Framer | 867 | 864 |
+| Deframer | 1,241 | 1,244 |
+| Retry transmitter | 10,193 and 8 macros | 10,188 and 8 macros |
+| Retry receiver | 743 | 717 |
+| Link control | 520 | 520 |
+| MAC | 18,203 | 18,066 |
+| VC buffers (both banks) | 83,710 and 32 macros | 83,570 and 32 macros |
+| Broadcast unit without its filter | 9,943 | 12,537 |
+| Broadcast filter | 41,508 | 5,052 and 2 macros |
+| Registers and statistics | 35,268 | 35,360 |
+| Block | 231,179 and 40 macros | 197,156 and 42 macros |
+
+The units below have been laid out alone with `make pnr UNIT=<module>`, with
+the port budgets that `make synth` derives from the whole block. Each passed
+on its second run, after the first missed setup at the slow corner by 60 ps
+and 45 ps. No other unit has been laid out yet.
+
+| Unit | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Unrouted nets |
+|---|---|---|---|---|---|
+| `gsl_retry_rx` | 884 | +10 / +135 ps | +48 / +8 ps | 0 | 0 |
+| `gsl_framer` | 1,089 | +82 / +238 ps | +49 / +10 ps | 0 | 0 |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| In the partner test `partner_wake`, a write of 0x103 to LANE_COUNT reads back 0x102, so the block is never asked for a third lane and only its first wake is measured against the partner. | Not found yet. The register unit test stores the same write correctly with the same access pattern. The test is listed in `dv/known_failures.txt`. |
-| `make model` fails. The message model of the fixed INIT handshake finds no error in 29.2 million states at its cut-down setting, but that run takes 373 s, past the five-minute limit, and seven cover statements that need resets or a start from block reset are not hit, so liveness is not checked. | The model needs a further cut that still reaches those covers. The directed unit and partner tests cover those cases (see the protocol model document). |
-| The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, with which a wrap takes about 67 million cycles, so no partner test crosses one. | The broadcast unit test runs idle channels across one, two and three wraps with a 4-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
-| No test measures how long a broadcast waits behind VC frames under saturated traffic on one lane. | The MAC unit test checks that a broadcast is granted ahead of every waiting VC, not the wait at the link. |
-| A SKIP row that falls due during a wake lead, and a damaged SKIP on the only mapped lane or on a waking lane, are not tested. | No test places them yet (design review rows 18 and 19). |
-| No testbench runs the two ends from separate clocks. | The clock offset tests model an elastic buffer that drops or repeats SKIP words on one clock. |
-| The broadcast filter table is held in flops without ECC. An upset in it can change decisions on its channel until the next accepted broadcast rewrites the entry. | Two lookups and two updates per cycle do not fit a 1R1W RAM. The architecture lists it as a RAM. |
-| The retry transmitter's formal check is bounded at depth 16, which reaches three outstanding frames, not a full window. | Deeper runs passed the time limit. |
+| Only the retry receiver and the framer have been laid out. Every other unit, the RAM units among them, still has to pass `make pnr`, and the one-VC layout of `gsl_vc_tx` has no port budget from `make synth` yet. | A layout of about 1,000 cells took 11 to 16 minutes on a shared machine. A one-VC layout stopped with 1,213 router violations left. |
+| No top-level test has run on the synthesized netlist. `make gate` passes its reset check from unknown state in Icarus, but its Verilator build of the back-to-back bench on the netlist did not finish. | The build had not left Verilator's front end after 72 minutes. The reset check has not been rerun on a netlist with the flow's own hierarchy since the VC FIFO change that removed its unknown outputs. |
+| Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and both laid-out units meet hold at both corners. The units that hold these paths have not been laid out. |
+| Three cover points are not hit: a NACK taken while a RETRY is owed, a link restart between a processed NACK and its RETRY, and a full VC receive RAM. | The first cannot happen with a partner that follows the specification. No test places the second. The third needs a new definition, because the receive RAM never holds 256 words. They are listed in `dv/cover/cover_points.tsv`. |
+| Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
+| A double-bit fault that stays in one entry of the broadcast filter table lets every broadcast on that channel through that finds no lookup of the channel in the four cycles before it, so the channel's rate limit is lost. | BCAST_ECC_DOUBLE counts every such lookup, but no register names the failing channel. |
+| The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
+| The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with a 4-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
+| In two of seven seeds of the broadcast flood with resets, the link restarts a second time about 100 cycles after a reset, and the first broadcast taken after the reset is dropped with the restart. | The specification allows the drop. Why the link restarts twice has not been looked into. |
+| Broadcasts granted but not yet acknowledged are dropped at a link restart, as specified, and no counter counts them. | Not built. |
+| The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
+| At full load after a step up, `partner_load_steps` measures 92.19% of the link to the partner and 91.80% to the block, and a one-cycle shift of the test's timing once gave 89.06% to the partner. | The test steps the load and the lane count, and the 92% goodput target is measured by `goodput` on a settled link. The margin after a step has not been studied. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
-| The RTL and the testbenches are not in Verible's output format. | Formatting would rewrite most lines and move every mutant line. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
-| Coverage is not measured, `make pnr` is not set up, and no gate-level simulation has been run. Hold slack is only known before placement. | Not done yet. |
