@@ -3,7 +3,6 @@ rtl/gsl_regs_pkg.sv
 rtl/gsl_bc.sv
 rtl/gsl_bc_filter.sv
 rtl/gsl_bc_queue.sv
-rtl/gsl_bc_wait.sv
 rtl/gsl_crc16.sv
 rtl/gsl_crc8.sv
 rtl/gsl_deframer.sv

@@ -202,32 +202,36 @@ module gsl_bc
     end
   end
 
-  gsl_bc_wait #(
+  gsl_vc_fifo #(
       .DEPTH(LINK_WAIT_DEPTH),
       .WIDTH(WAIT_W)
   ) u_link_wait (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (link_push),
-      .i_push_data(link_arrival_data),
-      .i_pop      (link_pop),
-      .o_valid    (link_waiting),
-      .o_full     (link_wait_full),
-      .o_data     (link_wait_data)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (1'b0),
+      .i_push  (link_push),
+      .i_unpush(1'b0),
+      .i_data  (link_arrival_data),
+      .i_pop   (link_pop),
+      .o_valid (link_waiting),
+      .o_data  (link_wait_data),
+      .o_full  (link_wait_full)
   );
 
-  gsl_bc_wait #(
+  gsl_vc_fifo #(
       .DEPTH(BC_TX_QUEUE_DEPTH),
       .WIDTH(WAIT_W)
   ) u_local_wait (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (local_push),
-      .i_push_data(local_arrival_data),
-      .i_pop      (local_pop),
-      .o_valid    (local_waiting),
-      .o_full     (local_wait_full),
-      .o_data     (local_wait_data)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (1'b0),
+      .i_push  (local_push),
+      .i_unpush(1'b0),
+      .i_data  (local_arrival_data),
+      .i_pop   (local_pop),
+      .o_valid (local_waiting),
+      .o_data  (local_wait_data),
+      .o_full  (local_wait_full)
   );
 
   // Acceptance filter

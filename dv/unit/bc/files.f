@@ -7,5 +7,5 @@ rtl/gsl_tmr_copy.sv
 rtl/gsl_tmr_reg.sv
 rtl/gsl_bc_filter.sv
 rtl/gsl_bc_queue.sv
-rtl/gsl_bc_wait.sv
+rtl/gsl_vc_fifo.sv
 rtl/gsl_bc.sv
