@@ -125,14 +125,15 @@ committed, from random initial state with assertions on.
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.55% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,012 of 3,025), 98.6% of branches (1,231 of 1,248), 68 of 71 cover points hit | `make coverage` |
-| Time of the CI test command on 8 cores, with 68 mutant rows (64 killed, 3 proved equivalent by eqy, 1 waived) | at most 30 minutes | 21 min 10 s | `.ci/run` |
+| Time of the CI test command on 8 cores, with 68 mutant rows (64 killed, 3 proved equivalent by eqy, 1 waived); one killed row left the table afterwards with the copied FIFO it was drawn in | at most 30 minutes | 21 min 10 s | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +89 ps (+669 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 197,156 cells and 42 register-file macros | `make synth` |
 
 The synthesis figures come from the design with the broadcast filter in its
 RAM. They were taken before the last one-line change to the multi-lane
-transmitter's SKIP placement and have not been rerun since.
+transmitter's SKIP placement and before the broadcast wait queues moved onto
+the shared small FIFO, and have not been rerun since.
 
 Cells of each unit, from `make synth`, before and after the filter table moved
 into its RAM:
