@@ -149,6 +149,7 @@ module gsl_retry_tx
   logic            [       SEQ_W-1:0]                   newest_seq;
   logic            [      SLOT_W-1:0]                   newest_slot;
   logic                                                 newest_waiting;
+  logic                                                 cancel_due;
   logic                                                 cancel;
   logic                                                 fill_drop;
   logic                                                 cancel_valid_r;
@@ -182,7 +183,7 @@ module gsl_retry_tx
   logic                                                 nack_take;
   logic            [ SEQ_FIELD_W-1:0]                   nack_field;
   logic            [       SEQ_W-1:0]                   nack_seq;
-  logic            [       SEQ_W-1:0]                   sent_span;
+  logic                                                 window_wraps;
   logic            [NACK_SOURCES-1:0]                   early_match;
   logic            [NACK_SOURCES-1:0]                   early_pick;
   logic            [       SEQ_W-1:0]                   early_field;
@@ -263,14 +264,21 @@ module gsl_retry_tx
     nack_in_field[NACK_SOURCES-1] = i_nack_field;
   end
 
-  // Match polarity and the window from A to E, take the lowest matching source
-  assign sent_span = done_r - acked_r;
+  // Test the window from A to E against its two ends rather than with a subtract and a
+  // compare, because the NACK match reaches the framer in the same cycle
+  assign window_wraps = done_r < acked_r;
 
+  function automatic logic in_window(input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] low,
+                                     input logic [SEQ_W-1:0] high, input logic wraps);
+    return wraps ? ((seq >= low) || (seq <= high)) : ((seq >= low) && (seq <= high));
+  endfunction
+
+  // Match polarity and the window from A to E, take the lowest matching source
   always_comb begin
     for (int src = 0; src < NACK_SOURCES; src++) begin
       nack_match[src] = i_link_up && nack_in_valid[src] &&
                         (nack_in_field[src][SEQ_POL_BIT] == pol_r) &&
-                        ((nack_in_field[src][SEQ_W-1:0] - acked_r) <= sent_span);
+                        in_window(nack_in_field[src][SEQ_W-1:0], acked_r, done_r, window_wraps);
     end
     nack_pick = nack_match & (~nack_match + 1'b1);
     nack_field = '0;
@@ -307,11 +315,11 @@ module gsl_retry_tx
   // Check an ACK against the window after A up to E
   assign ack_seq  = i_ack_seq[SEQ_W-1:0];
   assign ack_take = i_link_up && i_ack_valid && !nack_take && !i_restart && !i_resume_valid &&
-                    (ack_seq != acked_r) && ((ack_seq - acked_r) <= sent_span);
+                    (ack_seq != acked_r) && in_window(ack_seq, acked_r, done_r, window_wraps);
 
   // Resume from the partner's last good frame when it lies in the window
   assign resume_seq       = i_resume_field[SEQ_W-1:0];
-  assign resume_in_window = (resume_seq - acked_r) <= sent_span;
+  assign resume_in_window = in_window(resume_seq, acked_r, done_r, window_wraps);
   assign resume_base      = resume_in_window ? resume_seq : acked_r;
 
   // Release slots up to the new acknowledged point
@@ -401,9 +409,8 @@ module gsl_retry_tx
   assign newest_seq     = next_seq_r - 1'b1;
   assign newest_slot    = newest_seq[SLOT_W-1:0];
   assign newest_waiting = next_seq_r != high_r + 1'b1;
-  assign cancel         = i_tick && newest_waiting && !slot_bcast_r[newest_slot] &&
-                          !i_next_slot_mask[slot_field_r[newest_slot][VC_W-1:0]] &&
-                          !pop_first_start && !i_restart;
+  assign cancel_due     = i_tick && newest_waiting && !slot_bcast_r[newest_slot] &&
+                          !i_next_slot_mask[slot_field_r[newest_slot][VC_W-1:0]] && !i_restart;
 
   // Fill the slot of the oldest granted frame. The frame ends after the granted number
   // of data words, and the last flag is only checked. A cancel rewinds the fill side to
@@ -764,9 +771,10 @@ module gsl_retry_tx
       .i_gen_vc        (slot_field_r[gen_slot][VC_W-1:0]),
       .i_grant_valid   (i_grant_valid && !i_restart),
       .i_grant_slot    (next_seq_r[SLOT_W-1:0]),
-      .i_cancel        (cancel),
+      .i_cancel_due    (cancel_due),
       .i_cancel_seq    (newest_seq),
       .i_cancel_vc     (slot_field_r[newest_slot][VC_W-1:0]),
+      .o_cancel        (cancel),
       .o_rd_en         (ram_re),
       .o_rd_addr       (ram_raddr),
       .i_rd_data       (ram_rdata),

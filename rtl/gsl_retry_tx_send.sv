@@ -46,11 +46,12 @@ module gsl_retry_tx_send
     input  logic      [       VC_W-1:0] i_gen_vc,
 
     // Slot of a new grant, and cancel of the newest grant
-    input logic              i_grant_valid,
-    input logic [SLOT_W-1:0] i_grant_slot,
-    input logic              i_cancel,
-    input logic [ SEQ_W-1:0] i_cancel_seq,
-    input logic [  VC_W-1:0] i_cancel_vc,
+    input  logic              i_grant_valid,
+    input  logic [SLOT_W-1:0] i_grant_slot,
+    input  logic              i_cancel_due,
+    input  logic [ SEQ_W-1:0] i_cancel_seq,
+    input  logic [  VC_W-1:0] i_cancel_vc,
+    output logic              o_cancel,
 
     // Retry buffer read port
     output logic                             o_rd_en,
@@ -135,10 +136,13 @@ module gsl_retry_tx_send
   logic            [RETRY_SLOTS-1:0]             slot_cut_nxt;
 
   // Cancel of the newest grant
+  logic                                          head_first;
+  logic                                          cancel_if_pop;
+  logic                                          cancel;
   logic                                          cancel_gen;
   logic                                          cancel_read;
-  logic                                          cancel_decode;
-  logic            [    COUNT_W-1:0]             count_kept;
+  logic                                          decode_cancelled;
+  logic            [    COUNT_W-1:0]             count_cut;
 
   // Item FIFO, entry 0 is the head and drives the framer
   logic            [    COUNT_W-1:0]             count_r;
@@ -158,7 +162,14 @@ module gsl_retry_tx_send
   logic                                          head_valid;
   logic                                          pop;
   logic                                          push;
+  logic                                          push_if_pop;
+  logic                                          push_if_idle;
   logic            [    COUNT_W-1:0]             count_after_pop;
+  logic            [    COUNT_W-1:0]             count_if_pop;
+  logic            [    COUNT_W-1:0]             count_if_idle;
+  logic            [      DEPTH-1:0]             write_if_pop;
+  logic            [      DEPTH-1:0]             write_if_idle;
+  logic            [      DEPTH-1:0]             write;
 
   // Issue from the registered occupancy, counting the items in the read and decode stages.
   // A frame item pops only the FIFO, so the read port never waits on the framer.
@@ -166,10 +177,16 @@ module gsl_retry_tx_send
                  COUNT_W'(DEPTH);
   assign gen_last_word = ({1'b0, gen_index_r} + 1'b1) >= i_gen_len;
 
+  // Give way to a first START that the framer takes in the cycle of the cancel. The framer's
+  // ready comes late in the cycle, so it only selects between two cancels worked out ahead.
+  assign head_first    = (fifo_kind_r[0] == FI_START) && fifo_first_r[0];
+  assign cancel_if_pop = i_cancel_due && !head_first;
+  assign cancel        = pop ? cancel_if_pop : i_cancel_due;
+  assign o_cancel      = cancel;
+
   // Give the read port to the early read in its cycle
-  assign cancel_gen    = i_cancel && (gen_seq_r == i_cancel_seq);
-  assign cancel_read   = i_cancel && (read_seq_r == i_cancel_seq);
-  assign cancel_decode = i_cancel && (decode_seq_r == i_cancel_seq);
+  assign cancel_gen    = cancel && (gen_seq_r == i_cancel_seq);
+  assign cancel_read   = cancel && (read_seq_r == i_cancel_seq);
 
   always_comb begin
     issue = 1'b0;
@@ -202,7 +219,7 @@ module gsl_retry_tx_send
       end else if (i_load_start) begin
         gen_kind_nxt = FI_DATA;
       end
-    end else if (cancel_gen || (i_cancel && (gen_seq_r == i_cancel_seq + 1'b1))) begin
+    end else if (cancel_gen || (cancel && (gen_seq_r == i_cancel_seq + 1'b1))) begin
       gen_seq_nxt   = i_cancel_seq;
       gen_kind_nxt  = FI_START;
       gen_index_nxt = '0;
@@ -317,7 +334,7 @@ module gsl_retry_tx_send
       end
     end else begin
       // Undo the state that a cancelled frame left behind
-      if (i_cancel && slot_known_r[i_cancel_seq[SLOT_W-1:0]]) begin
+      if (cancel && slot_known_r[i_cancel_seq[SLOT_W-1:0]]) begin
         vc_cut_nxt[i_cancel_vc] = slot_cut_r[i_cancel_seq[SLOT_W-1:0]];
       end
 
@@ -351,19 +368,34 @@ module gsl_retry_tx_send
   assign head_valid    = count_r != '0;
   assign o_frame_valid = head_valid && !(|(fifo_hold_vcs_r[0] & i_vc_hold));
   assign pop           = o_frame_valid && i_frame_ready;
-  assign push          = decode_valid_r && !cancel_decode;
 
   // Keep the entries ahead of the cancelled frame, which are the oldest ones
   always_comb begin
-    count_kept = count_r;
+    count_cut = count_r;
     for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (i_cancel && (COUNT_W'(entry) < count_r) && (fifo_seq_r[entry] == i_cancel_seq)) begin
-        count_kept = COUNT_W'(entry);
+      if ((COUNT_W'(entry) < count_r) && (fifo_seq_r[entry] == i_cancel_seq)) begin
+        count_cut = COUNT_W'(entry);
       end
     end
   end
 
-  assign count_after_pop = count_kept - COUNT_W'(pop);
+  // Place the decode item for a pop and for none, and let the pop choose
+  assign decode_cancelled = decode_seq_r == i_cancel_seq;
+  assign push_if_pop      = decode_valid_r && !(cancel_if_pop && decode_cancelled);
+  assign push_if_idle     = decode_valid_r && !(i_cancel_due && decode_cancelled);
+  assign count_if_pop     = (cancel_if_pop ? count_cut : count_r) - 1'b1;
+  assign count_if_idle    = i_cancel_due ? count_cut : count_r;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      write_if_pop[entry]  = push_if_pop && (COUNT_W'(entry) == count_if_pop);
+      write_if_idle[entry] = push_if_idle && (COUNT_W'(entry) == count_if_idle);
+    end
+  end
+
+  assign push            = pop ? push_if_pop : push_if_idle;
+  assign count_after_pop = pop ? count_if_pop : count_if_idle;
+  assign write           = pop ? write_if_pop : write_if_idle;
 
   // Shift out the head, append the decode stage, or restart after a flush
   always_comb begin
@@ -390,15 +422,13 @@ module gsl_retry_tx_send
           fifo_hold_vcs_nxt[entry] = fifo_hold_vcs_r[entry+1];
         end
       end
-      if (push) begin
-        for (int entry = 0; entry < DEPTH; entry++) begin
-          if (COUNT_W'(entry) == count_after_pop) begin
-            fifo_kind_nxt[entry]     = decode_kind_r;
-            fifo_seq_nxt[entry]      = decode_seq_r;
-            fifo_first_nxt[entry]    = decode_first_r;
-            fifo_word_nxt[entry]     = decode_item_word;
-            fifo_hold_vcs_nxt[entry] = decode_hold_vcs;
-          end
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (write[entry]) begin
+          fifo_kind_nxt[entry]     = decode_kind_r;
+          fifo_seq_nxt[entry]      = decode_seq_r;
+          fifo_first_nxt[entry]    = decode_first_r;
+          fifo_word_nxt[entry]     = decode_item_word;
+          fifo_hold_vcs_nxt[entry] = decode_hold_vcs;
         end
       end
       count_nxt = count_after_pop + COUNT_W'(push);
@@ -494,7 +524,7 @@ module gsl_retry_tx_send
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid && !pop && !i_flush && !i_cancel |=>
+    head_valid && !pop && !i_flush && !cancel |=>
       head_valid && $stable(
       fifo_kind_r[0]
   ) && $stable(
@@ -510,11 +540,11 @@ module gsl_retry_tx_send
   // A cancelled frame has never been taken, and none of its items is left behind
   a_cancel_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cancel |-> !(pop && (fifo_seq_r[0] == i_cancel_seq)));
+    cancel |-> !(pop && (fifo_seq_r[0] == i_cancel_seq)));
 
   a_cancel_leaves_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cancel && !i_flush && !i_restart |=>
+    cancel && !i_flush && !i_restart |=>
       !(head_valid && (fifo_seq_r[0] == $past(
       i_cancel_seq
   ))) && !(read_valid_r && (read_seq_r == $past(

@@ -236,7 +236,9 @@ bind gsl_retry_tx gsl_cover_retry_tx u_cover (.*);
 bind gsl_retry_tx_send gsl_cover_retry_tx_send #(
     .DEPTH(DEPTH)
 ) u_cover (
-    .head_seq(fifo_seq_r[0]),
+    .head_seq  (fifo_seq_r[0]),
+    .i_cancel  (cancel),
+    .count_kept(cancel ? count_cut : count_r),
     .*
 );
 
