@@ -190,21 +190,24 @@ pnr:
 	  --route-log $(PNR_WORK)/logs/asap7/$(UNIT)/base/5_2_route.log
 
 # Gate-level runs of the synthesized block, outside CI: reset from unknown state in Icarus
-# and one back-to-back test in Verilator, both with the library's cell models
+# with the library's cell models, and a few link partner tests in Verilator on the netlist
+# flattened into the logic functions of the cells
 GATE_WORK   := $(CURDIR)/$(BUILD)/gate
 GATE_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LOGIC  := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
                  $(GATE_CELLS)/asap7sc7p5t_$(group).v)
-GATE_TEST   ?= one_lane
-GATE_SEED   ?= 1
+GATE_TESTS  ?= partner_four_lanes@2 partner_one_lane@1 partner_lost_nack@6 partner_reset@10 partner_bcast@21
+GATE_JOBS   ?= 3
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "gate: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 	@test -s $(SYNTH_WORK)/results/asap7/gsl_top/base/1_2_yosys.v || { echo "gate: no netlist, run make synth first"; exit 1; }
 	@mkdir -p $(GATE_WORK)
-	@echo "gate: preparing the netlist"
-	GATE_NETLIST=$(SYNTH_WORK)/results/asap7/gsl_top/base/1_2_yosys.v GATE_DIR=$(GATE_WORK) \
-	  FLOW_HOME=$(FLOW_HOME) yosys -q -l $(GATE_WORK)/netlist.log -c dv/gate/gate_netlist.tcl
+	@echo "gate: preparing the netlists"
+	@GATE_NETLIST=$(SYNTH_WORK)/results/asap7/gsl_top/base/1_2_yosys.v GATE_DIR=$(GATE_WORK) \
+	  FLOW_HOME=$(FLOW_HOME) /usr/bin/time -f "gate: netlists took %e s, peak %M KB" \
+	  yosys -q -l $(GATE_WORK)/netlist.log -c dv/gate/gate_netlist.tcl \
+	  || { tail -n 20 $(GATE_WORK)/netlist.log; echo "gate: netlist preparation failed"; exit 1; }
 	@echo "gate: reset from unknown state in Icarus"
 	iverilog -g2012 -o $(GATE_WORK)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
 	  $(GATE_WORK)/gsl_top_cells.v rtl/macros/fakeregfile_128x64.sv \
@@ -218,21 +221,23 @@ gate:
 	    if [ -n "$$known" ]; then echo "gate: gate_reset passes now, take it off the known failures"; exit 1; fi; \
 	  elif [ -n "$$known" ]; then echo "gate: gate_reset KNOWN FAILURE,$$known"; \
 	  else echo "gate: reset from unknown state FAILED"; exit 1; fi
-	@echo "gate: building the back-to-back bench on the netlist"
-	@rm -f $(GATE_WORK)/b2b/Vtb_b2b
-	/usr/bin/time -f "gate: Verilator build took %e s" $(VERILATOR) --binary --timing --assert \
-	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -Wno-TIMESCALEMOD -j $(JOBS) -Irtl -CFLAGS -O1 +define+GSL_GATE_LEVEL rtl/gsl_pkg.sv rtl/gsl_regs_pkg.sv \
-	  dv/gate/gsl_top_gate.sv $(GATE_WORK)/gsl_top_cells.v $(GATE_LOGIC) dv/gate/gsl_gate_cells.v \
-	  -f rtl/macros.f -f dv/top/files.f --top-module tb_b2b -Mdir $(GATE_WORK)/b2b \
-	  > $(GATE_WORK)/b2b_build.log 2>&1 \
-	  || { tail -c 3000 $(GATE_WORK)/b2b_build.log; echo "gate: Verilator build failed"; exit 1; }
-	@grep 'gate: Verilator build took' $(GATE_WORK)/b2b_build.log
-	@echo "gate: running $(GATE_TEST) on the netlist"
-	@set -o pipefail; /usr/bin/time -f "gate: $(GATE_TEST) took %e s" $(GATE_WORK)/b2b/Vtb_b2b $(RUN_FLAGS) \
-	  +TEST=$(GATE_TEST) +verilator+seed+$(GATE_SEED) 2>&1 | tee $(GATE_WORK)/$(GATE_TEST).log \
-	  | sed -n '/PASS\|FAIL\|RESULT\|Error\|took/p' | tail -n 20
-	@grep -q '^PASS $(GATE_TEST)' $(GATE_WORK)/$(GATE_TEST).log || { echo "gate: $(GATE_TEST) FAILED"; exit 1; }
+	@echo "gate: building the link partner bench on the flat netlist"
+	@rm -f $(GATE_WORK)/partner/Vtb_partner
+	@/usr/bin/time -f "gate: Verilator build took %e s, peak %M KB" $(VERILATOR) --binary --timing --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) -Irtl -CFLAGS -O1 \
+	  +define+GSL_GATE_LEVEL rtl/gsl_pkg.sv rtl/gsl_regs_pkg.sv dv/gate/gsl_top_gate.sv \
+	  $(GATE_WORK)/gsl_top_flat.v -f rtl/macros.f -f dv/partner/files.f --top-module tb_partner \
+	  -Mdir $(GATE_WORK)/partner > $(GATE_WORK)/partner_build.log 2>&1 \
+	  || { tail -c 3000 $(GATE_WORK)/partner_build.log; echo "gate: Verilator build failed"; exit 1; }
+	@grep 'gate: Verilator build took' $(GATE_WORK)/partner_build.log
+	@status=0; for test in $(GATE_TESTS); do \
+	  name=$${test%@*}; seed=$${test#*@}; log=$(GATE_WORK)/$$test.log; \
+	  echo "gate: running $$name (seed $$seed) on the netlist"; \
+	  /usr/bin/time -f "gate: $$name took %e s, peak %M KB" timeout 3000 $(GATE_WORK)/partner/Vtb_partner \
+	    $(RUN_FLAGS) +TEST=$$name +verilator+seed+$$seed 2>&1 | tee $$log \
+	    | grep --line-buffered 'progress\|link up\|PASS\|FAIL\|RESULT\|Error\|took'; \
+	  grep -q "^PASS $$name" $$log || { echo "gate: $$name FAILED"; status=1; }; \
+	done; exit $$status
 	@echo "gate: PASS"
 
 # Protocol models, outside CI

@@ -1753,14 +1753,48 @@ clock tree synthesis a neighbouring unit sees the same insertion delay. The
 run fails on a missing report, an unrouted net, a router DRC violation, or a
 negative setup or hold slack at either corner.
 
-``make gate`` simulates the synthesized netlist with the cell models of the
-flow's ASAP7 platform. Icarus starts the netlist from unknown state, holds
+``make gate`` simulates the netlist that ``make synth`` leaves in the build
+folder's ``synth/results``. The Yosys script ``dv/gate/gate_netlist.tcl``
+writes it in two forms.
+
+The first form keeps the library cells, and Icarus runs it with the cell
+models of the flow's ASAP7 platform. It starts from unknown state, holds
 reset for 16 cycles, and checks every control output (valid, ready,
 interrupt, PHY standby and symbol, APB response) against the reset table of
 the specification in the last reset cycle and the first cycle after it, and
-for known values over the next 64 cycles. Verilator then runs the
-back-to-back test ``one_lane`` (``GATE_TEST`` picks another) with a
-stand-in for ``gsl_top`` around the netlist.
+for known values over the next 64 cycles.
+
+The second form is flat. Every cell is replaced by the logic function of its
+liberty entry and every library flop by a plain flop, because Verilator could
+not build the bench on about 200,000 cell instances with their timing checks.
+The register-file macros stay black boxes and bind to the project's own
+models in ``rtl/macros/``. Verilator builds the link partner bench on this
+netlist with ``GSL_GATE_LEVEL`` defined and ``dv/gate/gsl_top_gate.sv`` in
+place of ``gsl_top``, and runs the partner tests below on their suite seeds
+(``GATE_TESTS`` picks others). A test passes only if the scoreboard, the
+partner's protocol checks and the bench's own assertions find no fault. Note
+that the assertions inside the RTL are not part of a netlist, and that the
+flat netlist runs in two-state logic from random initial values, so only the
+Icarus run looks for unknown values. ``GSL_GATE_LEVEL`` makes the one
+partner test that reads the RTL hierarchy (``partner_init_timeout_ack``) fail
+at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - What it carries
+   * - ``partner_four_lanes`` (2)
+     - Link start, 30 packets each way on every VC, four lanes with up to
+       32 cycles of skew
+   * - ``partner_one_lane`` (1)
+     - 12 packets each way on every VC over one lane, the other lanes asleep
+   * - ``partner_lost_nack`` (6)
+     - A lost NACK and the repeated NACK that recovers it
+   * - ``partner_reset`` (10)
+     - A link soft reset of the partner in mid-traffic
+   * - ``partner_bcast`` (21)
+     - Broadcasts both ways through the acceptance filter
 
 The units below have been laid out so far, each on its second run with the
 port budgets of the filter redesign's netlist. Every other unit is still to be
@@ -1802,19 +1836,61 @@ reached global route at +8 ps, but detailed route still had 1,213 violations
 when it was stopped, and ``make synth`` writes no budget for one VC, so that
 layout needs the VC instances added to the kept modules.
 
-On the netlist of the present configuration, the reset check passed (39 s in
-Icarus). On a netlist synthesized with the flow's own hierarchy, where small
-modules are merged into their parents, ``o_vc_tx_tready`` of VCs 0 to 3
-became unknown from the second cycle after reset. Each VC's next release
-pointer is built there from release FIFO entries that are never reset, in
-gates whose unknowns do not cancel in simulation, although the function does
-not depend on them. The VC FIFO now gives zero while it is empty, so the
-pointer no longer sees its unreset entries, but the reset check has not been
-rerun on a netlist with the flow's own hierarchy since.
+The last ``make gate`` ran on a netlist that ``make synth`` wrote from the
+RTL as it stood when these results were recorded, with ``GATE_JOBS=3`` on a
+shared machine.
 
-The Verilator build of the back-to-back bench on the netlist (about 230,000
-cells per end, two ends) had not left Verilator's front end after 72 minutes
-on a shared machine, so no top-level test has run on the netlist yet.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+     - Peak memory
+   * - Both netlist forms from Yosys
+     - Written, no library cell left in the flat form
+     - 218 s
+     - 4.5 GB
+   * - Reset from unknown state (Icarus)
+     - Known failure, see below
+     - 23 s
+     -
+   * - Verilator build of the partner bench on the flat netlist
+     - Built
+     - 29 min 49 s
+     - 2.8 GB
+   * - ``partner_four_lanes`` (2)
+     - PASS
+     - 5.9 s
+     -
+   * - ``partner_one_lane`` (1)
+     - PASS
+     - 7.7 s
+     -
+   * - ``partner_lost_nack`` (6)
+     - PASS
+     - 10.0 s
+     -
+   * - ``partner_reset`` (10)
+     - PASS
+     - 12.6 s
+     -
+   * - ``partner_bcast`` (21)
+     - PASS
+     - 6.4 s
+     -
+
+The log of ``partner_four_lanes`` on the netlist matched that of the RTL
+line for line, apart from the run times.
+
+The reset check fails on this netlist and is listed as ``gate_reset`` in
+``dv/known_failures.txt``. ``o_vc_tx_tready`` of VC 1 becomes unknown from
+the third cycle after reset. The unknown starts in the VC's release FIFO
+entries, which are not reset, and reaches the next release pointer along two
+paths that meet in one gate, one of them inverted. The gate gives zero for
+either value of the entry, but the simulation keeps the unknown, and the
+pointer then holds it. The same check passed on the netlist of the filter
+redesign (39 s in Icarus).
 
 Results
 -------
@@ -1966,6 +2042,6 @@ No test covers the following.
   is lost or sent twice, but not how many grants were cancelled. Only the
   retry transmitter's unit test checks each cancel, against its own model of
   the MAC.
-* A top-level test on the synthesized netlist (see `Synthesis, layout and
-  gate level`_).
+* Every control output known after a reset from unknown state on the
+  present netlist (see `Synthesis, layout and gate level`_).
 * Layout of every unit other than the retry receiver and the framer.

@@ -704,12 +704,17 @@ task automatic init_crossing(bit block_early);
     repeat (4 * latency + 200) @(posedge clk);
     apb_write(REG_CTRL, 32'h3);
     start = cycle;
+    // Read the block's INIT timer, which a synthesized netlist does not keep
+`ifndef GSL_GATE_LEVEL
     while (u_top.u_link_ctrl.timeout_r > latency + 80) begin
       @(posedge clk);
       give_up(start, 4 * PT_INIT_TIMEOUT * partner.init_interval, "the block did not enter INIT");
     end
     $display("[%0d] block time-out due in %0d cycles, partner starts", cycle,
              u_top.u_link_ctrl.timeout_r);
+`else
+    $fatal(1, "FAIL %s: the INIT crossing needs the RTL hierarchy", test_name);
+`endif
     partner.link_enable = 1;
     start = cycle;
     while (partner.link_state != LINK_UP) begin
