@@ -1765,8 +1765,9 @@ the specification in the last reset cycle and the first cycle after it, and
 for known values over the next 64 cycles.
 
 The second form is flat. Every cell is replaced by the logic function of its
-liberty entry and every library flop by a plain flop, because Verilator could
-not build the bench on about 200,000 cell instances with their timing checks.
+liberty entry and every library flop by a plain flop, because a Verilator
+build of the back-to-back bench on the library's cell models (about 200,000
+instances per block) had not left its front end after 72 minutes.
 The register-file macros stay black boxes and bind to the project's own
 models in ``rtl/macros/``. Verilator builds the link partner bench on this
 netlist with ``GSL_GATE_LEVEL`` defined and ``dv/gate/gsl_top_gate.sv`` in
