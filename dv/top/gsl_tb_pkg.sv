@@ -428,6 +428,8 @@ package gsl_tb_pkg;
     function int deliver(int from_side, int vc, gsl_tb_rx_packet got, output string note,
                          output int skipped);
       gsl_tb_packet head;
+      gsl_tb_packet last_skipped;
+      last_skipped = null;
       skipped = 0;
       note = "";
       while (pending[from_side][vc].size() > 0) begin
@@ -448,19 +450,35 @@ package gsl_tb_pkg;
 
         // Lost to a reset
         if (head.at_risk) begin
+          last_skipped = head;
           void'(pending[from_side][vc].pop_front());
           skipped++;
           continue;
         end
         note = $sformatf(
-            "expected %s, got %0d bytes%s (first bytes %s)",
+            "expected %s, got %0d bytes%s (first bytes %s, first difference at byte %0d)",
             head.describe(),
             got.data.size(),
             got.error_end ? " with EEP" : "",
             head_bytes(
                 got
+            ),
+            first_difference(
+                head, got
             )
         );
+        if (last_skipped != null) begin
+          note = {
+            note,
+            $sformatf(
+                ", after at-risk %s, which differs at byte %0d",
+                last_skipped.describe(),
+                first_difference(
+                    last_skipped, got
+                )
+            )
+          };
+        end
         return -1;
       end
       note = $sformatf("unexpected packet of %0d bytes (first bytes %s)", got.data.size(),
@@ -473,6 +491,14 @@ package gsl_tb_pkg;
         return 0;
       foreach (got.data[i]) if (got.data[i] != expected.data[i]) return 0;
       return 1;
+    endfunction
+
+    // Index of the first byte that differs, or the shorter length
+    static function int first_difference(gsl_tb_packet expected, gsl_tb_rx_packet got);
+      foreach (got.data[i]) begin
+        if (i >= expected.data.size() || got.data[i] != expected.data[i]) return i;
+      end
+      return got.data.size();
     endfunction
 
     static function string head_bytes(gsl_tb_rx_packet got);

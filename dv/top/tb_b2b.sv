@@ -781,6 +781,7 @@ module tb_b2b #(
   `include "gsl_tb_tests_bcast.svh"
   `include "gsl_tb_tests_bcast_upset.svh"
   `include "gsl_tb_tests_mac.svh"
+  `include "gsl_tb_tests_buffer_upset.svh"
 
   // Pick the test
   initial begin
@@ -806,7 +807,7 @@ module tb_b2b #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_lane";
     $display("[%0d] test %s", cycle, test_name);
     if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
-      $fatal(1, "FAIL %s: unknown test", test_name);
+      if (!known_buffer_upset(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
     end
     armed_test = test_name;
   end
