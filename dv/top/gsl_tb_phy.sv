@@ -520,9 +520,15 @@ package gsl_tb_phy_pkg;
     bit             spread_watch;
     int             spread_most;
 
+    // Two lanes whose wires are crossed between the ends, -1 for none
+    int             cross_first;
+    int             cross_second;
+
     function new(string name);
       this.name = name;
       foreach (lanes[i]) lanes[i] = new();
+      cross_first = -1;
+      cross_second = -1;
       armed = 0;
       hits = 0;
       aim_vc = -1;
@@ -647,6 +653,28 @@ package gsl_tb_phy_pkg;
         lanes[lane].leave(rx_request[lane], rx_value[lane], rx_k[lane], rx_error[lane],
                           rx_valid[lane], tx_ack[lane], rx_ack[lane], signal_detect[lane]);
       end
+      if (cross_first >= 0) cross_outputs(rx_value, rx_k, rx_error, rx_valid, signal_detect);
+    endfunction
+
+    // Swap what the two crossed lanes deliver to the receiver
+    function void cross_outputs(inout logic [4:0][7:0] rx_value, inout logic [4:0] rx_k,
+                                inout logic [4:0] rx_error, inout logic [4:0] rx_valid,
+                                inout logic [4:0] signal_detect);
+      logic [7:0] value;
+      logic [3:0] flags;
+      value = rx_value[cross_first];
+      rx_value[cross_first] = rx_value[cross_second];
+      rx_value[cross_second] = value;
+      flags = {rx_k[cross_first], rx_error[cross_first], rx_valid[cross_first],
+               signal_detect[cross_first]};
+      rx_k[cross_first] = rx_k[cross_second];
+      rx_error[cross_first] = rx_error[cross_second];
+      rx_valid[cross_first] = rx_valid[cross_second];
+      signal_detect[cross_first] = signal_detect[cross_second];
+      rx_k[cross_second] = flags[3];
+      rx_error[cross_second] = flags[2];
+      rx_valid[cross_second] = flags[1];
+      signal_detect[cross_second] = flags[0];
     endfunction
 
     // Transmitter's half of a cycle with the ends on separate clocks

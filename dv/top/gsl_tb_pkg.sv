@@ -811,6 +811,8 @@ package gsl_tb_pkg;
     bit               last_nack_polarity;
     int               acks_seen;
     int               fcts_seen;
+    int               ctrl_words;
+    int               ctrl_in_frame;
     int               inits_seen;
     int               resyncs;
     int               resumes;
@@ -922,6 +924,12 @@ package gsl_tb_pkg;
         skip_allowed = 1;
       end
       if (kind inside {WK_SDF, WK_SBF}) lost_sync = 0;
+
+      // Count the ACK, NACK and FCT words that go inside a frame
+      if (kind inside {WK_ACK, WK_NACK, WK_FCT}) begin
+        ctrl_words++;
+        if (in_frame) ctrl_in_frame++;
+      end
       if (sender_pending && sender_in_init && kind inside {WK_SDF, WK_SBF, WK_RETRY}) link_up();
 
       // Nothing may come between RETRY and the resent start word
