@@ -486,6 +486,72 @@ lane.
      - The same with A slow and B fast. ``+PPM_A`` and ``+PPM_B`` set other
        offsets for either test
      - T1, R14, I1
+   * - ``vc_rx_upsets``
+     - 62
+     - One bit, then two bits, flipped in every word of B's VC 5 receive RAM
+       while it holds a known packet behind a stalled sink. After a
+       single-bit upset the packet must arrive whole. After a double-bit
+       upset it must end with EEP or be missing, and a packet stored after
+       the upset must arrive whole. VC_ECC_SINGLE(5) or VC_ECC_DOUBLE(5) and
+       ``irq_ecc_single`` or ``irq_ecc_double`` of B must rise, and no other
+       ECC counter or ECC interrupt bit of either side. Known failure, see
+       below
+     - Memory errors, I1
+   * - ``vc_tx_upsets``
+     - 68
+     - The same in A's VC 6 transmit RAM, with the VC held back from grants
+       in ``VC_ENABLE`` while the packet is stored. Known failure, see below
+     - Memory errors, I1
+   * - ``retry_upsets``
+     - 69
+     - The same in A's retry RAM, between a frame's first transmission and
+       its resend after a damaged EDF, with RETRY_ECC_SINGLE or
+       RETRY_ECC_DOUBLE of A
+     - Memory errors, I1
+   * - ``statistics``
+     - 63
+     - ID, VERSION and six unmapped addresses on both sides, then random
+       traffic both ways with one damaged data word each way. VC_TX_PACKETS
+       and VC_RX_PACKETS must equal the packets taken at the transmit stream,
+       VC_TX_FRAMES and VC_RX_FRAMES the first transmissions on the wire.
+       Each receiver must count one CRC or structure error, one NACK episode
+       and no control word CRC error, and each sender one NACK processed and
+       the RETRY words seen on the wire. FRAMES_RESENT must lie between the
+       whole resends on the wire and that number plus the RETRY words,
+       because a frame cut by RETRY in its first transmission counts as
+       resent when it goes again
+     - Registers and statistics
+   * - ``frame_length_lanes``
+     - 64
+     - Eight saturated VCs with 1 KB packets both ways on one, two, three
+       and four lanes. First transmissions must average at least 63.9 data
+       words per frame on every lane count, at least half of the ACK, NACK
+       and FCT words must go inside frames, and on four lanes the ACK words
+       per frame must lie between 0.24 and 0.26. It prints the goodput of
+       each lane count
+     - Frame length, ACK coalescing
+   * - ``priority_levels``
+     - 65
+     - Eight saturated VCs of A, VC v at priority v. Over 20,000 data words
+       the highest VC still offering must take at least 85%, and no VC below
+       the two highest may send. The highest is then stopped, down to two
+       VCs left
+     - MAC precedence
+   * - ``sched_full_table``
+     - 66
+     - A 256-slot schedule, each slot allowing its own pair of VCs and every
+       sixteenth none, with saturated traffic from A and a tick every 60
+       cycles through two wraps. No VC frame may start after its slot, and
+       ``SCHEDULE_STATUS`` must match the slot counted from the ticks
+     - Schedule table
+   * - ``crossed_lanes``
+     - 67
+     - Lanes 1 and 2 from A to B swapped in the PHY model from reset. Both
+       must count alignment errors at B and stay out of ACTIVE on both sides,
+       and both maps must hold lanes 0, 3 and the spare while traffic flows.
+       Once the lanes are put right, every lane must be ACTIVE and both maps
+       must return to lanes 0 to 3
+     - Crossed-lane detection, I1
 
 The lane tests from ``lane_fail_oneway`` on also run a row monitor on both
 transmit ports. It rebuilds each row and fails the test if the ALIGN words of a
@@ -809,8 +875,7 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
      - One lane, lane 1 dead toward the partner when the block wakes it. It
        must join and be withdrawn between 128 rows and 128 rows plus a round
        trip later. Then, at 100 cycles of channel latency each way, a woken
-       lane must stay in the map for three join guards with no error. Known
-       failure, see below
+       lane must stay in the map for three join guards with no error
      - R15
    * - ``partner_clock_offset``
      - 41
@@ -857,6 +922,156 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        must fall below four and at least half of the block's transmit
        lane-cycles must be in standby. Every packet must arrive exactly once
      - T1, T4
+
+Requirements and their top-level tests
+--------------------------------------
+
+Every requirement that can be seen at the block's ports is exercised by at
+least one back-to-back or partner test. The table gives the test and the check
+in it that fails when the requirement is broken. The invariants (I1 to I3) are
+checked in every test as described above, and the corner cases (C1 to C5) are
+in the table at the end of `Top-level tests`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - Requirement
+     - Tests
+     - Check that fails
+   * - Four active lanes at 5.75 Gbaud, 18.4 Gbit/s raw
+     - ``goodput``
+     - Goodput below 92% of 18.4 Gbit/s in either direction (T1)
+   * - Eight VCs, each with a 32-bit AXI4-Stream port each way
+     - ``one_lane``, ``four_lanes``, ``random_errors``
+     - The scoreboard on a packet that is missing, repeated, out of order or
+       changed, the sink monitor on a wrong ``TKEEP``, and ``a_rx_hold``
+   * - Bandwidth reservation and the per-VC bandwidth credit counter
+     - ``vc_share``
+     - A VC's share of 100,000 data words more than 2% from its reservation
+       (T2)
+   * - Eight priority levels
+     - ``priority_levels``, ``vc_priority``
+     - A word from a VC below the two highest that offer, the highest below
+       85% of the words, or a VC served out of turn within one level
+   * - Time-slot schedule of up to 256 slots, advanced by the tick, with a
+       configurable slot count
+     - ``sched_tick``, ``sched_full_table``, ``bcast_babble_slot``
+     - A VC frame that starts after the tick that ended its slot, with 8, 3
+       and 256 slots, and ``SCHEDULE_STATUS`` away from the slot counted
+       from the ticks
+   * - Link-level retry with a polarity bit in the 8-bit sequence field
+     - ``nack_latency``, ``lost_nack``, ``bad_edf``, ``random_errors``,
+       ``partner_stale_nack``
+     - The scoreboard, the count of NACK episodes, ``a_stale_nack``, and a
+       RETRY or resend after a stale NACK at the partner
+   * - Retransmission within 24 cycles of a NACK's arrival
+     - ``nack_latency``, ``first_resent_error``
+     - A resent SDF more than 24 cycles after the NACK's last symbol (T3)
+   * - Receiver polarity state machine, repeated NACKs until recovery
+     - ``lost_nack``, ``idle_after_retry``, ``partner_lost_nack``
+     - A resend before the second NACK, more than one episode for one damaged
+       word, or NACKs that go on after the sender has switched
+   * - Idle frame that reports the last sequence sent
+     - ``idle_after_retry``, ``partner_retry_then_idle``
+     - NACKs that do not stop within 3,000 cycles, or a second episode after
+       RETRY and idle words
+   * - ACK coalescing
+     - ``frame_length_lanes``
+     - ACK words per frame outside 0.24 to 0.26 on four lanes under
+       saturation
+   * - Data, broadcast and idle frames with CRC-16, and control words inside
+       frames
+     - Every test, ``bad_edf``, ``bcast_retry``, ``frame_length_lanes``
+     - ``a_frame`` on a wrong CRC-16, a wrong length or a word between RETRY
+       and the resent SDF, and fewer than half of the ACK, NACK and FCT words
+       inside frames under saturation
+   * - A data frame stays at 64 words whatever the lane count
+     - ``frame_length_lanes``
+     - First transmissions averaging below 63.9 data words on one to four
+       lanes, and ``a_frame`` on a frame longer than 64 words
+   * - Retry buffer of 1,024 words with SECDED, 16 frames in flight
+     - ``seq_wrap``, ``partner_seq_wrap``, ``retry_upsets``
+     - More than 16 frames outstanding (``a_window`` and ``STATUS``), a
+       window that never fills, and a wrong outcome or count after a retry
+       RAM upset
+   * - VC buffers of 256 words with SECDED
+     - ``vc_rx_upsets``, ``vc_tx_upsets``, ``credit_upset``
+     - A corrected upset that changes a packet, an uncorrectable one that
+       leaves its packet whole, a later packet that is cut, or an ECC counter
+       or interrupt bit other than the upset one
+   * - Per-VC credits in 64-word units, and a receive buffer that never
+       overflows them
+     - Every test, ``credit_upset``, ``partner_credit_overrun``
+     - ``a_credit`` on a frame without credit, the receive buffer assertions
+       of the bind file, and a violation not counted once and resynchronized
+   * - Broadcast acceptance by port of arrival and time-out, LATE carried and
+       never filtered
+     - ``bcast_accept``, ``bcast_age_wrap``, ``partner_bcast``
+     - A verdict other than the model's at either filter, a broadcast counter
+       outside the model's range, and a LATE flag changed on delivery
+   * - Per-channel broadcast rate limit against a babbling source
+     - ``bcast_babble_slot``, ``partner_bcast_babble``
+     - More than one broadcast of the flooded channel per minimum interval
+       (C5)
+   * - Lane initialization, alignment and lane state words
+     - ``lane_recover``, ``last_lane_break``, ``crossed_lanes``,
+       ``partner_lane_fail``
+     - A mended lane that is not ACTIVE again in ``LANE_STATE`` or does not
+       rejoin the map, and a crossed lane that becomes ACTIVE or counts no
+       alignment error
+   * - Lane error counting
+     - ``partner_skip_damage_one_lane``, ``lane_fail_oneway``
+     - A damaged word that does not add exactly one lane error, and a lane
+       with code errors on every symbol that keeps its health
+   * - Standby and wake handshake with the PHY
+     - ``wake_latency``, ``partner_wake``, every test
+     - The controller's part of a wake above 64 cycles (T4), and
+       ``a_tx_zero_asleep`` on a symbol sent while the transmitter sleeps
+   * - Striping and deskew across up to 32 cycles of skew
+     - ``four_lanes``, ``random_errors``, ``partner_four_lanes``
+     - The scoreboard with 32 cycles of skew between two data lanes
+   * - Spare promotion announced at an exact row
+     - ``spare_promotion``, ``partner_promotion``
+     - A framer word on the spare before its announcing ALIGN row, none in the
+       row after it, or a word on the spare that arrives changed
+   * - Lane health reported both ways, so a one-way break is seen by the
+       sender
+     - ``lane_fail_oneway``, ``partner_lane_fail``
+     - The lane's bit still set in the sender's ``LANE_PARTNER``, or a
+       transmit map that keeps the lane
+   * - Degraded three-lane operation
+     - ``degraded_three``, ``partner_degraded``
+     - Maps other than the three usable lanes, or a packet lost
+   * - Lane-count policy driven by demand, lanes that sleep at light load
+     - ``standby_quarter``, ``load_steps``, ``partner_standby_quarter``
+     - Less than half of the lane-cycles in standby at 25% load (T4), or a
+       lane count that does not reach two, four and again two
+   * - APB4 registers with per-lane and per-VC statistics
+     - ``statistics``, ``partner_skip_damage_one_lane``, ``bcast_accept``,
+       ``retry_upsets``
+     - A VC counter that differs from the packets at the streams or the
+       first transmissions on the wire, a link counter that differs from the
+       damage placed, a wrong ID or VERSION, or an unmapped address without
+       ``PSLVERR``
+   * - Each reset alone and in mid-traffic, with an access in the first
+       cycle after it
+     - ``resets``, ``bcast_resets``, ``sched_tick``, ``partner_reset``,
+       ``partner_bcast_flood_reset``
+     - No VC 0 transfer, no broadcast ``TREADY`` or a wrong APB read in the
+       first cycle after a block reset, a tick there that does not count, a
+       port open during reset (``a_tx_closed_in_reset``), and a restart
+       count other than one
+   * - Register header where software sees the block
+     - None
+     - No test compiles or reads ``sw/gsl_regs.h``
+
+Two checks are weaker than the requirement. After a link soft reset in
+mid-traffic, ``resets`` checks the APB read in the first cycle but not a VC
+transfer, because the VC 0 buffer may be full then. It checks the transfer on
+an idle link only. The offsets in the register header were compared once with
+the register map by a script outside the project and match, but its fields
+were not compared and no test keeps them in step.
 
 Unit tests
 ----------
@@ -1907,8 +2122,8 @@ with the make target given.
      - Result
      - Requirement
    * - ``make build/top/goodput@3.pass``
-     - 94.42% with 1 KB packets and 93.35% with 256-byte packets in each
-       direction, 0.249 ACK words per frame
+     - 94.23% with 1 KB packets and 93.15% with 256-byte packets in each
+       direction, 0.250 and 0.249 ACK words per frame
      - At least 92% (T1)
    * - ``make build/top/nack_latency@4.pass``
      - Worst NACK to resent SDF 17 cycles on one lane, 13 on two, 11 on
@@ -1943,8 +2158,7 @@ with the make target given.
        No NACK episode, no packet lost
      - Lane kept at its join (R18)
    * - ``make build/partner/partner_join_guard@38.pass``
-     - Known failure. The block does not join the dead lane, so no withdrawal
-       is measured
+     - The dead lane is withdrawn 516 cycles after its join
      - After the 512-cycle join guard (R15)
    * - ``make build/top/seq_wrap@10.pass``
      - 16 frames outstanding at most in ``STATUS``, 360 frames, 4 resent
@@ -1958,13 +2172,13 @@ with the make target given.
        tick that ended their slot, none after it
      - No frame after its slot (R3)
    * - ``make build/top/standby_quarter@47.pass``
-     - 60.0% of lane-cycles in standby at each end, with 25.1% and 25.5%
+     - 60.0% of lane-cycles in standby at each end, with 24.8% and 25.2%
        offered. The policy reached two lanes 36,646 cycles after it was
        turned on
      - At least half (T4)
    * - ``make build/top/wake_latency@48.pass``
-     - Controller's part at most 64 cycles over 19 wakes, PHY wake times up
-       to 240 cycles, wake intent on a lane 32 cycles late
+     - Controller's part at most 64 cycles over 20 wakes, PHY wake times up
+       to 216 cycles, wake intent on a lane 32 cycles late
      - At most 64 cycles (T4)
    * - ``make build/top/join_guard@51.pass``
      - A lane that never locks is withdrawn 516 cycles after its join
@@ -1973,7 +2187,7 @@ with the make target given.
      - 94.22% in each direction at full load after the step up from 25%
      - At least 92% (T1)
    * - ``make build/top/clock_offset@52.pass``
-     - 94.21% to 94.27% with SKIP words dropped one way and repeated the other
+     - 94.21% to 94.26% with SKIP words dropped one way and repeated the other
        as at 200 ppm, three slips per lane per 60,000 cycles, no NACK episode
        and no RETRY
      - At least 92% (T1), no retry (R14)
@@ -1995,6 +2209,25 @@ with the make target given.
      - 94.23% from A to B and 94.27% from B to A with A slow and B fast, the
        same slips, no NACK episode and no RETRY
      - At least 92% (T1), no retry (R14)
+   * - ``make build/top/frame_length_lanes@64.pass``
+     - 64.00 data words in every first transmission on one to four lanes.
+       79.9%, 98.3%, 85.5% and 99.7% of control words inside frames, and
+       0.986, 0.493, 0.332 and 0.249 ACK words per frame, on one to four
+       lanes. Goodput 91.18%, 92.99%, 94.14% and 94.25% of the mapped lanes'
+       rate
+     - 64-word frames, ACK coalescing
+   * - ``make build/top/priority_levels@65.pass``
+     - The highest VC still offering took 100% of the data words at each of
+       the seven steps
+     - Eight priority levels
+   * - ``make build/top/sched_full_table@66.pass``
+     - 452 VC frames checked over 546 ticks of a 256-slot table, none after
+       its slot, ``SCHEDULE_STATUS`` 34 as counted
+     - Up to 256 slots
+   * - ``make build/top/retry_upsets@69.pass``
+     - RETRY_ECC_SINGLE 41 with the packet whole, then RETRY_ECC_DOUBLE 41
+       with the packet lost and the next one whole
+     - Memory errors
    * - ``make build/top/degraded_three@46.pass``
      - 70.60% and 70.49% of 18.4 Gbit/s on three lanes, 94.14% and 93.98% of
        three quarters of the link
@@ -2017,6 +2250,27 @@ those below.
        cycles of skew, one VC alone reaches 91.55% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
+   * - ``vc_rx_upsets``
+     - After a double-bit upset in B's VC 5 receive RAM, the packet arrives
+       as its first 24 bytes, which were read before the upset, and then the
+       4 wrong bytes of the bad word on the beat that carries EEP
+   * - ``vc_tx_upsets``
+     - After a double-bit upset in A's VC 6 transmit RAM, a packet whose
+       first word is bad arrives at B as 3 wrong bytes with EEP (byte 0 is
+       82 where 02 was sent)
+   * - ``partner_nack_retry_owed``
+     - The second NACK is processed in the cycle the first NACK's RETRY goes
+       out, or after it but before the resent SDF. The block sends the resent
+       frame behind that RETRY of the old polarity and requests the RETRY it
+       owes later, which its own assertion ``a_retry_before_resend`` reports.
+       The specification requires a RETRY of the new polarity in front of
+       the resend
+   * - ``partner_rx_full``
+     - With the sink stalled, VC 0 takes 256 words plus the first frame when
+       that frame has 1 to 6 words, up to 262 words. Words read from the RAM
+       into the stream stage no longer count against the credits, so a fifth
+       credit is promised before the sink has taken anything. With 7 or 8
+       words it takes 199 and 200
 
 Not verified yet
 ----------------
@@ -2043,6 +2297,9 @@ No test covers the following.
   is lost or sent twice, but not how many grants were cancelled. Only the
   retry transmitter's unit test checks each cancel, against its own model of
   the MAC.
+* The register header ``sw/gsl_regs.h``. No test compiles it or compares it
+  with the register map.
+* A VC transfer in the first cycle after a link soft reset in mid-traffic.
 * Every control output known after a reset from unknown state on the
   present netlist (see `Synthesis, layout and gate level`_).
 * Layout of every unit other than the retry receiver and the framer.
