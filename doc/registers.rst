@@ -232,7 +232,7 @@ Register map
      - RC
      - ``0000_0000``
      - Health losses of lane n
-   * - ``280`` to ``2C8``
+   * - ``280`` to ``2D0``
      - Link counters
      - RC
      - ``0000_0000``
@@ -249,7 +249,7 @@ Register map
      - Schedule entries 4n to 4n + 3, n = 0 to 63
 
 Offsets and reset values are hexadecimal. Every other offset up to ``FFC`` is
-unmapped, including ``250`` to ``27C``, ``2CC`` to ``2FC`` and ``31C`` + 32n.
+unmapped, including ``250`` to ``27C``, ``2D4`` to ``2FC`` and ``31C`` + 32n.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -8,12 +8,15 @@ CRC-16 and resent on a NACK, every RAM carries SECDED, and the link recovers
 from lost or corrupted words of any kind.
 
 ```
- AXI4-S x8 --> VC TX buffers --> MAC --> retry TX --> framer --> ML TX --> lane TX x5 --> PHY
- bcast in  --> bcast filter, TX queue -/  (retry buffer)  ^          |  (policy, sleep, SKIP)
- i_tick    --> schedule table ---/                        | ACK, NACK, FCT    | NACK fast path
+                +------------- MAC <-- i_tick (schedule table)
+                | grants        ^ credits from received FCTs, broadcast pending
+ AXI4-S x8 --> VC TX buffers --> retry TX --> framer --> ML TX --> lane TX x5 --> PHY
+ bcast in  --> bcast unit --^      (retry     ^ RETRY, NACK, ACK, FCT, INIT   (policy, sleep, SKIP)
+               (TX queue, fill)    buffer)    | from retry RX, link control and VC RX buffers
  AXI4-S x8 <-- VC RX buffers <-- deframer <-- ML RX (deskew) <-- lane RX x5 <-- PHY
- bcast out <-- bcast RX queue <-- filter <-/    |--> retry RX
- APB4 <--> registers and statistics
+ bcast out <-- bcast unit <-----'  '--> retry RX, link control (INIT, restart), MAC, retry TX (NACK)
+               (filter, RX queue)       lane RX x5 --> NACK fast path --> retry TX
+ APB4 <--> registers and statistics --> o_irq
 ```
 
 The specification is `doc/interface.rst`. It describes the ports, the words and
