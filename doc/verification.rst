@@ -922,6 +922,33 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        must fall below four and at least half of the block's transmit
        lane-cycles must be in standby. Every packet must arrive exactly once
      - T1, T4
+   * - ``partner_restart_retry_owed``
+     - 46
+     - One lane. The partner rejects a frame, and ``link_soft_reset`` is
+       written one cycle later after its NACK on each attempt, from 4 to 40
+       cycles, until the block has processed the NACK and sent no RETRY when
+       it leaves UP. Each attempt must restart the link once with at most one
+       NACK processed, and ``RETRIES_SENT`` must match the RETRY words on the
+       link. No RETRY may follow the restart, and every packet must arrive
+       once unless the restart cut it
+     - RST, I1
+   * - ``partner_nack_retry_owed``
+     - 47
+     - One lane. The partner breaks the NACK hold-off on purpose. Its NACK is
+       followed at once by the NACK of a second episode, which carries the
+       polarity the block holds after the first. The block must process both,
+       so the RETRY right in front of the first resent frame carries the
+       polarity of two flips, and every packet must arrive once. Known
+       failure, see below
+     - I1, I2
+   * - ``partner_rx_full``
+     - 48
+     - Four lanes. VC 0's sink is stalled while the partner sends a first
+       frame of 1 to 8 words and then whole frames until the credits run out,
+       once for each length. VC 0 must hold at least the first frame and three
+       whole frames, never more than 256 words, and deliver every word once
+       the sink is released. Known failure, see below
+     - I3, I1
 
 Requirements and their top-level tests
 --------------------------------------
@@ -1305,6 +1332,13 @@ does not reach one of them fails.
        accepted frames
    * - ``partner_restart_nack``
      - A second partner restart
+   * - ``partner_restart_retry_owed``
+     - A restart with the NACK processed and no RETRY sent before it
+   * - ``partner_nack_retry_owed``
+     - Two NACK words sent and a resent frame behind a RETRY
+   * - ``partner_rx_full``
+     - VC 0 without credit against its stalled sink for each length of the
+       first frame
    * - ``partner_init_lost``
      - A dropped acknowledging INIT and a third partner restart
    * - ``partner_block_standby``
@@ -1700,13 +1734,13 @@ must hit each point, and the target checks that test's own data file.
      - ``dv/unit/retry_tx``
    * - ``c_tx_nack_while_retry_owed``
      - ``gsl_retry_tx``, a NACK taken while a RETRY is still owed
-     - None, see below
+     - ``partner_nack_retry_owed``
    * - ``c_tx_resume_drops_retry``
      - ``gsl_retry_tx``, a resume while a RETRY is owed
      - ``dv/unit/retry_tx``
    * - ``c_tx_restart_drops_retry``
      - ``gsl_retry_tx``, a restart while a RETRY is owed
-     - None, see below
+     - ``partner_restart_retry_owed``
    * - ``c_tx_polarity_to_one``
      - ``gsl_retry_tx``, polarity flipped from zero
      - ``dv/unit/retry_tx``
@@ -1813,8 +1847,8 @@ must hit each point, and the target checks that test's own data file.
      - ``gsl_vc_tx``, VC transmit buffer full
      - ``dv/unit/vc``
    * - ``c_vc_rx_full``
-     - ``gsl_vc_rx``, VC receive buffer full
-     - None, see below
+     - ``gsl_vc_rx``, all 256 words of a VC receive RAM holding unread words
+     - ``partner_rx_full``
    * - ``c_bc_local_accept``
      - ``gsl_bc``, filter accepts on the local port
      - ``dv/unit/bc``
@@ -1858,20 +1892,26 @@ must hit each point, and the target checks that test's own data file.
      - ``gsl_top``, a local broadcast rejected within 32 cycles of a tick (C5)
      - ``bcast_babble_slot``
 
-Three points are hit by no test, and ``dv/cover/cover_points.tsv`` gives each
-the reason in place of a test. The check reports them as known gaps and fails
-once one is hit, so the list is kept current.
+Every point is hit by its test. A point that no test hits gets the reason in
+place of a test in ``dv/cover/cover_points.tsv``, and the check reports it as
+a known gap and fails once it is hit. Three points need a test of their own.
 
-* ``c_tx_nack_while_retry_owed``. A NACK that the sender takes carries the
-  polarity it holds, and the receiver sends that polarity only after it has
-  seen the RETRY or a resent frame. A partner that follows the specification
-  therefore never has a second NACK taken while the RETRY is owed.
-* ``c_tx_restart_drops_retry``. No test places a link restart in the few
-  cycles between a processed NACK and its RETRY.
-* ``c_vc_rx_full``. No test brings a receive RAM to 256 words. Words already
-  moved to the read-ahead FIFO leave its count, and a credit is promised only
-  once 64 words are free, so the RAM may never fill. The point should cover
-  every promised word held with the sink stalled instead.
+* ``c_tx_nack_while_retry_owed``. The receiver sends the polarity that the
+  sender holds after a NACK only once it has seen the RETRY or a resent frame,
+  so a partner that follows the specification never has a second NACK taken
+  while the RETRY is owed. ``partner_nack_retry_owed`` breaks the NACK
+  hold-off on purpose to place one.
+* ``c_tx_restart_drops_retry``. The window from a processed NACK to its RETRY
+  is a few cycles long. ``partner_restart_retry_owed`` moves the block's link
+  soft reset through it one cycle at a time.
+* ``c_vc_rx_full``. Words that the stream stage has read out of the RAM (four
+  in the read-ahead FIFO and two beats at the port) no longer count against
+  the credits, and a credit is promised only when 64 words are free. Whole
+  frames against a stalled sink therefore leave the RAM six words short. It
+  fills only when the first frame is exactly as long as the words the
+  stream stage takes, because their space is promised as a fifth credit that
+  four whole frames then fill. ``partner_rx_full`` tries first frames of 1 to
+  8 words, and the 6-word frame fills the RAM.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~

@@ -409,6 +409,8 @@ package gsl_partner_pkg;
     bit                  hold_acks;
     bit                  hold_nacks;
     bit                  nack_at_link_up;
+    bit                  nack_twice;
+    bit                  nack_early;
     pt_word_t            inject                [     $];
     int                  ack_after_nack;
     int                  retry_idle_words;
@@ -431,6 +433,8 @@ package gsl_partner_pkg;
     int                  frames_rejected;
     int                  duplicates;
     int                  retries_received;
+    bit                  retry_polarities      [     $];
+    int                  start_retry_counts    [     $];
     int                  errors_seen;
     int                  episodes;
     int                  nack_words_sent;
@@ -502,6 +506,8 @@ package gsl_partner_pkg;
       rx_added = '0;
       bcast_queue.delete();
       bcast_received.delete();
+      retry_polarities.delete();
+      start_retry_counts.delete();
       reject_broadcasts = 0;
       link_state = LINK_DOWN;
       fresh = 1;
@@ -536,6 +542,8 @@ package gsl_partner_pkg;
       hold_acks = 0;
       hold_nacks = 0;
       nack_at_link_up = 0;
+      nack_twice = 0;
+      nack_early = 0;
       ack_after_nack = -1;
       retry_idle_words = 0;
       retry_idle_left = 0;
@@ -1222,8 +1230,9 @@ package gsl_partner_pkg;
         end
 
         // NACK, then any injected word, ACK and FCT
-        if (nack_pending && !hold_nacks && nack_allowed()) begin
+        if (nack_pending && !hold_nacks && (nack_allowed() || nack_early)) begin
           nack_pending = 0;
+          nack_early = 0;
           nack_last_cycle = cycle;
           nack_last_polarity = nack_field[7];
           nack_words_sent++;
@@ -1234,7 +1243,16 @@ package gsl_partner_pkg;
             inject.push_back(pt_control(PT_TYPE_ACK, 12'(ack_after_nack)));
             ack_after_nack = -1;
           end
-          return pt_control(PT_TYPE_NACK, {4'h0, nack_field});
+          word = pt_control(PT_TYPE_NACK, {4'h0, nack_field});
+
+          // Start a second episode at once when a test asks for it. Its NACK carries the
+          // flipped polarity and breaks the hold-off, which no correct receiver does.
+          if (nack_twice) begin
+            nack_twice = 0;
+            nack_early = 1;
+            error_action("second episode before the switch");
+          end
+          return word;
         end
         if (inject.size() > 0) return inject.pop_front();
         if (ack_pending && rx_state == RX_NORMAL) begin
@@ -1527,6 +1545,9 @@ package gsl_partner_pkg;
         check_unnamed_bits(kind, word);
       end
 
+      // Record every RETRY, also outside UP
+      if (kind == PT_RETRY) retry_polarities.push_back(field[0]);
+
       // Track the block's handshake from its INIT acknowledge bit
       if (kind == PT_INIT) block_down = !field[PT_INIT_ACK];
       else if (block_down && kind inside {PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT,
@@ -1550,6 +1571,7 @@ package gsl_partner_pkg;
           else receive_sif(field[7], int'(field[6:0]));
         end
         PT_SDF, PT_SBF: begin
+          start_retry_counts.push_back(retry_polarities.size());
           if (rx_in_frame) receive_error("start word inside a frame");
           rx_in_frame = 1;
           rx_vc = (kind == PT_SDF) ? int'(field[2:0]) : -1;

@@ -2117,6 +2117,9 @@ task automatic run_test(string name);
     "partner_skip_damage_one_lane": test_skip_damage_one_lane();
     "partner_skip_damage_waking": test_skip_damage_waking();
     "partner_load_steps": test_load_steps();
+    "partner_restart_retry_owed": test_restart_retry_owed();
+    "partner_nack_retry_owed": test_nack_retry_owed();
+    "partner_rx_full": test_rx_full();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

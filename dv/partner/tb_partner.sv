@@ -510,6 +510,7 @@ module tb_partner;
   `include "gsl_partner_tests.svh"
   `include "gsl_partner_tests_bcast.svh"
   `include "gsl_partner_tests_lanes.svh"
+  `include "gsl_partner_tests_cover.svh"
 
   // Pick the test
   initial begin
