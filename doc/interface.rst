@@ -1889,7 +1889,8 @@ double-bit error is counted and sets an interrupt status bit, and the packet
 that holds the bad word ends with EEP at the receiver while the rest of that
 packet is dropped. Other packets are not affected.
 
-The retry buffer makes this cut as the frames go out. The bad word is sent as
+A VC transmit buffer makes this cut as it fills the retry buffer, and the retry
+buffer makes it as the frames go out. The bad word is sent as
 an EEP word (EEP in byte 0 and FILL in bytes 1 to 3, ``k = 1111``,
 ``d = 7C7C7C5C``), and so is every later data word of the same packet, in that
 frame and in the following frames of its VC, up to and including the word that

@@ -500,7 +500,7 @@ lane.
    * - ``vc_tx_upsets``
      - 68
      - The same in A's VC 6 transmit RAM, with the VC held back from grants
-       in ``VC_ENABLE`` while the packet is stored. Known failure, see below
+       in ``VC_ENABLE`` while the packet is stored
      - Memory errors, I1
    * - ``retry_upsets``
      - 69
@@ -1252,7 +1252,8 @@ Every unit test runs on seed 1.
    * - ``dv/unit/vc``
      - 160 packets per VC through the transmit and receive banks, single and
        double bit errors on both sides, one frame without credit followed by
-       a resynchronization, and a link restart
+       a resynchronization, and a link restart. Every fill word from a
+       transmit double error to its packet's end must be an EEP word
      - I1, I3, R5
 
 Cover points
@@ -2294,10 +2295,6 @@ those below.
      - After a double-bit upset in B's VC 5 receive RAM, the packet arrives
        as its first 24 bytes, which were read before the upset, and then the
        4 wrong bytes of the bad word on the beat that carries EEP
-   * - ``vc_tx_upsets``
-     - After a double-bit upset in A's VC 6 transmit RAM, a packet whose
-       first word is bad arrives at B as 3 wrong bytes with EEP (byte 0 is
-       82 where 02 was sent)
    * - ``partner_nack_retry_owed``
      - The second NACK is processed in the cycle the first NACK's RETRY goes
        out, or after it but before the resent SDF. The block sends the resent

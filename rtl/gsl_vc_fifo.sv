@@ -1,10 +1,11 @@
 // Small flop FIFO
 
 module gsl_vc_fifo #(
-    parameter  int unsigned DEPTH   = 4,
-    parameter  int unsigned WIDTH   = 8,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH         = 4,
+    parameter  int unsigned WIDTH         = 8,
+    parameter  bit          RESET_ENTRIES = 1'b0,
+    localparam int unsigned PTR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W       = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -42,15 +43,25 @@ module gsl_vc_fifo #(
   end
 
   // Storage
-  always_ff @(posedge i_clk) begin
-    if (i_push) mem[wr_ptr_r] <= i_data;
+  if (RESET_ENTRIES) begin : g_reset_entries
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int entry = 0; entry < DEPTH; entry++) mem[entry] <= '0;
+      end else if (i_push) begin
+        mem[wr_ptr_r] <= i_data;
+      end
+    end
+  end else begin : g_entries
+    always_ff @(posedge i_clk) begin
+      if (i_push) mem[wr_ptr_r] <= i_data;
+    end
   end
 
   assign o_valid = (count_r != '0);
   assign o_full  = (32'(count_r) == DEPTH);
 
-  // Give zero when empty, because the entries are not reset and a netlist started from an
-  // unknown state would otherwise carry the unknown into the users' pointer arithmetic
+  // Give zero when empty, because the entries are not reset by default and a netlist started
+  // from an unknown state would otherwise carry the unknown into the users' pointer arithmetic
   assign o_data  = o_valid ? mem[rd_ptr_r] : '0;
 
 `ifndef SYNTHESIS
@@ -65,6 +76,13 @@ module gsl_vc_fifo #(
   a_unpush_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_unpush |-> !i_push && (32'(count_r) >= 1 + 32'(i_pop)));
+
+  if (RESET_ENTRIES) begin : g_entry_checks
+    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+      a_entry_reset :
+      assert property (@(posedge i_clk) !i_rst_n |=> (mem[entry] == '0));
+    end
+  end
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module gsl_vc_tx
     input  logic      i_stream_read,
     output logic      o_stream_valid,
     output gsl_word_t o_stream_word,
+    output logic      o_stream_end,
     output logic      o_stream_double,
 
     // Events
@@ -43,6 +44,12 @@ module gsl_vc_tx
   localparam int unsigned CAPACITY = VC_BUF_DEPTH - 1;
   localparam int unsigned ROOM_SLACK = 4;
   localparam int unsigned RELEASE_DEPTH = 4;
+
+  // Keep each word's packet end outside its code word, so a double error cannot move the
+  // end of the cut
+  localparam int unsigned END_COPIES = 3;
+  localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
+  localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
 
   // Arrival stamps of the last 64 words. A VC with 64 or more words not yet granted is
   // ready by length, so older stamps are never needed.
@@ -77,6 +84,7 @@ module gsl_vc_tx
   gsl_word_t                      wr_word;
   logic                           wr_end;
   logic         [ CODEWORD_W-1:0] wr_codeword;
+  logic         [      RAM_W-1:0] wr_data;
 
   logic         [ VC_COUNT_W-1:0] wr_ptr_r;
   logic         [ VC_COUNT_W-1:0] grant_ptr_r;
@@ -124,12 +132,15 @@ module gsl_vc_tx
   read_tag_e                      read_tag;
   read_tag_e                      tag_ram_r;
   read_tag_e                      tag_dec_r;
-  logic         [ CODEWORD_W-1:0] rd_codeword;
+  logic         [      RAM_W-1:0] rd_data;
+  logic         [ END_COPIES-1:0] end_copies_r;
+  logic                           end_voted;
   logic                           dec_valid;
   gsl_word_t                      dec_word;
   logic                           dec_single;
   logic                           dec_double;
   logic                           dec_end;
+  logic                           word_end;
 
   // Stream slave
   gsl_vc_axis_in u_axis_in (
@@ -153,10 +164,13 @@ module gsl_vc_tx
       .o_codeword(wr_codeword)
   );
 
-  // Grant lengths in release order
+  // Grant lengths in release order. The entries are reset, because synthesis can move the
+  // empty-FIFO gating behind the release pointer adder, and a netlist started from an unknown
+  // state then carries the unknown entry into the pointer and o_tready.
   gsl_vc_fifo #(
-      .DEPTH(RELEASE_DEPTH),
-      .WIDTH(FRAME_LEN_W)
+      .DEPTH        (RELEASE_DEPTH),
+      .WIDTH        (FRAME_LEN_W),
+      .RESET_ENTRIES(1'b1)
   ) u_release_fifo (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -197,8 +211,7 @@ module gsl_vc_tx
       end
       PURGE_WAIT: begin
         if (dec_valid && (tag_dec_r == READ_CHECK)) begin
-          // An uncorrectable last word is taken as a packet end to avoid dropping a whole packet
-          if (dec_end || dec_double) begin
+          if (word_end) begin
             purge_done      = 1'b1;
             purge_state_nxt = PURGE_IDLE;
           end else begin
@@ -206,7 +219,7 @@ module gsl_vc_tx
           end
         end else if (dec_valid && (tag_dec_r == READ_SCAN)) begin
           scan_drop = 1'b1;
-          if (dec_end) begin
+          if (word_end) begin
             purge_done      = 1'b1;
             purge_state_nxt = PURGE_IDLE;
           end else begin
@@ -265,7 +278,7 @@ module gsl_vc_tx
     if (i_release && ((last_end_r - release_ptr_r) < VC_COUNT_W'(release_len))) begin
       end_live_nxt = 1'b0;
     end
-    if (scan_drop && dec_end && (last_end_r == release_ptr_r)) begin
+    if (scan_drop && word_end && (last_end_r == release_ptr_r)) begin
       end_live_nxt    = 1'b0;
       end_pending_nxt = 1'b0;
     end
@@ -317,29 +330,43 @@ module gsl_vc_tx
   assign rd_en   = i_stream_read || purge_read;
   assign rd_addr = i_stream_read ? stream_ptr_r[VC_PTR_W-1:0] : purge_addr;
 
+  assign wr_data = {{END_COPIES{wr_end}}, wr_codeword};
+
   gsl_ram_1r1w #(
       .DEPTH(VC_BUF_DEPTH),
-      .WIDTH(CODEWORD_W)
+      .WIDTH(RAM_W)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (wr_valid),
       .i_wr_addr(wr_ptr_r[VC_PTR_W-1:0]),
-      .i_wr_data(wr_codeword),
+      .i_wr_data(wr_data),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
-      .o_rd_data(rd_codeword)
+      .o_rd_data(rd_data)
   );
 
   gsl_secded_dec u_dec (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (tag_ram_r != READ_NONE),
-      .i_codeword(rd_codeword),
+      .i_codeword(rd_data[CODEWORD_W-1:0]),
       .o_valid   (dec_valid),
       .o_data    (dec_word),
       .o_single  (dec_single),
       .o_double  (dec_double)
   );
+
+  // Vote the end copies beside the decoder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_copies_r <= '0;
+    end else if (tag_ram_r != READ_NONE) begin
+      end_copies_r <= rd_data[CODEWORD_W+:END_COPIES];
+    end
+  end
+
+  assign end_voted = 32'($countones(end_copies_r)) >= END_VOTES;
+  assign word_end  = dec_double ? end_voted : dec_end;
 
   // Stamp each word on arrival and read the stamp of the next oldest word. A read of the
   // slot being written takes the new stamp from a bypass, because the RAM does not define it.
@@ -380,6 +407,7 @@ module gsl_vc_tx
   assign o_has_end       = end_pending_r && !purging;
   assign o_stream_valid  = dec_valid && (tag_dec_r == READ_STREAM);
   assign o_stream_word   = dec_word;
+  assign o_stream_end    = word_end;
   assign o_stream_double = dec_double;
   assign o_ecc_single    = dec_single;
   assign o_ecc_double    = dec_double;
@@ -417,6 +445,10 @@ module gsl_vc_tx
   a_stream_within_grants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stream_read |-> (stream_ptr_r != grant_ptr_r) && !purge_read);
+
+  a_end_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_valid && !dec_double |-> (end_voted == dec_end));
 
   a_has_end_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

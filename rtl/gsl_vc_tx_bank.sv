@@ -51,6 +51,7 @@ module gsl_vc_tx_bank
 
   localparam int unsigned GRANT_DEPTH = 4;
   localparam int unsigned SERIAL_W = 3;
+  localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
 
   // Grant queue entry
   typedef struct packed {
@@ -70,15 +71,6 @@ module gsl_vc_tx_bank
     logic [VC_W-1:0]     vc;
   } stage_t;
 
-  function automatic logic word_has_end(input gsl_word_t word);
-    logic found;
-    found = 1'b0;
-    for (int b = 0; b < BYTES_PER_WORD; b++) begin
-      if (word.k[b] && (word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) found = 1'b1;
-    end
-    return found;
-  endfunction
-
   logic                           grant;
   logic                           vc_grant_any;
   logic                           release_frame;
@@ -89,6 +81,7 @@ module gsl_vc_tx_bank
   logic         [     NUM_VC-1:0] vc_stream_read;
   logic         [     NUM_VC-1:0] vc_stream_valid;
   gsl_word_t    [     NUM_VC-1:0] vc_stream_word;
+  logic         [     NUM_VC-1:0] vc_stream_end;
   logic         [     NUM_VC-1:0] vc_stream_double;
   logic         [    TIMER_W-1:0] time_r;
 
@@ -176,6 +169,7 @@ module gsl_vc_tx_bank
         .i_stream_read  (vc_stream_read[vc]),
         .o_stream_valid (vc_stream_valid[vc]),
         .o_stream_word  (vc_stream_word[vc]),
+        .o_stream_end   (vc_stream_end[vc]),
         .o_stream_double(vc_stream_double[vc]),
         .o_packet       (o_packet[vc]),
         .o_ecc_single   (o_ecc_single[vc]),
@@ -203,9 +197,11 @@ module gsl_vc_tx_bank
   // The newest grant is the queue's tail while the queue holds any grant
   assign queue_unpush = cancel && queue_valid;
 
+  // Reset the entries, so the stream registers never load an unknown head
   gsl_vc_fifo #(
-      .DEPTH(GRANT_DEPTH),
-      .WIDTH($bits(grant_entry_t))
+      .DEPTH        (GRANT_DEPTH),
+      .WIDTH        ($bits(grant_entry_t)),
+      .RESET_ENTRIES(1'b1)
   ) u_grant_fifo (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -282,23 +278,19 @@ module gsl_vc_tx_bank
 
   assign dec_word   = dec_r.bcast ? '0 : vc_stream_word[dec_r.vc];
   assign dec_double = !dec_r.bcast && vc_stream_double[dec_r.vc];
-  assign dec_end    = word_has_end(dec_word);
+  assign dec_end    = !dec_r.bcast && vc_stream_end[dec_r.vc];
 
-  // A double error ends the packet with EEP and pads out its remainder with empty packets
+  // Send a double-error word and the rest of its packet as EEP words. None of the bad word's
+  // bytes go out, because any of them may be wrong.
   always_comb begin
     fill_word = dec_word;
-    drop_nxt      = drop_r[dec_r.vc];
+    drop_nxt  = drop_r[dec_r.vc];
     if (dec_r.bcast) begin
       fill_word.k = '0;
       fill_word.d = dec_r.last ? i_bc_fill_data[BC_DATA_W-1:DATA_W] : i_bc_fill_data[DATA_W-1:0];
-    end else if (drop_r[dec_r.vc]) begin
-      fill_word.k = 4'b1111;
-      fill_word.d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
-      if (dec_end) drop_nxt = 1'b0;
-    end else if (dec_double) begin
-      fill_word.k = 4'b1000;
-      fill_word.d = {CODE_EEP, dec_word.d[23:0]};
-      drop_nxt        = !dec_end;
+    end else if (drop_r[dec_r.vc] || dec_double) begin
+      fill_word = EEP_WORD;
+      drop_nxt  = !dec_end;
     end
   end
 
@@ -371,6 +363,10 @@ module gsl_vc_tx_bank
   a_broadcast_two_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant && i_grant_bcast |-> i_grant_len == FRAME_LEN_W'(BC_FRAME_WORDS));
+
+  a_double_sent_as_eep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid && dec_double |-> (fill_word == EEP_WORD));
 
   a_fill_last_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_last |-> o_fill_valid);

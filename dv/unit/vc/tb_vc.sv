@@ -342,8 +342,8 @@ module tb_vc;
     length  = packet.data.size();
     compare = length;
     if (packet.error_kind == ERROR_TX_DOUBLE) begin
-      length  = 4 * packet.error_word + 3;
-      compare = 4 * packet.error_word;
+      length  = 4 * packet.error_word;
+      compare = length;
     end else if (packet.error_kind == ERROR_RX_DOUBLE) begin
       length  = 4 * packet.error_word + 4;
       compare = 4 * packet.error_word;
@@ -585,10 +585,11 @@ module tb_vc;
     $display("[%0d] link restart, %0d packets lost in flight", cycle, lost);
   endtask
 
-  // Compare a fill word with the packet mapping, except inside a packet hit by a double error
+  // Compare a fill word with the packet mapping
   task automatic check_fill_word(input int vc, input gsl_word_t word);
-    int      position;
-    packet_c packet;
+    int        position;
+    packet_c   packet;
+    gsl_word_t wanted;
     position = fill_position[vc]++;
     if (position >= word_packet[vc].size()) begin
       errors++;
@@ -596,12 +597,19 @@ module tb_vc;
       return;
     end
     packet = packets[vc][word_packet[vc][position]];
-    if (packet.error_kind == ERROR_TX_DOUBLE) return;
+    wanted = packet_word(packet, word_index[vc][position]);
+
+    // Expect EEP words from a transmit double error to the packet end
+    if ((packet.error_kind == ERROR_TX_DOUBLE) && (word_index[vc][position] >= packet.error_word))
+    begin
+      wanted.k = 4'b1111;
+      wanted.d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
+    end
     words_checked++;
-    if (word !== packet_word(packet, word_index[vc][position])) begin
+    if (word !== wanted) begin
       errors++;
-      $display("FAIL: VC %0d fill word %h, expected %h (packet %0d word %0d)", vc, word,
-               packet_word(packet, word_index[vc][position]), packet.id, word_index[vc][position]);
+      $display("FAIL: VC %0d fill word %h, expected %h (packet %0d word %0d)", vc, word, wanted,
+               packet.id, word_index[vc][position]);
     end
   endtask
 
@@ -1065,6 +1073,17 @@ module tb_vc;
               inject_mask    <= (64'(1) << first) | (64'(1) << second);
               packet.error_kind = on_rx ? ERROR_RX_DOUBLE : ERROR_TX_DOUBLE;
               packet.error_word = word_index[vc][position];
+
+              // Expect nothing of a packet whose first word is bad on the transmit side
+              if (!on_rx && (packet.error_word == 0)) begin
+                foreach (expected[vc][i]) begin
+                  if (expected[vc][i].id == packet.id) begin
+                    expected[vc].delete(i);
+                    break;
+                  end
+                end
+                total_packets--;
+              end
               if (on_rx) begin
                 rx_flip_abs[vc] = position;
                 rx_doubles_done++;
