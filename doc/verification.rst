@@ -625,13 +625,31 @@ lookahead, two ALIGN or SKIP rows and control words). TREADY must be high
 where fewer than four can be held and low where at least four must be held.
 In between, either value passes.
 
+A reset of either side can make the link restart twice, as the Link start-up
+rules of the specification allow. After the reset the block maps every active
+lane until the partner's first ALIGN word arrives, so its lanes can be up and
+an INIT exchange can start before the partner's receiver has locked. The
+partner's first health report then names no lane, the block's map falls to
+empty, and both sides drop to DOWN in the middle of the exchange. The
+partner's INIT words that are still on their way reach the block after it is
+back in INIT, and it can go up with a restart on the partner's acknowledge of
+the abandoned exchange. The partner, which had seen a fresh side, keeps or
+sets its own fresh flag and starts again with a request. The block takes that
+request in UP as a new handshake and restarts a second time, and the partner
+restarts again too if it had gone up in between. You can see this in
+``partner_bcast_flood_reset`` with seed 3 after both resets. The test counts
+the INIT exchanges that the partner gives up for a lane loss after each reset
+and fails on more than two restarts, or on two when no exchange was broken.
+
 In the lane tests the partner chooses its own map from the block's health
 reports (the m lowest usable lanes, with the hot spare), wakes a lane with an
 intent and a join row, and follows the recovery rules when no lane is left.
 In every partner test the partner sends SKIP rows and removes those of the
 block, and it raises a fault when a SKIP of the block on an active lane is not
 followed by an ALIGN word or when an active lane carries 1,400 rows without a
-SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
+SKIP. A LANE_STATE word after the SKIP passes, because the partner's lane can
+reach ACTIVE a few rows before the block's, which still sends LANE_STATE in
+the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
 
 .. list-table::
    :header-rows: 1
@@ -803,17 +821,19 @@ SKIP. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        is checked in every cycle, as described below
      - I1
    * - ``partner_bcast_flood_reset``
-     - 28
+     - 28, 3
      - The flood with a grant interval of 0 and a ready sink. A block reset of
        10 cycles in mid-flood, with no transfer on either broadcast port while
        the block is in reset and a local broadcast taken in the first cycle
        after it, which must be accepted and arrive once. Then a reset of the
        partner as at power-up, with a partner broadcast queued in its first
-       cycle, which must be accepted and delivered once. Either of the two may
-       instead be missing when the block counts more than one restart after
-       its reset, because a restart drops granted broadcasts that were not
-       acknowledged, and the test then says so. Other broadcasts may be
-       missing only if they were in flight at a reset
+       cycle, which must be accepted and delivered once. The block must count
+       one restart after each reset, or two after a broken INIT exchange as
+       described above. Either broadcast may then be missing, because a
+       restart drops granted broadcasts that were not acknowledged, and the
+       test says so. Other broadcasts may be missing only if they were in
+       flight at a reset. Seed 28 restarts once after each reset and seed 3
+       twice
      - RST
    * - ``partner_lane_fail``
      - 31
@@ -1088,7 +1108,8 @@ in the table at the end of `Top-level tests`_.
      - No VC 0 transfer, no broadcast ``TREADY`` or a wrong APB read in the
        first cycle after a block reset, a tick there that does not count, a
        port open during reset (``a_tx_closed_in_reset``), and a restart
-       count other than one
+       count other than one (or two after a broken INIT exchange in
+       ``partner_bcast_flood_reset``)
    * - Register header where software sees the block
      - None
      - No test compiles or reads ``sw/gsl_regs.h``

@@ -328,6 +328,7 @@ package gsl_partner_pkg;
     longint              answer_cycle;
     int                  init_answers;
     int                  init_timeouts;
+    int                  init_abandoned;
     int                  stale_inits;
     bit                  block_down;
 
@@ -830,6 +831,7 @@ package gsl_partner_pkg;
 
     // Lanes lost: keep fresh, and set it if the exchange given up saw a fresh partner
     function void link_down();
+      if (link_state == LINK_INIT) init_abandoned++;
       if (link_state == LINK_INIT && partner_fresh) begin
         fresh = 1;
         restart_coming();
@@ -1693,8 +1695,11 @@ package gsl_partner_pkg;
       end
       kind = error ? PT_BAD_CODE : pt_classify(word);
 
-      // The block's SKIP row comes right in front of an ALIGN row, at least every 1,400 rows
-      if (lane.after_skip && !error && kind != PT_ALIGN && lane.state == PT_LANE_ACTIVE) begin
+      // The block's SKIP row comes right in front of an ALIGN row, at least every 1,400 rows.
+      // A LANE_STATE word may follow instead, because this lane can reach ACTIVE while the
+      // block's lane is still in STARTED, and that lane sends LANE_STATE in the ALIGN row.
+      if (lane.after_skip && !error && !(kind inside {PT_ALIGN, PT_LANE_STATE}) &&
+          lane.state == PT_LANE_ACTIVE) begin
         fault($sformatf("SKIP on lane %0d not followed by an ALIGN word but %09h", l, word));
       end
       lane.after_skip = 0;

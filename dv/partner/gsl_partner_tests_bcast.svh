@@ -476,10 +476,11 @@ task automatic flood_partner_reset(output pt_broadcast first_link, output pt_bro
   partner_rx_request = '1;
   partner_cycle = partner.cycle;
   start = cycle;
-
-  // The reset empties the partner's queue, so those broadcasts never reach the block
-  foreach (partner.bcast_queue[i]) partner.bcast_queue[i].at_risk = 1;
   repeat (16) @(negedge clk);
+
+  // Mark the queue at risk only now, because the flood keeps topping it up while the
+  // partner is held, and the reset empties it before any of them is sent
+  foreach (partner.bcast_queue[i]) partner.bcast_queue[i].at_risk = 1;
 
   // Keep the partner's cycle count on the testbench's, which the filter model compares
   partner.reset();
@@ -516,6 +517,9 @@ task automatic test_bcast_flood_reset();
   bit          ready_then;
   int          restarts;
   int          restarts_end;
+  int          broken_from;
+  int          broken_block;
+  int          broken_partner;
   int          value;
   errors_expected = 1;
   lane_count = 4;
@@ -538,6 +542,7 @@ task automatic test_bcast_flood_reset();
   repeat (FLOOD_CYCLES) @(posedge clk);
 
   // Block reset, then claim the channels again on the cleared filter
+  broken_from = partner.init_abandoned;
   flood_block_reset(first_block);
   flood_claim();
   flood_cross = 1;
@@ -545,6 +550,8 @@ task automatic test_bcast_flood_reset();
 
   // Partner reset, the block's filter keeps its channels
   report_counter("link restarts after the block reset", REG_RESTARTS, restarts);
+  broken_block = partner.init_abandoned - broken_from;
+  broken_from = partner.init_abandoned;
   flood_partner_reset(first_link, first_local, ready_then);
   repeat (FLOOD_CYCLES) @(posedge clk);
   flood_stop(40000);
@@ -552,6 +559,10 @@ task automatic test_bcast_flood_reset();
   @(posedge clk);
   report_counter("link restarts at the end", REG_RESTARTS, restarts_end);
   restarts_end -= restarts;
+  broken_partner = partner.init_abandoned - broken_from;
+  $display(
+      "RESULT %s: INIT exchanges broken by a lane loss, %0d after the block reset, %0d after the partner reset",
+      test_name, broken_block, broken_partner);
 
   // The broadcasts offered in the first cycles after the resets
   $display("RESULT %s: first after the block reset %s arrived %0d times", test_name,
@@ -565,7 +576,18 @@ task automatic test_bcast_flood_reset();
   end
   require(first_block.outcome == BC_ACCEPT, "the first broadcast after block reset was rejected");
 
-  // A second restart drops a broadcast that was granted and not yet acknowledged
+  // A second restart needs an INIT exchange that a lane loss broke after the reset, and it
+  // drops a broadcast that was granted and not yet acknowledged
+  require(restarts == 1 || (restarts == 2 && broken_block > 0), $sformatf(
+          "the link restarted %0d times after the block reset with %0d exchanges broken",
+          restarts,
+          broken_block
+          ));
+  require(restarts_end == 1 || (restarts_end == 2 && broken_partner > 0), $sformatf(
+          "the link restarted %0d times after the partner reset with %0d exchanges broken",
+          restarts_end,
+          broken_partner
+          ));
   if (restarts == 1) begin
     require(first_block.arrivals == 1, $sformatf(
             "the first broadcast after block reset arrived %0d times", first_block.arrivals));
