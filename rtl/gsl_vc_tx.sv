@@ -371,8 +371,10 @@ module gsl_vc_tx
   // Stamp each word on arrival and read the stamp of the next oldest word. A read of the
   // slot being written takes the new stamp from a bypass, because the RAM does not define it.
   // The age is zero while no word waits, so the first word's age is right from the cycle
-  // it shows in the word count.
-  assign stamp_collide = wr_valid && (wr_ptr_r[STAMP_PTR_W-1:0] == grant_ptr_nxt[STAMP_PTR_W-1:0]);
+  // it shows in the word count. The read follows the registered grant pointer, so the grant
+  // port does not reach the stamp read mux at 575 MHz. The age then settles a cycle later after
+  // a grant, which the MAC's grant mask covers.
+  assign stamp_collide = wr_valid && (wr_ptr_r[STAMP_PTR_W-1:0] == grant_ptr_r[STAMP_PTR_W-1:0]);
 
   gsl_ram_1r1w #(
       .DEPTH(STAMP_DEPTH),
@@ -383,7 +385,7 @@ module gsl_vc_tx
       .i_wr_addr(wr_ptr_r[STAMP_PTR_W-1:0]),
       .i_wr_data(i_time),
       .i_rd_en  (!stamp_collide),
-      .i_rd_addr(grant_ptr_nxt[STAMP_PTR_W-1:0]),
+      .i_rd_addr(grant_ptr_r[STAMP_PTR_W-1:0]),
       .o_rd_data(stamp_ram)
   );
 
