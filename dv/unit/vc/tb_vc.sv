@@ -1062,9 +1062,12 @@ module tb_vc;
               if (on_rx) rx_flip_abs[vc] = position;
               else tx_flip_abs[vc] = position;
             end else if ((packet != null) && (packet.error_kind == ERROR_NONE) &&
-                         !word_end[vc][position]) begin
-              automatic int first = $urandom_range(0, 23);
-              automatic int second = $urandom_range(0, 22);
+                         (!on_rx || !word_end[vc][position])) begin
+              // Let a transmit double error hit the K flags and the packet's end word too,
+              // because the transmit buffer keeps each word's end outside the code word
+              automatic int top = on_rx ? 23 : WORD_W - 1;
+              automatic int first = $urandom_range(0, top);
+              automatic int second = $urandom_range(0, top - 1);
               if (second >= first) second++;
               inject_valid   <= 1'b1;
               inject_rx      <= on_rx;
