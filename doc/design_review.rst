@@ -366,3 +366,30 @@ given.
      - ``dv/unit/bc`` ``test_wait_bound``, which fails unless some cycle has
        two drops (a link broadcast without room to wait and a receive queue
        overflow) and checks the count of every cycle against the model
+   * - 26
+     - A double-bit error in a word of a VC transmit buffer. The bad word
+       went out with EEP in byte 3 beside its own three bytes, so a packet
+       whose first word was bad reached the sink as 3 wrong bytes with EEP.
+       The packet end of a bad word was read from its wrong data, so the
+       padding and the restart scan could stop at the wrong word.
+     - Data corruption
+     - The bad word and the rest of its packet go out as EEP words. Each
+       word's packet end is stored in three copies beside its code word, and
+       the copies are voted when the code word is uncorrectable.
+     - ``top vc_tx_upsets`` and ``dv/unit/vc``. The review also worked the
+       bad word as the first, a middle and the last word of a packet, a
+       one-word packet, two bad words in one packet, a bad word met by the
+       restart check and scan, a frame with a bad word resent or cancelled
+       by a tick, and a restart during the EEP padding, and found no fault
+       in the cut
+   * - 27
+     - Two of the three packet end copies of a stored VC transmit word are
+       upset while its code word is clean. The packet still arrives whole,
+       but the assertion ``a_end_copies_agree`` fails and stops the
+       simulation. No counter shows the upset, and a later double-bit error
+       in the same code word then ends the cut at the wrong word.
+     - Minor
+     - None yet. The assertion must accept copies that disagree with a
+       clean code word, and such a disagreement should be counted as a
+       corrected single-bit error, so software sees it.
+     - ``top vc_tx_end_copy_upsets``, a known failure

@@ -502,6 +502,13 @@ lane.
      - The same in A's VC 6 transmit RAM, with the VC held back from grants
        in ``VC_ENABLE`` while the packet is stored
      - Memory errors, I1
+   * - ``vc_tx_end_copy_upsets``
+     - 70
+     - Two of the three packet end copies upset in every word of A's VC 6
+       transmit RAM while it holds a packet, with the code words clean. Both
+       packets must arrive whole, and no ECC counter or interrupt bit may
+       move. Known failure, see below
+     - Memory errors, I1
    * - ``retry_upsets``
      - 69
      - The same in A's retry RAM, between a frame's first transmission and
@@ -2307,6 +2314,10 @@ those below.
 
    * - Test
      - Reason
+   * - ``vc_tx_end_copy_upsets``
+     - The packets arrive whole and no counter moves, but the transmit
+       buffer's assertion ``a_end_copies_agree`` fails on the first word
+       read, because it requires the end copies to match a clean code word
    * - ``single_vc``
      - At the specification's 17 cycles of one-way channel latency and 32
        cycles of skew, one VC alone reaches 91.55% of 18.4 Gbit/s, because

@@ -261,8 +261,58 @@ task automatic test_buffer_upsets(string only);
   finish();
 endtask
 
+// Two of the three packet end copies in every word of A's VC 6 transmit RAM, with the code
+// words clean. The packets must arrive whole and no ECC counter or interrupt may move.
+task automatic test_end_copy_upsets();
+  int cut_before;
+  int lost_before;
+  int value;
+  logic [11:0] counters[$];
+  lane_count = 4;
+  max_skew = 8;
+  latency = 40;
+  start_link();
+  clear_upset_state();
+
+  // Store one packet with the VC held back, then upset its end copies
+  $display("[%0d] transmit buffer, two end copies upset", cycle);
+  cut_before = scoreboard.cut_count[A];
+  lost_before = scoreboard.lost_count[A];
+  apb_write(A, REG_VC_ENABLE, 32'hFF & ~(32'h1 << UPSET_TX_VC));
+  offer_packets(UPSET_TX_VC, 81, 1);
+  wait_taken(UPSET_TX_VC, 20000);
+  upset_buffer(UPSET_VC_TX, gsl_pkg::CODEWORD_W, gsl_pkg::CODEWORD_W + 1);
+
+  // Store a second packet behind it and let both go
+  offer_packets(UPSET_TX_VC, 81, 1);
+  wait_taken(UPSET_TX_VC, 20000);
+  apb_write(A, REG_VC_ENABLE, 32'hFF);
+  drain(50000);
+  check_cut(cut_before, lost_before, 0, "transmit buffer end copies");
+
+  // Check that no ECC counter of either side moved
+  counters = {REG_RETRY_ECC_SINGLE, REG_RETRY_ECC_DOUBLE};
+  for (int vc = 0; vc < TB_VCS; vc++) begin
+    counters.push_back(REG_VC_ECC_SINGLE + 12'(32 * vc));
+    counters.push_back(REG_VC_ECC_DOUBLE + 12'(32 * vc));
+  end
+  for (int side = 0; side < 2; side++) begin
+    foreach (counters[i]) begin
+      read_counter(side, counters[i], value);
+      if (value != 0) begin
+        check_failed(
+            $sformatf(
+            "side %0d ECC counter at %03h is %0d with clean code words", side, counters[i], value));
+      end
+    end
+    bc_check_ecc_irq(side, 1'b0, 1'b0);
+  end
+  finish();
+endtask
+
 initial begin
   wait (armed_test.len() > 0);
+  if (armed_test == "vc_tx_end_copy_upsets") test_end_copy_upsets();
   if (armed_test == "vc_rx_upsets") test_buffer_upsets("rx");
   if (armed_test == "vc_tx_upsets") test_buffer_upsets("tx");
   if (armed_test == "retry_upsets") test_buffer_upsets("retry");
@@ -270,5 +320,5 @@ end
 
 // Name the tests started here
 function automatic bit known_buffer_upset(string name);
-  return name inside {"vc_rx_upsets", "vc_tx_upsets", "retry_upsets"};
+  return name inside {"vc_rx_upsets", "vc_tx_upsets", "retry_upsets", "vc_tx_end_copy_upsets"};
 endfunction
