@@ -158,8 +158,10 @@ given.
        states the channel latency up to which one VC fills the link.
      - ``top single_vc``, which measures one VC alone at the least channel
        latency and at the stated limit. It fails at the limit and is a known
-       failure (91.55% at the limit), because the design's credit loop is
-       about 6 cycles longer than the specification counts
+       failure (87.56% at the limit), because the design's credit loop is
+       about 6 cycles longer than the specification counts and the last word
+       of a frame inside a packet is released only when the next frame's
+       first word reaches the receive stream stage
    * - 11
      - When the only awake lane breaks, the sleeping lanes can never be woken,
        because the wake intent travels only on awake lanes.

@@ -1156,7 +1156,11 @@ starts at zero at every link-up, and rises by one whenever the free space that
 has not yet been promised reaches 64 words, so an empty 256-word buffer promises
 four credits. An accepted frame releases its 64-word
 promise and occupies its real length. Its space is promised again as the sink
-drains it.
+drains it. A word stays in the buffer's count until the sink takes the beat
+that carries it, or until the receiver drops it (an end word, an empty packet
+or the rest of a cut packet). Words already read from the RAM into the stream
+stage therefore still count, and a stalled sink holds at most 256 words of a
+VC.
 
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
@@ -1901,6 +1905,11 @@ described in `Packets on the link`_. When the bad word is the first word of its
 packet, no byte of that packet is delivered. The packet end of every stored word
 is also kept in three copies outside its code word, so the cut stops at the
 right word even when the bad word is the last of its packet.
+
+A VC receive buffer makes the cut as the sink reads. The beat before the bad
+word becomes the last beat of the packet, with ``tuser`` set and ``tkeep`` of
+``1111``, and no byte of the bad word reaches the stream. The words after it,
+up to and including the word that holds the packet's end, are dropped.
 
 The broadcast filter table is read once per lookup, and the entry's outcome
 depends on whether the channel was accepted since block reset. An entry of a

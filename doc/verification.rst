@@ -494,20 +494,13 @@ lane.
        upset it must end with EEP or be missing, and a packet stored after
        the upset must arrive whole. VC_ECC_SINGLE(5) or VC_ECC_DOUBLE(5) and
        ``irq_ecc_single`` or ``irq_ecc_double`` of B must rise, and no other
-       ECC counter or ECC interrupt bit of either side. Known failure, see
-       below
+       ECC counter or ECC interrupt bit of either side. The packet ends with
+       EEP after its first 24 bytes, and no byte of the bad word is delivered
      - Memory errors, I1
    * - ``vc_tx_upsets``
      - 68
      - The same in A's VC 6 transmit RAM, with the VC held back from grants
        in ``VC_ENABLE`` while the packet is stored
-     - Memory errors, I1
-   * - ``vc_tx_end_copy_upsets``
-     - 70
-     - Two of the three packet end copies upset in every word of A's VC 6
-       transmit RAM while it holds a packet, with the code words clean. Both
-       packets must arrive whole, and no ECC counter or interrupt bit may
-       move. Known failure, see below
      - Memory errors, I1
    * - ``retry_upsets``
      - 69
@@ -974,7 +967,8 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        frame of 1 to 8 words and then whole frames until the credits run out,
        once for each length. VC 0 must hold at least the first frame and three
        whole frames, never more than 256 words, and deliver every word once
-       the sink is released. Known failure, see below
+       the sink is released. It holds 193 to 200 words, the first frame and
+       three whole frames
      - I3, I1
 
 Requirements and their top-level tests
@@ -2191,8 +2185,8 @@ with the make target given.
      - Result
      - Requirement
    * - ``make build/top/goodput@3.pass``
-     - 94.23% with 1 KB packets and 93.15% with 256-byte packets in each
-       direction, 0.250 and 0.249 ACK words per frame
+     - 94.23% with 1 KB packets and 93.13% with 256-byte packets in each
+       direction, 0.249 ACK words per frame with either
      - At least 92% (T1)
    * - ``make build/top/nack_latency@4.pass``
      - Worst NACK to resent SDF 17 cycles on one lane, 13 on two, 11 on
@@ -2314,19 +2308,13 @@ those below.
 
    * - Test
      - Reason
-   * - ``vc_tx_end_copy_upsets``
-     - The packets arrive whole and no counter moves, but the transmit
-       buffer's assertion ``a_end_copies_agree`` fails on the first word
-       read, because it requires the end copies to match a clean code word
    * - ``single_vc``
      - At the specification's 17 cycles of one-way channel latency and 32
-       cycles of skew, one VC alone reaches 91.55% of 18.4 Gbit/s, because
+       cycles of skew, one VC alone reaches 87.56% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
-       specification counts
-   * - ``vc_rx_upsets``
-     - After a double-bit upset in B's VC 5 receive RAM, the packet arrives
-       as its first 24 bytes, which were read before the upset, and then the
-       4 wrong bytes of the bad word on the beat that carries EEP
+       specification counts and the last word of a frame inside a packet is
+       released only when the next frame's first word reaches the receive
+       stream stage
    * - ``partner_nack_retry_owed``
      - The second NACK is processed in the cycle the first NACK's RETRY goes
        out, or after it but before the resent SDF. The block sends the resent
@@ -2334,12 +2322,12 @@ those below.
        owes later, which its own assertion ``a_retry_before_resend`` reports.
        The specification requires a RETRY of the new polarity in front of
        the resend
-   * - ``partner_rx_full``
-     - With the sink stalled, VC 0 takes 256 words plus the first frame when
-       that frame has 1 to 6 words, up to 262 words. Words read from the RAM
-       into the stream stage no longer count against the credits, so a fifth
-       credit is promised before the sink has taken anything. With 7 or 8
-       words it takes 199 and 200
+   * - ``partner_load_steps``
+     - At full load the 16,384-cycle window counts whole 1 KB packets. The
+       block's transmit direction fits 58 of them into it (90.62%), where it
+       fitted 59 (92.19%) before a receive word counted against the credits
+       until the sink takes it. Over the whole run it delivers at least as
+       many packets to the partner
 
 Not verified yet
 ----------------

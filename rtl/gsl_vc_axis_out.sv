@@ -10,7 +10,10 @@ module gsl_vc_axis_out
     input  logic      i_word_valid,
     input  gsl_word_t i_word,
     input  logic      i_word_double,
+    input  logic      i_word_end,
     output logic      o_word_pop,
+    output logic      o_word_drop,
+    output logic      o_word_taken,
 
     // Stream
     output logic                      o_tvalid,
@@ -35,6 +38,8 @@ module gsl_vc_axis_out
   logic        word_eep;
   logic  [2:0] word_bytes;
   logic        word_data;
+  logic        packet_end;
+  logic        word_kept;
   beat_t       word_beat;
 
   logic        hold_valid_r;
@@ -66,16 +71,16 @@ module gsl_vc_axis_out
     word_data = !word_end && (i_word.k == '0);
   end
 
-  // Beat carried by the head word, a double error makes it the last beat with TUSER
+  // Take the packet end from its stored copies when the word is uncorrectable
+  assign packet_end = i_word_double ? i_word_end : word_end;
+
+  // Beat carried by the head word
   always_comb begin
     word_beat.data = i_word.d;
     word_beat.keep = '1;
     word_beat.last = 1'b0;
     word_beat.user = 1'b0;
-    if (i_word_double) begin
-      word_beat.last = 1'b1;
-      word_beat.user = 1'b1;
-    end else if (word_end) begin
+    if (word_end) begin
       word_beat.last = 1'b1;
       word_beat.user = word_eep;
       for (int b = 0; b < BYTES_PER_WORD; b++) begin
@@ -87,9 +92,12 @@ module gsl_vc_axis_out
 
   assign can_emit = !out_valid_r || i_tready;
 
-  // Hold one beat until the next word shows whether it is the last
+  // Hold one beat until the next word shows whether it is the last. An uncorrectable word
+  // never becomes a beat. It closes the held beat with EEP, or drops the whole packet when
+  // it is the first word, and the rest of its packet is dropped.
   always_comb begin
     o_word_pop     = 1'b0;
+    word_kept      = 1'b0;
     emit           = 1'b0;
     emit_beat      = hold_r;
     hold_valid_nxt = hold_valid_r;
@@ -107,13 +115,15 @@ module gsl_vc_axis_out
     if (i_word_valid) begin
       if (drop_r) begin
         o_word_pop = 1'b1;
-        if (word_end) drop_nxt = 1'b0;
+        if (packet_end) drop_nxt = 1'b0;
       end else if (hold_free) begin
         o_word_pop = 1'b1;
-        if (i_word_double || word_data || (word_end && (word_bytes != '0))) begin
+        if (i_word_double) begin
+          drop_nxt = !packet_end;
+        end else if (word_data || (word_end && (word_bytes != '0))) begin
           hold_valid_nxt = 1'b1;
           hold_nxt       = word_beat;
-          drop_nxt       = i_word_double && !word_end;
+          word_kept      = 1'b1;
         end
       end else if (!hold_r.last) begin
         if (!i_word_double && !word_data && !word_end) begin
@@ -121,13 +131,14 @@ module gsl_vc_axis_out
         end else if (can_emit) begin
           o_word_pop     = 1'b1;
           emit           = 1'b1;
-          if (!i_word_double && word_end && (word_bytes == '0)) begin
+          if (i_word_double || (word_end && (word_bytes == '0))) begin
             emit_beat.last = 1'b1;
-            emit_beat.user = word_eep;
+            emit_beat.user = i_word_double || word_eep;
             hold_valid_nxt = 1'b0;
+            drop_nxt       = i_word_double && !packet_end;
           end else begin
-            hold_nxt = word_beat;
-            drop_nxt = i_word_double && !word_end;
+            hold_nxt  = word_beat;
+            word_kept = 1'b1;
           end
         end
       end
@@ -159,6 +170,10 @@ module gsl_vc_axis_out
   assign o_tuser  = out_r.user;
   assign o_packet = out_valid_r && i_tready && out_r.last;
 
+  // Release a word when the sink takes its beat, or at once when no beat carries it
+  assign o_word_drop  = o_word_pop && !word_kept;
+  assign o_word_taken = out_valid_r && i_tready;
+
 `ifndef SYNTHESIS
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> o_tvalid);
@@ -170,6 +185,10 @@ module gsl_vc_axis_out
 
   a_emit_into_free_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> can_emit);
+
+  a_double_never_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_pop && i_word_double |-> !word_kept);
 
   a_keep_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

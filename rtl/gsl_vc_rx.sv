@@ -41,7 +41,11 @@ module gsl_vc_rx
   localparam int unsigned PROMISE_LIMIT = VC_BUF_DEPTH - CREDIT_WORDS;
   localparam int unsigned READ_AHEAD = 4;
   localparam int unsigned READ_AHEAD_W = $clog2(READ_AHEAD + 1);
-  localparam int unsigned WORD_ENTRY_W = WORD_W + 1;
+  localparam int unsigned END_COPIES = 3;
+  localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
+  localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
+  localparam int unsigned WORD_ENTRY_W = WORD_W + 2;
+  localparam int unsigned STREAM_STAGES = 2;
 
   // EEP end word that closes a packet cut by a restart
   localparam gsl_word_t CUT_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
@@ -58,6 +62,7 @@ module gsl_vc_rx
   logic      [  VC_COUNT_W-1:0] spec_ptr_r;
   logic      [  VC_COUNT_W-1:0] commit_ptr_r;
   logic      [  VC_COUNT_W-1:0] read_ptr_r;
+  logic      [  VC_COUNT_W-1:0] release_ptr_r;
   logic      [  VC_COUNT_W-1:0] spec_words;
   logic      [  VC_COUNT_W-1:0] total_words;
   logic      [  VC_COUNT_W-1:0] committed_words;
@@ -78,12 +83,15 @@ module gsl_vc_rx
 
   logic                         ram_wr_r;
   logic      [    VC_PTR_W-1:0] ram_wr_addr_r;
-  logic      [  CODEWORD_W-1:0] ram_wr_data_r;
+  logic      [       RAM_W-1:0] ram_wr_data_r;
+  logic      [  END_COPIES-1:0] wr_end_copies;
 
   logic                         read_issue;
   logic                         ram_valid_r;
   logic      [READ_AHEAD_W-1:0] read_ahead_r;
-  logic      [  CODEWORD_W-1:0] rd_codeword;
+  logic      [       RAM_W-1:0] rd_data;
+  logic      [  END_COPIES-1:0] rd_end_copies_r;
+  logic                         dec_end;
   logic                         dec_valid;
   gsl_word_t                    dec_word;
   logic                         dec_single;
@@ -92,6 +100,8 @@ module gsl_vc_rx
   logic      [WORD_ENTRY_W-1:0] fifo_head;
   logic                         fifo_pop;
   logic                         fifo_full;
+  logic                         word_drop;
+  logic                         word_taken;
   logic                         frame_r;
 
   gsl_secded_enc u_cut_enc (
@@ -100,8 +110,10 @@ module gsl_vc_rx
   );
 
   assign spec_words  = spec_ptr_r - commit_ptr_r;
-  assign total_words = spec_ptr_r - read_ptr_r;
-  assign committed_words = commit_ptr_r - read_ptr_r;
+  // Count a word until the sink takes it or the stream stage drops it, because the read-ahead
+  // FIFO and the two beat registers hold up to six words that the credits must cover.
+  assign total_words = spec_ptr_r - release_ptr_r;
+  assign committed_words = commit_ptr_r - release_ptr_r;
   assign commit      = frame_active_r && i_frame_end && i_frame_accept;
   assign rewind      = frame_active_r && ((i_frame_end && !i_frame_accept) || i_frame_abort ||
                                           i_frame_start);
@@ -177,7 +189,9 @@ module gsl_vc_rx
     end
   end
 
-  // Write stage
+  // Write stage with the packet end kept outside the code word
+  assign wr_end_copies = data_write ? {END_COPIES{word_has_end(i_wr_word)}} : '1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ram_wr_r <= 1'b0;
@@ -188,7 +202,7 @@ module gsl_vc_rx
 
   always_ff @(posedge i_clk) begin
     ram_wr_addr_r <= spec_ptr_r[VC_PTR_W-1:0];
-    ram_wr_data_r <= data_write ? i_wr_codeword : cut_codeword;
+    ram_wr_data_r <= {wr_end_copies, data_write ? i_wr_codeword : cut_codeword};
   end
 
   // Read committed words ahead of the stream, never a word still in the write stage
@@ -197,11 +211,13 @@ module gsl_vc_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_ptr_r   <= '0;
-      read_ahead_r <= '0;
-      ram_valid_r  <= 1'b0;
+      read_ptr_r    <= '0;
+      release_ptr_r <= '0;
+      read_ahead_r  <= '0;
+      ram_valid_r   <= 1'b0;
     end else begin
-      read_ptr_r   <= read_ptr_r + VC_COUNT_W'(read_issue);
+      read_ptr_r    <= read_ptr_r + VC_COUNT_W'(read_issue);
+      release_ptr_r <= release_ptr_r + VC_COUNT_W'(word_drop) + VC_COUNT_W'(word_taken);
       read_ahead_r <= read_ahead_r + READ_AHEAD_W'(read_issue) - READ_AHEAD_W'(fifo_pop);
       ram_valid_r  <= read_issue;
     end
@@ -209,7 +225,7 @@ module gsl_vc_rx
 
   gsl_ram_1r1w #(
       .DEPTH(VC_BUF_DEPTH),
-      .WIDTH(CODEWORD_W)
+      .WIDTH(RAM_W)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (ram_wr_r),
@@ -217,19 +233,26 @@ module gsl_vc_rx
       .i_wr_data(ram_wr_data_r),
       .i_rd_en  (read_issue),
       .i_rd_addr(read_ptr_r[VC_PTR_W-1:0]),
-      .o_rd_data(rd_codeword)
+      .o_rd_data(rd_data)
   );
 
   gsl_secded_dec u_dec (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (ram_valid_r),
-      .i_codeword(rd_codeword),
+      .i_codeword(rd_data[CODEWORD_W-1:0]),
       .o_valid   (dec_valid),
       .o_data    (dec_word),
       .o_single  (dec_single),
       .o_double  (dec_double)
   );
+
+  // Vote the packet end copies in step with the decoder
+  always_ff @(posedge i_clk) begin
+    if (ram_valid_r) rd_end_copies_r <= rd_data[CODEWORD_W+:END_COPIES];
+  end
+
+  assign dec_end = ($countones(rd_end_copies_r) >= END_VOTES);
 
   gsl_vc_fifo #(
       .DEPTH(READ_AHEAD),
@@ -240,7 +263,7 @@ module gsl_vc_rx
       .i_flush (1'b0),
       .i_push  (dec_valid),
       .i_unpush (1'b0),
-      .i_data  ({dec_double, dec_word}),
+      .i_data  ({dec_end, dec_double, dec_word}),
       .i_pop   (fifo_pop),
       .o_valid (fifo_valid),
       .o_data  (fifo_head),
@@ -253,7 +276,10 @@ module gsl_vc_rx
       .i_word_valid (fifo_valid),
       .i_word       (fifo_head[WORD_W-1:0]),
       .i_word_double(fifo_head[WORD_W]),
+      .i_word_end   (fifo_head[WORD_W+1]),
       .o_word_pop   (fifo_pop),
+      .o_word_drop  (word_drop),
+      .o_word_taken (word_taken),
       .o_tvalid     (o_tvalid),
       .i_tready     (i_tready),
       .o_tdata      (o_tdata),
@@ -288,6 +314,10 @@ module gsl_vc_rx
 
   a_cut_word_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_pending_r |-> !frame_active_r);
+
+  a_release_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(VC_COUNT_W'(read_ptr_r - release_ptr_r)) <= READ_AHEAD + STREAM_STAGES);
 
   a_read_ahead_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

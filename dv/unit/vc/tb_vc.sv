@@ -341,12 +341,9 @@ module tb_vc;
     packet  = expected[vc].pop_front();
     length  = packet.data.size();
     compare = length;
-    if (packet.error_kind == ERROR_TX_DOUBLE) begin
+    if (packet.error_kind inside {ERROR_TX_DOUBLE, ERROR_RX_DOUBLE}) begin
       length  = 4 * packet.error_word;
       compare = length;
-    end else if (packet.error_kind == ERROR_RX_DOUBLE) begin
-      length  = 4 * packet.error_word + 4;
-      compare = 4 * packet.error_word;
     end else if (packet.error_kind == ERROR_CUT) begin
       length  = 4 * packet.error_word;
       compare = length;
@@ -1077,8 +1074,8 @@ module tb_vc;
               packet.error_kind = on_rx ? ERROR_RX_DOUBLE : ERROR_TX_DOUBLE;
               packet.error_word = word_index[vc][position];
 
-              // Expect nothing of a packet whose first word is bad on the transmit side
-              if (!on_rx && (packet.error_word == 0)) begin
+              // Expect nothing of a packet whose first word is bad
+              if (packet.error_word == 0) begin
                 foreach (expected[vc][i]) begin
                   if (expected[vc][i].id == packet.id) begin
                     expected[vc].delete(i);

@@ -115,7 +115,7 @@ committed, from random initial state with assertions on.
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
 | Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
-| The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
+| The same with 256-byte packets | reported | 93.13% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.250 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
@@ -126,7 +126,7 @@ committed, from random initial state with assertions on.
 | A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 366 and mean 228 cycles on one lane, worst 101 and mean 60 on four | `make test`, top `bcast_wait` |
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
-| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.55% | `make test`, top `single_vc` (known failure) |
+| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 87.56% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,012 of 3,025), 98.6% of branches (1,231 of 1,248), 68 of 71 cover points hit | `make coverage` |
 | Time of the CI test command on 8 cores, with 68 mutant rows (64 killed, 3 proved equivalent by eqy, 1 waived); one killed row left the table afterwards with the copied FIFO it was drawn in | at most 30 minutes | 21 min 10 s | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +89 ps (+669 ps at the fast corner) | `make synth` |
@@ -171,7 +171,7 @@ and 45 ps. No other unit has been laid out yet.
 
 | Issue | Reason |
 |---|---|
-| One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. The top test `single_vc` is listed in `dv/known_failures.txt`. |
+| One VC alone gets 87.56% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. A receive word also counts against the credits until the sink takes it, and the last word of a frame inside a packet waits in the stream stage for the next frame's first word, because only that word shows whether the beat is the packet's last. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | Only the retry receiver and the framer have been laid out. Every other unit, the RAM units among them, still has to pass `make pnr`, and the one-VC layout of `gsl_vc_tx` has no port budget from `make synth` yet. | A layout of about 1,000 cells took 11 to 16 minutes on a shared machine. A one-VC layout stopped with 1,213 router violations left. |
 | No top-level test has run on the synthesized netlist. `make gate` passes its reset check from unknown state in Icarus, but its Verilator build of the back-to-back bench on the netlist did not finish. | The build had not left Verilator's front end after 72 minutes. The reset check has not been rerun on a netlist with the flow's own hierarchy since the VC FIFO change that removed its unknown outputs. |
 | Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and both laid-out units meet hold at both corners. The units that hold these paths have not been laid out. |
