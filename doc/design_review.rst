@@ -395,3 +395,34 @@ given.
        clean code word, and such a disagreement should be counted as a
        corrected single-bit error, so software sees it.
      - ``top vc_tx_end_copy_upsets``, a known failure
+   * - 28
+     - A double-bit error in a word of a VC receive buffer let that word's
+       own 4 bytes reach the stream on the beat that carried EEP. Words read
+       from the receive RAM into the stream stage no longer counted against
+       the credits, so a VC took up to 262 words against a stalled sink.
+     - Data corruption
+     - The beat before the bad word becomes the last beat with ``tuser``,
+       and the packet end of each word is kept in three copies beside its
+       code word. A word counts against the credits until the sink takes its
+       beat or the stream stage drops it.
+     - ``top vc_rx_upsets`` and ``partner_rx_full``. The review also worked
+       frames of 1 to 64 words against a stalled and a draining sink, a
+       restart and a credit resynchronization with words in the stream
+       stage, and a bad word that is the first word, the separate end word,
+       a restart's cut word or an EEP padding word, and found no fault. A
+       promise needs at most 192 words counted and a commit never raises the
+       count, so no more than 256 words are ever held
+   * - 29
+     - One VC alone, 1 KB packets. The last word of a frame that ends inside
+       a packet is held until the next frame's first word is read, and that
+       word is read only once the next frame has been committed. With the
+       fix of row 28 the held word still counts, so the promise for the
+       first frame's space waits for the whole next frame, and the credit
+       loop grows whenever frames are not back to back.
+     - Target miss
+     - No change, because every word must count for an empty buffer to
+       promise four credits and for a stalled sink to hold at most 256
+       words. The credit loop table in the specification still counts 66
+       cycles for the sink and leaves out this wait.
+     - ``top single_vc`` (87.56% at the stated limit, 91.55% before) and
+       ``partner_load_steps``, both known failures
