@@ -309,7 +309,12 @@ against this model.
        source, or at a restart or resume
    * - ``a_retry_owed``
      - RETRY is requested only after a NACK-caused flip of P that has not yet
-       been answered with RETRY
+       been answered with RETRY. A RETRY sent in the cycle of the flip
+       answers it, because it already carries the new P
+   * - ``a_item_after_retry``
+     - No frame item is taken while a RETRY is owed, so a NACK processed in
+       or after the cycle of an earlier RETRY still gets its own RETRY in
+       front of the resent frame
    * - ``a_cancel_newest``, ``a_cancel_returns_seq``, ``a_cancel_unstarted``
      - A tick cancel takes only the newest granted frame, whose START has
        never gone out, gives back its sequence number and frees its slot, and

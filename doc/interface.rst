@@ -774,6 +774,12 @@ after A and no later than E. Windows are taken modulo 128.
 A NACK at the acknowledged point frees nothing and resends every frame after it.
 A frame granted before the NACK whose SDF has not gone out keeps its sequence
 number and goes out after the resend as a first transmission with the new P.
+
+A NACK can also be processed in the cycle a RETRY goes out, or after that RETRY
+and before the resent SDF or SBF. The RETRY on the wire then carries the
+polarity from before the flip, so the NACK is owed a RETRY of its own with the
+new P, and that RETRY goes out right in front of the first resent frame. The
+partner's receiver discards the earlier RETRY because its polarity is old.
 The retransmission starts within the time given in `Numbers`_, measured from the
 last symbol of the NACK at the PHY receive port to the first symbol of the
 resent frame's SDF at the PHY transmit port, for one to four lanes and any skew.

@@ -1498,8 +1498,8 @@ bind file of the formal properties. The back-to-back testbench also binds
        ``a_frame_in_promise``, ``a_fct_step``
    * - Bind file, retry transmitter
      - ``a_outstanding_max``, ``a_owned_slots``, ``a_no_overwrite``,
-       ``a_flip_cause``, ``a_retry_owed``, ``a_cancel_returns_seq``,
-       ``a_cancel_no_fill``
+       ``a_flip_cause``, ``a_retry_owed``, ``a_item_after_retry``,
+       ``a_cancel_returns_seq``, ``a_cancel_no_fill``
 
 The partner testbench asserts ``a_partner_protocol`` (no protocol fault),
 ``a_scoreboard``, ``a_tready_in_reset``, ``a_tvalid_in_reset`` and
@@ -2315,13 +2315,6 @@ those below.
        specification counts and the last word of a frame inside a packet is
        released only when the next frame's first word reaches the receive
        stream stage
-   * - ``partner_nack_retry_owed``
-     - The second NACK is processed in the cycle the first NACK's RETRY goes
-       out, or after it but before the resent SDF. The block sends the resent
-       frame behind that RETRY of the old polarity and requests the RETRY it
-       owes later, which its own assertion ``a_retry_before_resend`` reports.
-       The specification requires a RETRY of the new polarity in front of
-       the resend
    * - ``partner_load_steps``
      - At full load the 16,384-cycle window counts whole 1 KB packets. The
        block's transmit direction fits 58 of them into it (90.62%), where it

@@ -311,6 +311,8 @@ module gsl_retry_tx_formal
     end
   end
 
+  // Owe a RETRY from a flip by a NACK until one goes out. A RETRY in the cycle of the flip
+  // carries the new polarity, so it pays the debt.
   assign flip_by_nack = (polarity != pol_prev_r) && !relink_r;
 
   always_ff @(posedge i_clk) begin
@@ -323,12 +325,10 @@ module gsl_retry_tx_formal
       matching_nack_r <= matching_nack;
       pol_prev_r      <= polarity;
       relink_r        <= i_restart || i_resume_valid;
-      if (i_restart || i_resume_valid) begin
+      if (i_restart || i_resume_valid || i_retry_sent) begin
         retry_owed_r <= 1'b0;
       end else if (flip_by_nack) begin
         retry_owed_r <= 1'b1;
-      end else if (i_retry_sent) begin
-        retry_owed_r <= 1'b0;
       end
     end
   end
@@ -481,6 +481,7 @@ module gsl_retry_tx_formal
       a_nack_match : assert (nack_taken == (nack_match && !i_restart && !i_resume_valid));
       a_resend_cause : assert (!u_dut.flush || i_restart || i_resume_valid || nack_taken);
       a_retry_owed : assert (!retry_req || retry_owed_r || flip_by_nack);
+      a_item_after_retry : assert (!u_dut.pop || !(retry_owed_r || flip_by_nack));
 
       // Tick cancel
       a_cancel_newest : assert (!u_dut.cancel || (owned_r[newest_slot] && !sent_r[newest_slot]));
@@ -528,7 +529,7 @@ module gsl_retry_tx_formal
                  ((u_dut.u_send.gen_kind_r == FI_DATA) &&
                   (FRAME_LEN_W'(u_dut.u_send.gen_index_r) <= u_dut.fill_count_r))))));
       h_cancelled : assert (!cancelled_r || (cancelled_seq_r == next_r));
-      h_retry_pending : assert (!u_dut.retry_pending_r || retry_owed_r || flip_by_nack);
+      h_retry_pending : assert (u_dut.retry_pending_r == (retry_owed_r || flip_by_nack));
     end
   end
 

@@ -779,6 +779,7 @@ module gsl_retry_tx
       .o_rd_addr       (ram_raddr),
       .i_rd_data       (ram_rdata),
       .i_vc_hold       (vc_hold_r),
+      .i_retry_wait    (retry_pending_r),
       .o_frame_valid   (o_frame_valid),
       .o_frame_kind    (o_frame_kind),
       .o_frame_word    (o_frame_word),
@@ -858,7 +859,8 @@ module gsl_retry_tx
   // Frame item and RETRY handshakes
   a_frame_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_frame_valid && !i_frame_ready && !flush && !i_resync && !i_resume_valid && !cancel |=>
+    o_frame_valid && !i_frame_ready && !flush && !nack_take && !i_resync && !i_resume_valid &&
+      !cancel |=>
       o_frame_valid && $stable(
       o_frame_kind
   ) && $stable(
@@ -1041,7 +1043,8 @@ module gsl_retry_tx
     end
   end
 
-  // Owe a RETRY from each polarity flip that a NACK caused until it goes out
+  // Owe a RETRY from each polarity flip that a NACK caused until it goes out. A RETRY
+  // sent in the cycle of the flip already carries the new polarity and pays it.
   assign spec_flip = (pol_r != spec_pol_prev_r) && !spec_relink_r;
 
   always_ff @(posedge i_clk) begin
@@ -1054,12 +1057,10 @@ module gsl_retry_tx
       spec_pol_nack_r <= spec_pol_nack;
       spec_pol_prev_r <= pol_r;
       spec_relink_r   <= i_restart || i_resume_valid;
-      if (i_restart || i_resume_valid) begin
+      if (i_restart || i_resume_valid || i_retry_sent) begin
         spec_retry_owed_r <= 1'b0;
       end else if (spec_flip) begin
         spec_retry_owed_r <= 1'b1;
-      end else if (i_retry_sent) begin
-        spec_retry_owed_r <= 1'b0;
       end
     end
   end
@@ -1132,6 +1133,10 @@ module gsl_retry_tx
   a_retry_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retry_req |-> spec_retry_owed_r || spec_flip);
+
+  a_item_after_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop |-> !spec_retry_owed_r && !spec_flip);
 
   a_cancel_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -60,6 +60,7 @@ module gsl_retry_tx_send
 
     // Frame items
     input  logic            [NUM_VC-1:0] i_vc_hold,
+    input  logic                         i_retry_wait,
     output logic                         o_frame_valid,
     output gsl_frame_item_e              o_frame_kind,
     output gsl_word_t                    o_frame_word,
@@ -364,9 +365,11 @@ module gsl_retry_tx_send
   assign decode_hold_vcs = decode_holdable_r ? (NUM_VC'(1) << decode_vc_r) : '0;
   assign load_hold_vcs   = i_load_holdable ? (NUM_VC'(1) << i_load_vc) : '0;
 
-  // Present the FIFO head only
+  // Present the FIFO head only. The head is withheld while a RETRY is owed, because the
+  // framer sends a valid item ahead of a waiting RETRY once an earlier RETRY has armed its
+  // resend, and a NACK taken in or after that RETRY's cycle needs a RETRY of its own.
   assign head_valid    = count_r != '0;
-  assign o_frame_valid = head_valid && !(|(fifo_hold_vcs_r[0] & i_vc_hold));
+  assign o_frame_valid = head_valid && !i_retry_wait && !(|(fifo_hold_vcs_r[0] & i_vc_hold));
   assign pop           = o_frame_valid && i_frame_ready;
 
   // Keep the entries ahead of the cancelled frame, which are the oldest ones

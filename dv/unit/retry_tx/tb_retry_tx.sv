@@ -198,8 +198,15 @@ module tb_retry_tx;
   bit        [ SEQ_W-1:0] pending_sdf_seq;
   bit                     pending_sdf_first;
 
-  assign frame_ready = pull && frame_valid && !retry_req && link_up;
-  assign retry_sent  = pull && retry_req && link_up;
+  // Take a valid item ahead of a waiting RETRY once a RETRY has gone, as the framer does
+  assign frame_ready = pull && frame_valid && (!retry_req || after_retry) && link_up;
+  assign retry_sent  = pull && retry_req && !(after_retry && frame_valid) && link_up;
+
+  // Look at the head item, which the block withholds from the framer while RETRY is owed
+  logic head_ready;
+
+  assign head_ready = u_dut.u_send.head_valid &&
+                      !(|(u_dut.u_send.fifo_hold_vcs_r[0] & u_dut.vc_hold_r));
 
   // Partner receiver model
   bit                    p_q;
@@ -763,7 +770,7 @@ module tb_retry_tx;
         newest = next_id - 1;
         if (newest >= 0 && newest > (tb_high_valid ? seq_frame[tb_high] : -1) &&
             !frame_bcast[newest] && !next_slot_mask[frame_vc[newest]] &&
-            !(pull && link_up && !retry_req && frame_valid && frame_kind == FI_START &&
+            !(frame_ready && frame_kind == FI_START &&
               seq_frame[7'(last_sent[6:0] + 1'b1)] == newest)) begin
           tb_cancel_due = 1'b1;
           tb_cancel_vc  = frame_vc[newest];
@@ -808,14 +815,14 @@ module tb_retry_tx;
       // Framer
       if (measuring && retry_req && t_retry_req < 0) t_retry_req = cycle;
       if (pull && link_up) begin
-        if (retry_req) begin
+        if (retry_sent) begin
           if (!retry_owed) fail("RETRY without a processed NACK");
-          if (!retry_only_expected && !frame_valid && vc_credit_ok == '1 && cycle - hold_cycle > 4)
+          if (!retry_only_expected && !head_ready && vc_credit_ok == '1 && cycle - hold_cycle > 4)
             fail("RETRY with the resend neither ready nor waiting for credit");
           retries_sent++;
           after_retry       = 1'b1;
           after_retry_only  = retry_only_expected;
-          after_retry_ready = frame_valid;
+          after_retry_ready = head_ready;
           retry_owed        = 1'b0;
           in_frame          = 1'b0;
           partner_word(3, '0, {7'b0, retry_pol});
@@ -1552,7 +1559,7 @@ module tb_retry_tx;
           ));
       if (variant == 2) begin
         expect_true(
-            retries_sent == retry_before && frame_valid && frame_kind == FI_START &&
+            retries_sent == retry_before && head_ready && frame_kind == FI_START &&
                     outstanding == 1,
             "RETRY waits for a pull ahead of the granted frame");
         lanes = 4;
