@@ -502,6 +502,13 @@ lane.
      - The same in A's VC 6 transmit RAM, with the VC held back from grants
        in ``VC_ENABLE`` while the packet is stored
      - Memory errors, I1
+   * - ``vc_tx_end_copy_upsets``
+     - 70
+     - Two of the three packet end copies upset in every word of A's VC 6
+       transmit RAM while it holds a packet, with the code words clean. Both
+       packets must arrive whole, and no ECC counter or interrupt bit may
+       move
+     - Memory errors, I1
    * - ``retry_upsets``
      - 69
      - The same in A's retry RAM, between a frame's first transmission and

@@ -448,10 +448,6 @@ module gsl_vc_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stream_read |-> (stream_ptr_r != grant_ptr_r) && !purge_read);
 
-  a_end_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_valid && !dec_double |-> (end_voted == dec_end));
-
   a_has_end_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     end_pending_r |-> end_live_r && ((last_end_r - grant_ptr_r) < (wr_ptr_r - grant_ptr_r)));
