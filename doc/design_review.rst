@@ -428,3 +428,19 @@ given.
        cycles for the sink and leaves out this wait.
      - ``top single_vc`` (87.56% at the stated limit, 91.55% before) and
        ``partner_load_steps``, both known failures
+   * - 30
+     - A NACK processed in the cycle its predecessor's RETRY goes out, or
+       after that RETRY and before the resent SDF, got no RETRY of its own,
+       so the resent frame followed a RETRY of the old polarity.
+     - Protocol
+     - The retry transmitter withholds its frame items while a RETRY is
+       owed, so the owed RETRY with the new polarity goes out right in front
+       of the first resent frame.
+     - ``partner_nack_retry_owed``. The review also worked the second NACK
+       in the RETRY's cycle, in the cycle after it, in the cycle of the
+       resent SDF and later in that frame, with the resent frame waiting for
+       credit, and with a restart or a resume between the two NACKs,
+       against the sender's state table, and found no fault. The item valid
+       falls only in the cycle after a NACK is taken, and a RETRY that goes
+       out clears the wait in the next cycle, so the resent SDF still
+       follows it at once
