@@ -971,11 +971,11 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
    * - ``partner_rx_full``
      - 48
      - Four lanes. VC 0's sink is stalled while the partner sends a first
-       frame of 1 to 8 words and then whole frames until the credits run out,
-       once for each length. VC 0 must hold at least the first frame and three
-       whole frames, never more than 256 words, and deliver every word once
-       the sink is released. It holds 193 to 200 words, the first frame and
-       three whole frames
+       frame of 1 to 8 words, or a whole frame, and then whole frames until
+       the credits run out, once for each length. VC 0 must hold at least the
+       first frame and three whole frames, never more than 256 words, and
+       deliver every word once the sink is released. It holds 193 to 200
+       words after a short first frame and 256 after a whole one
      - I3, I1
 
 Requirements and their top-level tests
@@ -1877,7 +1877,8 @@ must hit each point, and the target checks that test's own data file.
      - ``gsl_vc_tx``, VC transmit buffer full
      - ``dv/unit/vc``
    * - ``c_vc_rx_full``
-     - ``gsl_vc_rx``, all 256 words of a VC receive RAM holding unread words
+     - ``gsl_vc_rx``, 256 words counted against the credits, in the RAM and
+       the stream stage, none of them taken by the sink
      - ``partner_rx_full``
    * - ``c_bc_local_accept``
      - ``gsl_bc``, filter accepts on the local port
@@ -1934,14 +1935,10 @@ a known gap and fails once it is hit. Three points need a test of their own.
 * ``c_tx_restart_drops_retry``. The window from a processed NACK to its RETRY
   is a few cycles long. ``partner_restart_retry_owed`` moves the block's link
   soft reset through it one cycle at a time.
-* ``c_vc_rx_full``. Words that the stream stage has read out of the RAM (four
-  in the read-ahead FIFO and two beats at the port) no longer count against
-  the credits, and a credit is promised only when 64 words are free. Whole
-  frames against a stalled sink therefore leave the RAM six words short. It
-  fills only when the first frame is exactly as long as the words the
-  stream stage takes, because their space is promised as a fifth credit that
-  four whole frames then fill. ``partner_rx_full`` tries first frames of 1 to
-  8 words, and the 6-word frame fills the RAM.
+* ``c_vc_rx_full``. A word counts against the credits until the sink takes
+  it, and each frame takes one 64-word credit, so the buffer counts 256 words
+  only when four whole frames arrive against a stalled sink.
+  ``partner_rx_full`` ends with a whole first frame for this.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
@@ -2082,15 +2079,16 @@ at once.
    * - ``partner_bcast`` (21)
      - Broadcasts both ways through the acceptance filter
 
-The units below have been laid out so far, each on its second run with the
-port budgets of the filter redesign's netlist. Every other unit is still to be
-laid out, the RAM units at reduced sizes (one VC buffer at a time), because a
-layout of 30,000 cells takes about an hour on 8 cores.
+The units below passed layout, each with the port budgets of the
+``make synth`` run at the commit named. The RAM units are laid out at reduced
+size, one VC buffer at a time, and the lane as lane 0. The README lists the
+units that have not passed yet, with their best figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (``make pnr UNIT=``)
+     - RTL and budgets
      - Cells
      - Area (um2)
      - Setup WNS, slow / fast (ps)
@@ -2098,6 +2096,7 @@ layout of 30,000 cells takes about an hour on 8 cores.
      - Router DRC
      - Unrouted nets
    * - ``gsl_retry_rx``
+     - filter redesign
      - 884
      - 117
      - +10 / +135
@@ -2105,26 +2104,61 @@ layout of 30,000 cells takes about an hour on 8 cores.
      - 0
      - 0
    * - ``gsl_framer``
+     - filter redesign
      - 1,089
      - 132
      - +82 / +238
      - +49 / +10
      - 0
      - 0
+   * - ``gsl_deframer``
+     - ``17fbbbd``
+     - 1,762
+     - 233
+     - +6 / +92
+     - +49 / 0
+     - 0
+     - 0
+   * - ``gsl_lane``
+     - ``7a64247``, earlier budgets
+     - 1,575
+     - 211
+     - +125 / +238
+     - +26 / +7
+     - 0
+     - 0
+   * - ``gsl_link_ctrl``
+     - ``7a64247``, earlier budgets
+     - 657
+     - 84
+     - +104 / +205
+     - +49 / +8
+     - 0
+     - 0
+   * - ``gsl_vc_rx`` (one VC, 2 macros)
+     - ``17fbbbd``
+     - 2,943
+     - 962
+     - +14 / +122
+     - +56 / +4
+     - 0
+     - 0
 
-The first runs of both units missed setup at the slow corner (−60 ps and
-−45 ps). Their worst paths had no flop inside the unit and passed through it
-between two neighbours (``i_frame_violation`` to ``o_frame_accept`` in the
-retry receiver, ``i_nack_req`` to ``o_frame_ready`` in the framer). The
-second runs take the output budgets that give back the clock uncertainty,
-which the capturing unit already charges. A one-VC layout of ``gsl_vc_tx``
-reached global route at +8 ps, but detailed route still had 1,213 violations
-when it was stopped, and ``make synth`` writes no budget for one VC, so that
-layout needs the VC instances added to the kept modules.
+The first runs of the retry receiver and the framer missed setup at the slow
+corner (−60 ps and −45 ps). Their worst paths had no flop inside the unit and
+passed through it between two neighbours (``i_frame_violation`` to
+``o_frame_accept`` in the retry receiver, ``i_nack_req`` to
+``o_frame_ready`` in the framer). The second runs take the output budgets
+that give back the clock uncertainty, which the capturing unit already
+charges. The same kind of path, from the lane words through the multi-lane
+receiver to ``o_lane_rx_wake``, is why that unit misses. A budget only splits
+a path's slack between its two end units, so a unit in the middle of the path
+keeps its delay before placement and no margin.
 
-The last ``make gate`` ran on a netlist that ``make synth`` wrote from the
-RTL as it stood when these results were recorded, with ``GATE_JOBS=3`` on a
-shared machine.
+The last ``make gate`` ran on the netlist that ``make synth`` wrote from
+commit ``a589f14``, with ``GATE_JOBS=3`` on a shared machine. The later
+changes to the VC receive buffer, the VC transmit stamp read and the retry
+transmitter have not been run at gate level.
 
 .. list-table::
    :header-rows: 1
@@ -2135,48 +2169,47 @@ shared machine.
      - Peak memory
    * - Both netlist forms from Yosys
      - Written, no library cell left in the flat form
-     - 218 s
+     - 169 s
      - 4.5 GB
    * - Reset from unknown state (Icarus)
-     - Known failure, see below
-     - 23 s
+     - PASS, every control output known in the last reset cycle, the first
+       cycle after it and 64 idle cycles
+     - 32 s
      -
    * - Verilator build of the partner bench on the flat netlist
      - Built
-     - 29 min 49 s
+     - 25 min 10 s
      - 2.8 GB
    * - ``partner_four_lanes`` (2)
      - PASS
-     - 5.9 s
+     - 19.0 s
      -
    * - ``partner_one_lane`` (1)
      - PASS
-     - 7.7 s
+     - 15.9 s
      -
    * - ``partner_lost_nack`` (6)
      - PASS
-     - 10.0 s
+     - 22.8 s
      -
    * - ``partner_reset`` (10)
      - PASS
-     - 12.6 s
+     - 61.5 s
      -
    * - ``partner_bcast`` (21)
      - PASS
-     - 6.4 s
+     - 21.4 s
      -
 
 The log of ``partner_four_lanes`` on the netlist matched that of the RTL
 line for line, apart from the run times.
 
-The reset check fails on this netlist and is listed as ``gate_reset`` in
-``dv/known_failures.txt``. ``o_vc_tx_tready`` of VC 1 becomes unknown from
-the third cycle after reset. The unknown starts in the VC's release FIFO
-entries, which are not reset, and reaches the next release pointer along two
-paths that meet in one gate, one of them inverted. The gate gives zero for
-either value of the entry, but the simulation keeps the unknown, and the
-pointer then holds it. The same check passed on the netlist of the filter
-redesign (39 s in Icarus).
+An earlier netlist failed the reset check. ``o_vc_tx_tready`` of VC 1
+became unknown from the third cycle after reset, because the unreset entries
+of the VC's release FIFO reached the next release pointer along two paths that
+met in one gate, one of them inverted. The gate gives zero for either value of
+the entry, but the simulation keeps the unknown. The entries of that FIFO and
+of the bank's grant FIFO are now reset.
 
 Results
 -------
@@ -2357,6 +2390,10 @@ No test covers the following.
 * The register header ``sw/gsl_regs.h``. No test compiles it or compares it
   with the register map.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
-* Every control output known after a reset from unknown state on the
-  present netlist (see `Synthesis, layout and gate level`_).
-* Layout of every unit other than the retry receiver and the framer.
+* Gate-level runs of the last RTL changes. The netlist checked with
+  ``make gate`` is that of commit ``a589f14`` (see `Synthesis, layout and
+  gate level`_).
+* Layout of the broadcast unit, the registers, the multi-lane receiver and
+  transmitter, the MAC, the retry transmitter and one VC transmit buffer,
+  which have not passed yet, and of the VC banks' own logic outside their VC
+  buffers.

@@ -144,6 +144,7 @@ task automatic test_nack_retry_owed();
 endtask
 
 // Fill VC 0's receive buffer against a stalled sink, with a short first frame of each length
+// and then a whole one, which fills the buffer to its 256 words
 task automatic test_rx_full();
   int     queued;
   int     held;
@@ -156,7 +157,9 @@ task automatic test_rx_full();
   start_link();
   most = 0;
   over = 0;
-  for (int first = 1; first <= 8; first++) begin
+  for (int run = 1; run <= 9; run++) begin
+    int first;
+    first = (run <= 8) ? run : PT_FRAME_WORDS;
     sink[0].stall = 1;
 
     // Send a short first frame alone, then whole frames until the credits run out
@@ -196,7 +199,7 @@ task automatic test_rx_full();
   $display("RESULT %s: most words held on VC 0 with its sink stalled %0d", test_name, most);
   require(
       over == 0, $sformatf(
-      "VC 0 took more than %0d words with its sink stalled in %0d of 8 runs", PT_BUFFER_WORDS, over
+      "VC 0 took more than %0d words with its sink stalled in %0d of 9 runs", PT_BUFFER_WORDS, over
       ));
   require_clean();
   finish();
