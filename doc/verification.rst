@@ -2143,6 +2143,14 @@ units that have not passed yet, with their best figures.
      - +56 / +4
      - 0
      - 0
+   * - ``gsl_ml_tx``
+     - ``945f8da``, budgets of ``a589f14``
+     - 5,609
+     - 720
+     - +262 / +386
+     - +48 / +8
+     - 0
+     - 0
 
 The first runs of the retry receiver and the framer missed setup at the slow
 corner (−60 ps and −45 ps). Their worst paths had no flop inside the unit and
@@ -2393,7 +2401,7 @@ No test covers the following.
 * Gate-level runs of the last RTL changes. The netlist checked with
   ``make gate`` is that of commit ``a589f14`` (see `Synthesis, layout and
   gate level`_).
-* Layout of the broadcast unit, the registers, the multi-lane receiver and
-  transmitter, the MAC, the retry transmitter and one VC transmit buffer,
+* Layout of the broadcast unit, the registers, the multi-lane receiver, the
+  MAC, the retry transmitter and one VC transmit buffer,
   which have not passed yet, and of the VC banks' own logic outside their VC
   buffers.

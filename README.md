@@ -58,7 +58,9 @@ tests and what each covers.
   order with read-modify-write forwarding, and counts its own corrected and
   uncorrectable errors.
 - 256-word TX and RX buffers per VC with SECDED and a 32-bit AXI4-Stream port
-  each way.
+  each way. A word with an uncorrectable error ends its packet with EEP, none
+  of its bytes is delivered, and each word's packet end is kept in three
+  copies beside its code word, so the cut ends where the packet does.
 - APB4 registers with per-lane, per-VC and link statistics, and a C header in
   `sw/gsl_regs.h`.
 
@@ -105,7 +107,7 @@ is kept current.
 | `model` | Runs the Murphi models with rumur (outside CI) |
 | `synth` | Synthesizes the full design with the OpenROAD flow named by `FLOW_HOME`, prints the cells of each unit, reports timing at both corners and writes port budgets for the unit layouts (outside CI) |
 | `pnr` | Lays out one unit, `make pnr UNIT=gsl_framer`, with the port budgets of `make synth`, and fails on a missing report, an unrouted net, a router DRC violation or a negative slack at either corner (outside CI) |
-| `gate` | Starts the synthesized netlist from unknown state in Icarus and checks every control output through reset, then builds the back-to-back bench on it (outside CI) |
+| `gate` | Starts the synthesized netlist from unknown state in Icarus and checks every control output through reset, then runs link partner tests on the netlist flattened into the cells' logic functions in Verilator, with the project's own models of the register-file macros (outside CI) |
 
 ## Measured results
 
@@ -116,73 +118,108 @@ committed, from random initial state with assertions on.
 |---|---|---|---|
 | Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
 | The same with 256-byte packets | reported | 93.13% | `make test`, top `goodput` |
-| ACK words per frame under saturation | reported | 0.250 | `make test`, top `goodput` |
+| ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
-| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 20 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
-| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.26% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 19 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
+| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
-| A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 366 and mean 228 cycles on one lane, worst 101 and mean 60 on four | `make test`, top `bcast_wait` |
-| Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
+| A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 367 and mean 209 cycles on one lane, worst 97 and mean 62 on four | `make test`, top `bcast_wait` |
+| Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 87.56% | `make test`, top `single_vc` (known failure) |
-| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,012 of 3,025), 98.6% of branches (1,231 of 1,248), 68 of 71 cover points hit | `make coverage` |
-| Time of the CI test command on 8 cores, with 68 mutant rows (64 killed, 3 proved equivalent by eqy, 1 waived); one killed row left the table afterwards with the copied FIFO it was drawn in | at most 30 minutes | 21 min 10 s | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +89 ps (+669 ps at the fast corner) | `make synth` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.7% of lines (3,017 of 3,027), 98.8% of branches (1,239 of 1,254), 71 of 71 cover points hit | `make coverage` |
+| Time of the CI test command on 8 cores, with 73 mutant rows (67 killed, 3 proved equivalent by eqy, 3 survivors waived with their reasons in `dv/mutants/waivers.tsv`) | at most 30 minutes | 26 min 7 s, with one layout run on one core alongside | `.ci/run` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +61 ps (+675 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 197,156 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 199,959 cells and 42 register-file macros | `make synth` |
+| Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
+| Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from the design with the broadcast filter in its
-RAM. They were taken before the last one-line change to the multi-lane
-transmitter's SKIP placement and before the broadcast wait queues moved onto
-the shared small FIFO, and have not been rerun since.
+The synthesis and gate-level figures come from the netlist of commit
+`a589f14`, the VC transmit buffer's double-error and FIFO reset change. Four
+later changes have not been synthesized or run at gate level: the VC receive
+buffer's credit count and double-error cut, the VC transmit buffer's stamp
+read from the registered grant pointer, the retry transmitter's hold on its
+frame item while a RETRY is owed, and the removal of one assertion.
 
-Cells of each unit, from `make synth`, before and after the filter table moved
-into its RAM:
+Cells of each unit, from `make synth`, with the filter table in its RAM and
+now, with each VC buffer kept as a module of its own:
 
-| Unit | Cells before | Cells now |
+| Unit | Cells with the filter in RAM | Cells now |
 |---|---|---|
-| Lane units (5) | 5,292 | 5,337 |
-| Multi-lane | 23,672 | 23,682 |
-| Framer | 867 | 864 |
-| Deframer | 1,241 | 1,244 |
-| Retry transmitter | 10,193 and 8 macros | 10,188 and 8 macros |
-| Retry receiver | 743 | 717 |
+| Lane units (5) | 5,337 | 5,355 |
+| Multi-lane | 23,682 | 23,794 |
+| Framer | 864 | 864 |
+| Deframer | 1,244 | 1,240 |
+| Retry transmitter | 10,188 and 8 macros | 10,129 and 8 macros |
+| Retry receiver | 717 | 717 |
 | Link control | 520 | 520 |
-| MAC | 18,203 | 18,066 |
-| VC buffers (both banks) | 83,710 and 32 macros | 83,570 and 32 macros |
-| Broadcast unit without its filter | 9,943 | 12,537 |
-| Broadcast filter | 41,508 | 5,052 and 2 macros |
-| Registers and statistics | 35,268 | 35,360 |
-| Block | 231,179 and 40 macros | 197,156 and 42 macros |
+| MAC | 18,066 | 18,281 |
+| VC buffers (both banks) | 83,570 and 32 macros | 86,064 and 32 macros |
+| Broadcast unit without its filter | 12,537 | 12,640 |
+| Broadcast filter | 5,052 and 2 macros | 5,006 and 2 macros |
+| Registers and statistics | 35,360 | 35,330 |
+| Block | 197,156 and 42 macros | 199,959 and 42 macros |
 
-The units below have been laid out alone with `make pnr UNIT=<module>`, with
-the port budgets that `make synth` derives from the whole block. Each passed
-on its second run, after the first missed setup at the slow corner by 60 ps
-and 45 ps. No other unit has been laid out yet.
+Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
+port budgets that `make synth` derived from the whole block at the commit
+named. The VC buffers were laid out one VC at a time, and the lane as lane 0.
+These units passed, with every net routed, no router DRC violation and no
+negative slack at either corner:
 
-| Unit | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Unrouted nets |
-|---|---|---|---|---|---|
-| `gsl_retry_rx` | 884 | +10 / +135 ps | +48 / +8 ps | 0 | 0 |
-| `gsl_framer` | 1,089 | +82 / +238 ps | +49 / +10 ps | 0 | 0 |
+| Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Unrouted nets |
+|---|---|---|---|---|---|---|
+| `gsl_retry_rx` | filter redesign | 884 | +10 / +135 ps | +48 / +8 ps | 0 | 0 |
+| `gsl_framer` | filter redesign | 1,089 | +82 / +238 ps | +49 / +10 ps | 0 | 0 |
+| `gsl_deframer` | `17fbbbd` | 1,762 | +6 / +92 ps | +49 / 0 ps | 0 | 0 |
+| `gsl_lane` | `7a64247`, earlier budgets | 1,575 | +125 / +238 ps | +26 / +7 ps | 0 | 0 |
+| `gsl_link_ctrl` | `7a64247`, earlier budgets | 657 | +104 / +205 ps | +49 / +8 ps | 0 | 0 |
+| `gsl_vc_rx`, one VC and 2 macros | `17fbbbd` | 2,943 | +14 / +122 ps | +56 / +4 ps | 0 | 0 |
+| `gsl_ml_tx` | `945f8da`, budgets of `a589f14` | 5,609 | +262 / +386 ps | +48 / +8 ps | 0 | 0 |
+
+The retry receiver and the framer passed on their second run, after the first
+missed setup at the slow corner by 60 ps and 45 ps. The lane and link control
+layouts took the budgets of an earlier `make synth` of the same unit RTL.
+Timed by hand with OpenSTA against the budgets of `17fbbbd` (not a make
+target), they keep positive setup slack (+160 and +60 ps slow) and the same
+hold slack. The VC receive buffer changed after its layout. The multi-lane
+transmitter passed on its second run (55 minutes on one core), after the first
+was stopped in detailed route.
+
+These units have not passed yet. Their best figures are:
+
+| Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
+|---|---|---|---|---|
+| `gsl_bc` with its filter | `17fbbbd` | 17,563 and 2 macros | first | −12.8 ps setup slow after clock tree synthesis, from `i_rx_valid` through the slot and channel select to the filter's valid bits; stopped in global route |
+| `gsl_regs` with `gsl_stats` | `17fbbbd` | 35,330 | first | −110 ps setup slow after placement and about −40 ps during clock tree repair, from `i_apb_paddr` through the read multiplexer and byte merge into every configuration flop; stopped |
+| `gsl_ml_rx` | `7a64247`, earlier budgets | about 19,300 | first | −143 ps setup slow after clock tree synthesis, on the path from the lane words straight through the unit to `o_lane_rx_wake`; stopped |
+| `gsl_mac` | `17fbbbd` | 18,272 | first | +1.6 ps setup after global route; stopped in detailed route |
+| `gsl_retry_tx` | `e4e09b4` | 10,129 and 8 macros | second | −0.7 ps setup slow after global route; stopped in detailed route. The first run had −22.9 ps and 540 router violations at half of its first iteration |
+| `gsl_vc_tx`, one VC and 2 macros | `17fbbbd` with the stamp read change | about 8,000 and 2 macros | second | −2.2 ps setup slow after global route; stopped in detailed route. The first run reached +6.7 ps after global route and was stopped in error |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| One VC alone gets 87.56% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. A receive word also counts against the credits until the sink takes it, and the last word of a frame inside a packet waits in the stream stage for the next frame's first word, because only that word shows whether the beat is the packet's last. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Only the retry receiver and the framer have been laid out. Every other unit, the RAM units among them, still has to pass `make pnr`, and the one-VC layout of `gsl_vc_tx` has no port budget from `make synth` yet. | A layout of about 1,000 cells took 11 to 16 minutes on a shared machine. A one-VC layout stopped with 1,213 router violations left. |
-| No top-level test has run on the synthesized netlist. `make gate` passes its reset check from unknown state in Icarus, but its Verilator build of the back-to-back bench on the netlist did not finish. | The build had not left Verilator's front end after 72 minutes. The reset check has not been rerun on a netlist with the flow's own hierarchy since the VC FIFO change that removed its unknown outputs. |
-| Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and both laid-out units meet hold at both corners. The units that hold these paths have not been laid out. |
-| Three cover points are not hit: a NACK taken while a RETRY is owed, a link restart between a processed NACK and its RETRY, and a full VC receive RAM. | The first cannot happen with a partner that follows the specification. No test places the second. The third needs a new definition, because the receive RAM never holds 256 words. They are listed in `dv/cover/cover_points.tsv`. |
+| One VC alone gets 87.56% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. A receive word also counts against the credits until the sink takes it, and the last word of a frame inside a packet waits in the stream stage for the next frame's first word, because only that word shows whether the beat is the packet's last. Before the receive word counted until the sink took it, the figure was 91.55%. Counting only the words in the RAM and stating the stream stage's six extra words in the specification would restore it, and has not been built. The top test `single_vc` is listed in `dv/known_failures.txt`. |
+| Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC, the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses, such as the multi-lane receiver's lane-word to wake path, gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine and were stopped unfinished. |
+| `make gate` has not run on the last four RTL changes (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
+| Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | A double-bit fault that stays in one entry of the broadcast filter table lets every broadcast on that channel through that finds no lookup of the channel in the four cycles before it, so the channel's rate limit is lost. | BCAST_ECC_DOUBLE counts every such lookup, but no register names the failing channel. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with a 4-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
-| In two of seven seeds of the broadcast flood with resets, the link restarts a second time about 100 cycles after a reset, and the first broadcast taken after the reset is dropped with the restart. | The specification allows the drop. Why the link restarts twice has not been looked into. |
+| After a reset of either side the link can restart a second time, about 100 cycles after the first restart, and a broadcast granted in between is dropped (3 of 30 seeds of `partner_bcast_flood_reset` after the block's reset, 13 of 30 after the partner's). | The specification's link start-up rules cause it. The partner's first health report names no lane, which empties the block's lane map in the middle of the first INIT exchange, and INIT words still in flight from the abandoned exchange then finish a second one. The test checks that each second restart follows such a broken exchange. Counting the lanes as up only once a partner health report names one would remove it, and has not been reviewed or built. |
+| In 12 of 30 seeds the link stays in INIT for about 1,024 extra cycles after the block's reset, until the partner's INIT time-out. | The link partner model drops the block's request when it arrives in the cycle the partner's lanes come up, before its state machine leaves DOWN. The specification allows this, but a real partner probably would not behave so. Changing the order would affect every partner test. |
 | Broadcasts granted but not yet acknowledged are dropped at a link restart, as specified, and no counter counts them. | Not built. |
 | The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
-| At full load after a step up, `partner_load_steps` measures 92.19% of the link to the partner and 91.80% to the block, and a one-cycle shift of the test's timing once gave 89.06% to the partner. | The test steps the load and the lane count, and the 92% goodput target is measured by `goodput` on a settled link. The margin after a step has not been studied. |
+| `partner_load_steps` fails: at full load after a step up, the block's transmit direction fits 58 whole 1 KB packets into the test's 16,384-cycle window (90.62%), where it fitted 59 (92.19%) before the receive word counted until the sink took it. | The window counts whole packets of 1.56% each, and over the run at least as many packets reach the partner. The 92% goodput target is measured by `goodput` on a settled link. The test is listed in `dv/known_failures.txt`. |
+| Two of the three packet end copies of a VC transmit word can be upset under a clean code word without any counter showing it, and a double-bit error that later meets such a word ends the cut at the wrong word. | Only the code word's errors are counted. Design review row 27. |
+| After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
+| The VC unit test fails on seed 7, on the RTL before and after the transmit double-error change: 13 double-error events for 12 placed errors. | A word of a cancelled frame is read again and counted twice, and the test expects one event per placed error. The suite seed passes. |
+| No test compiles `sw/gsl_regs.h`. | Its offsets were compared with the register map once, by a script that is not kept, and its fields were not. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
