@@ -225,6 +225,30 @@ package gsl_pkg;
     return word;
   endfunction
 
+  // EEP word that stands in for a cut or uncorrectable data word
+  localparam gsl_word_t EEP_FILL_WORD = '{
+      k: 4'b1111,
+      d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}
+  };
+
+  // Copies of a stored word's packet end, kept beside its code word
+  localparam int unsigned PACKET_END_COPIES = 3;
+
+  // Find an EOP or EEP byte in a word
+  function automatic logic gsl_has_end(input gsl_word_t word);
+    logic found;
+    found = 1'b0;
+    for (int b = 0; b < BYTES_PER_WORD; b++) begin
+      if (word.k[b] && (word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Vote the stored copies of a packet end
+  function automatic logic gsl_end_vote(input logic [PACKET_END_COPIES-1:0] copies);
+    return 32'($countones(copies)) >= PACKET_END_COPIES / 2 + 1;
+  endfunction
+
   // Field extraction
   // The K flags are not needed here, but callers pass whole words.
   /* verilator lint_off UNUSEDSIGNAL */

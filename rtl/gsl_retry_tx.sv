@@ -425,12 +425,7 @@ module gsl_retry_tx
 
   // Store the packet end of each word outside the code word, in three copies, so the end
   // of a word that turns out uncorrectable is still known
-  always_comb begin
-    fill_end = 1'b0;
-    for (int b = 0; b < BYTES_PER_WORD; b++) begin
-      if (i_fill_word.k[b] && (i_fill_word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) fill_end = 1'b1;
-    end
-  end
+  assign fill_end = gsl_has_end(i_fill_word);
 
   assign ram_wdata = {{END_COPIES{fill_end}}, fill_codeword};
 

@@ -79,7 +79,6 @@ module gsl_retry_tx_send
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned KIND_W = $bits(gsl_frame_item_e);
-  localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
   localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
 
   // Generator, tripled because it points into the retry buffer
@@ -288,12 +287,7 @@ module gsl_retry_tx_send
   );
 
   // Find the packet end of a data word, from the stored copies when it is uncorrectable
-  always_comb begin
-    decoded_end = 1'b0;
-    for (int b = 0; b < BYTES_PER_WORD; b++) begin
-      if (decoded.k[b] && (decoded.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) decoded_end = 1'b1;
-    end
-  end
+  assign decoded_end = gsl_has_end(decoded);
 
   assign decode_end_voted = 32'($countones(decode_end_copies_r)) >= END_VOTES;
   assign data_end         = decode_double ? decode_end_voted : decoded_end;
@@ -305,7 +299,7 @@ module gsl_retry_tx_send
     decode_item_word = decode_word_r;
     if (decode_kind_r == FI_DATA) begin
       decode_item_word = decoded;
-      if (decode_double || (ctx_cut_r && !ctx_bcast_r)) decode_item_word = EEP_WORD;
+      if (decode_double || (ctx_cut_r && !ctx_bcast_r)) decode_item_word = EEP_FILL_WORD;
     end
   end
 

@@ -41,71 +41,57 @@ module gsl_vc_rx
   localparam int unsigned PROMISE_LIMIT = VC_BUF_DEPTH - CREDIT_WORDS;
   localparam int unsigned READ_AHEAD = 4;
   localparam int unsigned READ_AHEAD_W = $clog2(READ_AHEAD + 1);
-  localparam int unsigned END_COPIES = 3;
-  localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
-  localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
+  localparam int unsigned RAM_W = CODEWORD_W + PACKET_END_COPIES;
   localparam int unsigned WORD_ENTRY_W = WORD_W + 2;
   localparam int unsigned STREAM_STAGES = 2;
 
-  // EEP end word that closes a packet cut by a restart
-  localparam gsl_word_t CUT_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
+  logic      [       VC_COUNT_W-1:0] spec_ptr_r;
+  logic      [       VC_COUNT_W-1:0] commit_ptr_r;
+  logic      [       VC_COUNT_W-1:0] read_ptr_r;
+  logic      [       VC_COUNT_W-1:0] release_ptr_r;
+  logic      [       VC_COUNT_W-1:0] spec_words;
+  logic      [       VC_COUNT_W-1:0] total_words;
+  logic      [       VC_COUNT_W-1:0] committed_words;
+  logic                              frame_active_r;
+  logic                              unpromised_r;
+  logic                              spec_open_r;
+  logic                              commit_open_r;
+  logic                              cut_pending_r;
+  logic      [         CREDIT_W-1:0] credit_r;
+  logic      [      FCT_COUNT_W-1:0] fct_count_r;
+  logic      [       VC_COUNT_W+1:0] reserved;
+  logic                              promise;
+  logic                              commit;
+  logic                              rewind;
+  logic                              data_write;
+  logic                              cut_write;
+  logic      [       CODEWORD_W-1:0] cut_codeword;
 
-  function automatic logic word_has_end(input gsl_word_t word);
-    logic found;
-    found = 1'b0;
-    for (int b = 0; b < BYTES_PER_WORD; b++) begin
-      if (word.k[b] && (word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) found = 1'b1;
-    end
-    return found;
-  endfunction
+  logic                              ram_wr_r;
+  logic      [         VC_PTR_W-1:0] ram_wr_addr_r;
+  logic      [            RAM_W-1:0] ram_wr_data_r;
+  logic      [PACKET_END_COPIES-1:0] wr_end_copies;
 
-  logic      [  VC_COUNT_W-1:0] spec_ptr_r;
-  logic      [  VC_COUNT_W-1:0] commit_ptr_r;
-  logic      [  VC_COUNT_W-1:0] read_ptr_r;
-  logic      [  VC_COUNT_W-1:0] release_ptr_r;
-  logic      [  VC_COUNT_W-1:0] spec_words;
-  logic      [  VC_COUNT_W-1:0] total_words;
-  logic      [  VC_COUNT_W-1:0] committed_words;
-  logic                         frame_active_r;
-  logic                         unpromised_r;
-  logic                         spec_open_r;
-  logic                         commit_open_r;
-  logic                         cut_pending_r;
-  logic      [    CREDIT_W-1:0] credit_r;
-  logic      [ FCT_COUNT_W-1:0] fct_count_r;
-  logic      [  VC_COUNT_W+1:0] reserved;
-  logic                         promise;
-  logic                         commit;
-  logic                         rewind;
-  logic                         data_write;
-  logic                         cut_write;
-  logic      [  CODEWORD_W-1:0] cut_codeword;
-
-  logic                         ram_wr_r;
-  logic      [    VC_PTR_W-1:0] ram_wr_addr_r;
-  logic      [       RAM_W-1:0] ram_wr_data_r;
-  logic      [  END_COPIES-1:0] wr_end_copies;
-
-  logic                         read_issue;
-  logic                         ram_valid_r;
-  logic      [READ_AHEAD_W-1:0] read_ahead_r;
-  logic      [       RAM_W-1:0] rd_data;
-  logic      [  END_COPIES-1:0] rd_end_copies_r;
-  logic                         dec_end;
-  logic                         dec_valid;
-  gsl_word_t                    dec_word;
-  logic                         dec_single;
-  logic                         dec_double;
-  logic                         fifo_valid;
-  logic      [WORD_ENTRY_W-1:0] fifo_head;
-  logic                         fifo_pop;
-  logic                         fifo_full;
-  logic                         word_drop;
-  logic                         word_taken;
-  logic                         frame_r;
+  logic                              read_issue;
+  logic                              ram_valid_r;
+  logic      [     READ_AHEAD_W-1:0] read_ahead_r;
+  logic      [            RAM_W-1:0] rd_data;
+  logic      [PACKET_END_COPIES-1:0] rd_end_copies_r;
+  logic                              dec_end;
+  logic                              dec_valid;
+  gsl_word_t                         dec_word;
+  logic                              dec_single;
+  logic                              dec_double;
+  logic                              fifo_valid;
+  logic      [     WORD_ENTRY_W-1:0] fifo_head;
+  logic                              fifo_pop;
+  logic                              fifo_full;
+  logic                              word_drop;
+  logic                              word_taken;
+  logic                              frame_r;
 
   gsl_secded_enc u_cut_enc (
-      .i_data    (CUT_WORD),
+      .i_data    (EEP_FILL_WORD),
       .o_codeword(cut_codeword)
   );
 
@@ -159,7 +145,7 @@ module gsl_vc_rx
           spec_open_r <= commit_open_r;
         end else if (data_write) begin
           spec_ptr_r <= spec_ptr_r + 1'b1;
-          if (word_has_end(i_wr_word)) spec_open_r <= 1'b0;
+          if (gsl_has_end(i_wr_word)) spec_open_r <= 1'b0;
           else if (i_wr_word.k == '0) spec_open_r <= 1'b1;
         end else if (cut_write) begin
           spec_ptr_r    <= spec_ptr_r + 1'b1;
@@ -190,7 +176,7 @@ module gsl_vc_rx
   end
 
   // Write stage with the packet end kept outside the code word
-  assign wr_end_copies = data_write ? {END_COPIES{word_has_end(i_wr_word)}} : '1;
+  assign wr_end_copies = data_write ? {PACKET_END_COPIES{gsl_has_end(i_wr_word)}} : '1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,10 +235,10 @@ module gsl_vc_rx
 
   // Vote the packet end copies in step with the decoder
   always_ff @(posedge i_clk) begin
-    if (ram_valid_r) rd_end_copies_r <= rd_data[CODEWORD_W+:END_COPIES];
+    if (ram_valid_r) rd_end_copies_r <= rd_data[CODEWORD_W+:PACKET_END_COPIES];
   end
 
-  assign dec_end = ($countones(rd_end_copies_r) >= END_VOTES);
+  assign dec_end = gsl_end_vote(rd_end_copies_r);
 
   gsl_vc_fifo #(
       .DEPTH(READ_AHEAD),

@@ -47,9 +47,7 @@ module gsl_vc_tx
 
   // Keep each word's packet end outside its code word, so a double error cannot move the
   // end of the cut
-  localparam int unsigned END_COPIES = 3;
-  localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
-  localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
+  localparam int unsigned RAM_W = CODEWORD_W + PACKET_END_COPIES;
 
   // Arrival stamps of the last 64 words. A VC with 64 or more words not yet granted is
   // ready by length, so older stamps are never needed.
@@ -70,77 +68,68 @@ module gsl_vc_tx
     PURGE_WAIT
   } purge_state_e;
 
-  function automatic logic word_has_end(input gsl_word_t word);
-    logic found;
-    found = 1'b0;
-    for (int b = 0; b < BYTES_PER_WORD; b++) begin
-      if (word.k[b] && (word.d[8*b+:8] inside {CODE_EOP, CODE_EEP})) found = 1'b1;
-    end
-    return found;
-  endfunction
+  logic                                 room;
+  logic                                 wr_valid;
+  gsl_word_t                            wr_word;
+  logic                                 wr_end;
+  logic         [       CODEWORD_W-1:0] wr_codeword;
+  logic         [            RAM_W-1:0] wr_data;
 
-  logic                           room;
-  logic                           wr_valid;
-  gsl_word_t                      wr_word;
-  logic                           wr_end;
-  logic         [ CODEWORD_W-1:0] wr_codeword;
-  logic         [      RAM_W-1:0] wr_data;
+  logic         [       VC_COUNT_W-1:0] wr_ptr_r;
+  logic         [       VC_COUNT_W-1:0] grant_ptr_r;
+  logic         [       VC_COUNT_W-1:0] stream_ptr_r;
+  logic         [       VC_COUNT_W-1:0] release_ptr_r;
+  logic         [       VC_COUNT_W-1:0] free_ptr_r;
+  logic         [       VC_COUNT_W-1:0] wr_ptr_nxt;
+  logic         [       VC_COUNT_W-1:0] grant_ptr_nxt;
+  logic         [       VC_COUNT_W-1:0] stream_ptr_nxt;
+  logic         [       VC_COUNT_W-1:0] release_ptr_nxt;
+  logic         [       VC_COUNT_W-1:0] free_ptr_nxt;
+  logic         [       VC_COUNT_W-1:0] used_nxt;
+  logic         [       VC_COUNT_W-1:0] used;
 
-  logic         [ VC_COUNT_W-1:0] wr_ptr_r;
-  logic         [ VC_COUNT_W-1:0] grant_ptr_r;
-  logic         [ VC_COUNT_W-1:0] stream_ptr_r;
-  logic         [ VC_COUNT_W-1:0] release_ptr_r;
-  logic         [ VC_COUNT_W-1:0] free_ptr_r;
-  logic         [ VC_COUNT_W-1:0] wr_ptr_nxt;
-  logic         [ VC_COUNT_W-1:0] grant_ptr_nxt;
-  logic         [ VC_COUNT_W-1:0] stream_ptr_nxt;
-  logic         [ VC_COUNT_W-1:0] release_ptr_nxt;
-  logic         [ VC_COUNT_W-1:0] free_ptr_nxt;
-  logic         [ VC_COUNT_W-1:0] used_nxt;
-  logic         [ VC_COUNT_W-1:0] used;
+  logic         [       VC_COUNT_W-1:0] last_end_r;
+  logic                                 end_pending_r;
+  logic                                 end_live_r;
+  logic         [       VC_COUNT_W-1:0] last_end_nxt;
+  logic                                 end_pending_nxt;
+  logic                                 end_live_nxt;
+  logic                                 boundary_known_r;
 
-  logic         [ VC_COUNT_W-1:0] last_end_r;
-  logic                           end_pending_r;
-  logic                           end_live_r;
-  logic         [ VC_COUNT_W-1:0] last_end_nxt;
-  logic                           end_pending_nxt;
-  logic                           end_live_nxt;
-  logic                           boundary_known_r;
+  logic                                 release_valid;
+  logic         [      FRAME_LEN_W-1:0] release_len;
+  logic                                 release_full;
+  logic         [      FRAME_LEN_W-1:0] last_grant_len_r;
 
-  logic                           release_valid;
-  logic         [FRAME_LEN_W-1:0] release_len;
-  logic                           release_full;
-  logic         [FRAME_LEN_W-1:0] last_grant_len_r;
+  logic                                 stamp_collide;
+  logic                                 stamp_bypass_r;
+  logic         [          TIMER_W-1:0] stamp_time_r;
+  logic         [          TIMER_W-1:0] stamp_ram;
+  logic         [          TIMER_W-1:0] stamp;
+  logic         [          TIMER_W-1:0] age_r;
 
-  logic                           stamp_collide;
-  logic                           stamp_bypass_r;
-  logic         [    TIMER_W-1:0] stamp_time_r;
-  logic         [    TIMER_W-1:0] stamp_ram;
-  logic         [    TIMER_W-1:0] stamp;
-  logic         [    TIMER_W-1:0] age_r;
+  purge_state_e                         purge_state_r;
+  purge_state_e                         purge_state_nxt;
+  logic                                 purging;
+  logic                                 purge_read;
+  logic         [         VC_PTR_W-1:0] purge_addr;
+  logic                                 purge_done;
+  logic                                 scan_drop;
 
-  purge_state_e                   purge_state_r;
-  purge_state_e                   purge_state_nxt;
-  logic                           purging;
-  logic                           purge_read;
-  logic         [   VC_PTR_W-1:0] purge_addr;
-  logic                           purge_done;
-  logic                           scan_drop;
-
-  logic                           rd_en;
-  logic         [   VC_PTR_W-1:0] rd_addr;
-  read_tag_e                      read_tag;
-  read_tag_e                      tag_ram_r;
-  read_tag_e                      tag_dec_r;
-  logic         [      RAM_W-1:0] rd_data;
-  logic         [ END_COPIES-1:0] end_copies_r;
-  logic                           end_voted;
-  logic                           dec_valid;
-  gsl_word_t                      dec_word;
-  logic                           dec_single;
-  logic                           dec_double;
-  logic                           dec_end;
-  logic                           word_end;
+  logic                                 rd_en;
+  logic         [         VC_PTR_W-1:0] rd_addr;
+  read_tag_e                            read_tag;
+  read_tag_e                            tag_ram_r;
+  read_tag_e                            tag_dec_r;
+  logic         [            RAM_W-1:0] rd_data;
+  logic         [PACKET_END_COPIES-1:0] end_copies_r;
+  logic                                 end_voted;
+  logic                                 dec_valid;
+  gsl_word_t                            dec_word;
+  logic                                 dec_single;
+  logic                                 dec_double;
+  logic                                 dec_end;
+  logic                                 word_end;
 
   // Stream slave
   gsl_vc_axis_in u_axis_in (
@@ -185,7 +174,7 @@ module gsl_vc_tx
   );
 
   assign purging  = (purge_state_r != PURGE_IDLE);
-  assign dec_end  = word_has_end(dec_word);
+  assign dec_end  = gsl_has_end(dec_word);
 
   // Restart purge, one word at a time
   always_comb begin
@@ -330,7 +319,7 @@ module gsl_vc_tx
   assign rd_en   = i_stream_read || purge_read;
   assign rd_addr = i_stream_read ? stream_ptr_r[VC_PTR_W-1:0] : purge_addr;
 
-  assign wr_data = {{END_COPIES{wr_end}}, wr_codeword};
+  assign wr_data = {{PACKET_END_COPIES{wr_end}}, wr_codeword};
 
   gsl_ram_1r1w #(
       .DEPTH(VC_BUF_DEPTH),
@@ -361,11 +350,11 @@ module gsl_vc_tx
     if (!i_rst_n) begin
       end_copies_r <= '0;
     end else if (tag_ram_r != READ_NONE) begin
-      end_copies_r <= rd_data[CODEWORD_W+:END_COPIES];
+      end_copies_r <= rd_data[CODEWORD_W+:PACKET_END_COPIES];
     end
   end
 
-  assign end_voted = 32'($countones(end_copies_r)) >= END_VOTES;
+  assign end_voted = gsl_end_vote(end_copies_r);
   assign word_end  = dec_double ? end_voted : dec_end;
 
   // Stamp each word on arrival and read the stamp of the next oldest word. A read of the

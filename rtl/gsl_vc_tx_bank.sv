@@ -51,7 +51,6 @@ module gsl_vc_tx_bank
 
   localparam int unsigned GRANT_DEPTH = 4;
   localparam int unsigned SERIAL_W = 3;
-  localparam gsl_word_t EEP_WORD = '{k: 4'b1111, d: {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP}};
 
   // Grant queue entry
   typedef struct packed {
@@ -289,7 +288,7 @@ module gsl_vc_tx_bank
       fill_word.k = '0;
       fill_word.d = dec_r.last ? i_bc_fill_data[BC_DATA_W-1:DATA_W] : i_bc_fill_data[DATA_W-1:0];
     end else if (drop_r[dec_r.vc] || dec_double) begin
-      fill_word = EEP_WORD;
+      fill_word = EEP_FILL_WORD;
       drop_nxt  = !dec_end;
     end
   end
@@ -366,7 +365,7 @@ module gsl_vc_tx_bank
 
   a_double_sent_as_eep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_valid && dec_double |-> (fill_word == EEP_WORD));
+    fill_valid && dec_double |-> (fill_word == EEP_FILL_WORD));
 
   a_fill_last_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_last |-> o_fill_valid);
