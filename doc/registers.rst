@@ -202,6 +202,11 @@ Register map
      - RO
      - ``0000_0000``
      - Current schedule slot
+   * - ``0AC``
+     - ECC_CAPTURE
+     - RO, W1C
+     - ``0000_0000``
+     - Location of an ECC error, see `ECC error capture`_
    * - ``100`` + 4n
      - VC_CONFIG(n)
      - RW
@@ -232,7 +237,7 @@ Register map
      - RC
      - ``0000_0000``
      - Health losses of lane n
-   * - ``280`` to ``2D0``
+   * - ``280`` to ``2D4``
      - Link counters
      - RC
      - ``0000_0000``
@@ -249,7 +254,7 @@ Register map
      - Schedule entries 4n to 4n + 3, n = 0 to 63
 
 Offsets and reset values are hexadecimal. Every other offset up to ``FFC`` is
-unmapped, including ``250`` to ``27C``, ``2D4`` to ``2FC`` and ``31C`` + 32n.
+unmapped, including ``250`` to ``27C``, ``2D8`` to ``2FC`` and ``31C`` + 32n.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -586,6 +591,58 @@ leaves the bit set, so no interrupt is lost.
      - ``irq_vc_babbling``
      - A VC's bandwidth credit counter reached its lower limit.
 
+ECC error capture
+~~~~~~~~~~~~~~~~~
+
+ECC_CAPTURE names the RAM and the word of an ECC error, so you can find a
+failing location that the counters only count. It captures an error while it
+holds none or holds a correctable one, so it shows the latest correctable error
+until an uncorrectable error arrives. An uncorrectable error is then held until
+you clear the register, and a further uncorrectable error sets ``overflow``
+and is not captured. Writing one to bit 31, with ``pstrb`` bit 3 set, clears
+the whole register. An error in the access phase of that write is captured
+after the clear, so it is not lost.
+
+Errors are taken in the cycle after the RAM's read word is checked. When
+several units report an error in one cycle, an uncorrectable error goes ahead
+of a correctable one, and then the lower ``source`` code goes first. An
+uncorrectable error of that cycle that is not captured sets ``overflow`` when
+the register then holds an uncorrectable error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 9:0
+     - ``address``
+     - Word address in the RAM: the word of a VC buffer (0 to 255), the word of
+       the retry buffer (0 to 1,023), the channel of the broadcast filter table
+       (0 to 255) or the entry of a broadcast queue.
+   * - 14:12
+     - ``vc``
+     - VC of a VC buffer, zero for every other RAM.
+   * - 18:16
+     - ``source``
+     - 0 VC transmit buffer, 1 VC receive buffer, 2 retry buffer, 3 broadcast
+       filter table, 4 broadcast transmit queue, 5 broadcast receive queue.
+   * - 29
+     - ``overflow``
+     - An uncorrectable error was not captured because one was held.
+   * - 30
+     - ``uncorrectable``
+     - The captured error was a double-bit error.
+   * - 31
+     - ``valid``
+     - An error is captured. W1C, and clearing it clears every field.
+
+A corrected error includes a word of a VC buffer or the retry buffer whose
+three packet-end copies disagree, with the vote correcting it. Such a word
+counts once as a corrected error, whether or not its code word also had a
+single-bit error.
+
 Statistics
 ~~~~~~~~~~
 
@@ -686,6 +743,10 @@ the value from before it.
    * - ``2D0``
      - BCAST_ECC_DOUBLE
      - Double-bit errors in the broadcast filter table
+   * - ``2D4``
+     - BCAST_RESTART_DROPS
+     - Broadcasts granted and not yet acknowledged when the link restarted,
+       which the restart drops. The partner may have accepted some of them.
    * - ``300`` + 32n
      - VC_TX_FRAMES(n)
      - Data frames of VC n sent for the first time

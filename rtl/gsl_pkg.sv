@@ -389,6 +389,29 @@ package gsl_pkg;
     logic                 bc_rx_frame;
     logic                 bc_ecc_single;
     logic                 bc_ecc_double;
+    logic [4:0]           bc_restart_drops;
   } gsl_events_t;
+
+  // RAMs named by the ECC error capture
+  typedef enum logic [2:0] {
+    ECC_SRC_VC_TX       = 3'd0,
+    ECC_SRC_VC_RX       = 3'd1,
+    ECC_SRC_RETRY       = 3'd2,
+    ECC_SRC_BC_TABLE    = 3'd3,
+    ECC_SRC_BC_TX_QUEUE = 3'd4,
+    ECC_SRC_BC_RX_QUEUE = 3'd5
+  } gsl_ecc_source_e;
+
+  // One ECC error of a cycle, reported by the unit that owns the RAM. A unit that sees
+  // several errors in one cycle reports one of them and sets lost when an uncorrectable
+  // error is left out.
+  typedef struct packed {
+    logic            valid;
+    logic            uncorrectable;
+    logic            lost;
+    gsl_ecc_source_e source;
+    logic [VC_W-1:0] vc;
+    logic [9:0]      address;
+  } gsl_ecc_report_t;
 
 endpackage

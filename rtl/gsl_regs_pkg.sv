@@ -43,6 +43,7 @@ package gsl_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h0A4;
   localparam logic [APB_ADDR_W-1:0] REG_SCHED_STATUS = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CAPTURE = 12'h0AC;
 
   // Register arrays, base and the address bits above one array
   localparam logic [APB_ADDR_W-1:0] REG_VC_CONFIG = 12'h100;
@@ -94,7 +95,8 @@ package gsl_regs_pkg;
   localparam int unsigned BCAST_RX_FRAMES = 18;
   localparam int unsigned BCAST_ECC_SINGLE = 19;
   localparam int unsigned BCAST_ECC_DOUBLE = 20;
-  localparam int unsigned LINK_STATS = 21;
+  localparam int unsigned BCAST_RESTART_DROPS = 21;
+  localparam int unsigned LINK_STATS = 22;
 
   // VC counters
   localparam int unsigned VC_TX_FRAMES = 0;
@@ -230,5 +232,17 @@ package gsl_regs_pkg;
     logic [4:0]  reserved_low;
     logic [2:0]  priority_level;
   } reg_vc_config_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       uncorrectable;
+    logic       overflow;
+    logic [9:0] reserved_high;
+    logic [2:0] source;
+    logic       reserved_mid;
+    logic [2:0] vc;
+    logic [1:0] reserved_low;
+    logic [9:0] address;
+  } reg_ecc_capture_t;
 
 endpackage
