@@ -29,6 +29,10 @@ takes effect at the end of the access phase, and the units see the new value
 from the next cycle. ``o_apb_prdata`` and ``o_apb_pslverr`` are zero outside
 an access phase, and ``o_apb_prdata`` is zero during a write.
 
+Accesses can follow each other with no idle cycle. A read whose setup phase
+comes straight after the access phase of a write to the same register returns
+the written value.
+
 An address that the map below does not name sets ``o_apb_pslverr``. A read of
 it returns zero and a write to it changes nothing. A write to a read-only
 register is ignored and does not set ``o_apb_pslverr``.
@@ -598,16 +602,19 @@ ECC_CAPTURE names the RAM and the word of an ECC error, so you can find a
 failing location that the counters only count. It captures an error while it
 holds none or holds a correctable one, so it shows the latest correctable error
 until an uncorrectable error arrives. An uncorrectable error is then held until
-you clear the register, and a further uncorrectable error sets ``overflow``
-and is not captured. Writing one to bit 31, with ``pstrb`` bit 3 set, clears
-the whole register. An error in the access phase of that write is captured
-after the clear, so it is not lost.
+you clear the register, and a further uncorrectable error sets
+``ecc_overflow`` and is not captured. Writing one to bit 31, with ``pstrb``
+bit 3 set, clears the whole register.
 
-Errors are taken in the cycle after the RAM's read word is checked. When
-several units report an error in one cycle, an uncorrectable error goes ahead
-of a correctable one, and then the lower ``source`` code goes first. An
-uncorrectable error of that cycle that is not captured sets ``overflow`` when
-the register then holds an uncorrectable error.
+Errors are taken in the cycle after the RAM's read word is checked, and a read
+whose setup phase is two or more cycles later shows them. An error taken in the
+setup phase or the access phase of the clearing write is captured after the
+clear, so it is not lost. When several units report an error in one cycle, an
+uncorrectable error goes ahead of a correctable one, and then the lower
+``ecc_source`` code goes first. An uncorrectable error of that cycle that is
+not captured sets ``ecc_overflow`` when the register then holds an
+uncorrectable error. This includes an uncorrectable error that a unit leaves
+out of its report because it reports another error of the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -617,25 +624,25 @@ the register then holds an uncorrectable error.
      - Field
      - Description
    * - 9:0
-     - ``address``
+     - ``ecc_address``
      - Word address in the RAM: the word of a VC buffer (0 to 255), the word of
        the retry buffer (0 to 1,023), the channel of the broadcast filter table
        (0 to 255) or the entry of a broadcast queue.
    * - 14:12
-     - ``vc``
+     - ``ecc_vc``
      - VC of a VC buffer, zero for every other RAM.
    * - 18:16
-     - ``source``
+     - ``ecc_source``
      - 0 VC transmit buffer, 1 VC receive buffer, 2 retry buffer, 3 broadcast
        filter table, 4 broadcast transmit queue, 5 broadcast receive queue.
    * - 29
-     - ``overflow``
+     - ``ecc_overflow``
      - An uncorrectable error was not captured because one was held.
    * - 30
-     - ``uncorrectable``
+     - ``ecc_uncorrectable``
      - The captured error was a double-bit error.
    * - 31
-     - ``valid``
+     - ``ecc_valid``
      - An error is captured. W1C, and clearing it clears every field.
 
 A corrected error includes a word of a VC buffer or the retry buffer whose
@@ -648,15 +655,16 @@ Statistics
 
 Every counter is 32 bits and saturates at ``FFFF_FFFF``. It adds every event of
 a cycle, so NACKS_IGNORED can rise by up to six in one cycle (one for each
-lane's fast path and one for the deframer), BCAST_DROPPED by up to four (a
-link broadcast without room to wait, a receive queue overflow and a double-bit
-error in each broadcast queue) and VC_ECC_SINGLE(n) and
-VC_ECC_DOUBLE(n) rise by two when both buffers of VC n see an error in the same
-cycle. A write to a counter clears it, and when the write's access phase falls
-in the cycle of events, the write wins and those events are not counted. An
-event in the setup phase of the write is counted and then cleared with the
-rest. An event in the access phase of a read is counted, but the read returns
-the value from before it.
+lane's fast path and one for the deframer), BCAST_DROPPED by up to four (a link
+broadcast without room to wait, a receive queue overflow and a double-bit error
+in each broadcast queue) and BCAST_RESTART_DROPS by up to 17, the most
+broadcasts that one restart can drop. VC_ECC_SINGLE(n) and VC_ECC_DOUBLE(n)
+rise by two when both buffers of VC n see an error in the same cycle. A write
+to a counter clears it, and when the write's access phase falls in the cycle of
+events, the write wins and those events are not counted. An event in the setup
+phase of the write is counted and then cleared with the rest. An event in the
+access phase of a read is counted, but the read returns the value from before
+it.
 
 .. list-table::
    :header-rows: 1

@@ -23,10 +23,11 @@ module gsl_regs
     output logic                  o_apb_pslverr,
 
     // Block side
-    output gsl_cfg_t    o_cfg,
-    input  gsl_status_t i_status,
-    input  gsl_events_t i_events,
-    output logic        o_irq
+    output gsl_cfg_t                          o_cfg,
+    input  gsl_status_t                       i_status,
+    input  gsl_events_t                       i_events,
+    input  gsl_ecc_report_t [ECC_REPORTS-1:0] i_ecc_report,
+    output logic                              o_irq
 );
 
   // Reset configuration
@@ -88,6 +89,10 @@ module gsl_regs
   logic              [                 REG_W-1:0] read_data_r;
   logic                                           error_r;
   logic              [                 REG_W-1:0] strobe_mask;
+  reg_write_select_t                              select;
+  reg_write_select_t                              select_r;
+  logic              [                  VC_W-1:0] vc_index_r;
+  logic              [$clog2(SCHEDULE_WORDS)-1:0] schedule_index_r;
 
   gsl_cfg_t                                       cfg_r;
   gsl_cfg_t                                       cfg_nxt;
@@ -102,6 +107,21 @@ module gsl_regs
   logic              [             NUM_LANES-1:0] lane_healthy_r;
   logic              [             NUM_LANES-1:0] rx_map_r;
   logic              [                NUM_VC-1:0] babbling_r;
+
+  gsl_ecc_report_t   [           ECC_REPORTS-1:0] ecc_report_r;
+  logic              [           ECC_REPORTS-1:0] ecc_valid;
+  logic              [           ECC_REPORTS-1:0] ecc_uncorrectable;
+  logic              [           ECC_REPORTS-1:0] ecc_choice;
+  logic                                           ecc_lost;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The lost bits are taken from every report, not from the winner alone.
+  gsl_ecc_report_t                                ecc_winner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           ecc_clear;
+  logic                                           ecc_held;
+  logic                                           ecc_missed;
+  reg_ecc_capture_t                               ecc_capture_r;
+  reg_ecc_capture_t                               ecc_capture_nxt;
 
   logic                                           vc_config_sel;
   logic                                           vc_bandwidth_sel;
@@ -141,6 +161,7 @@ module gsl_regs
   logic              [                 REG_W-1:0] vc_config_value;
   logic              [                 REG_W-1:0] vc_bandwidth_value;
   logic              [                 REG_W-1:0] schedule_value;
+  logic              [                 REG_W-1:0] ecc_capture_value;
 
   reg_version_t                                   version_fields;
   reg_ctrl_t                                      ctrl_fields;
@@ -156,18 +177,29 @@ module gsl_regs
   reg_lane_power_t                                lane_power_fields;
   reg_vc_config_t                                 vc_config_fields;
 
-  logic              [                 REG_W-1:0] write_value;
+  reg_vc_config_t                                 vc_config_own;
+  logic              [                 REG_W-1:0] vc_bandwidth_own;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Reserved bits of a written value are dropped, so these views leave them unread.
   reg_ctrl_t                                      write_ctrl;
+  logic              [                 REG_W-1:0] write_lane_enable;
   reg_lane_count_t                                write_lane_count;
   reg_lane_policy_t                               write_lane_policy;
   reg_lane_timing_t                               write_lane_timing;
   reg_lane_error_t                                write_lane_error;
   reg_wake_t                                      write_wake;
+  logic              [                 REG_W-1:0] write_vc_enable;
+  logic              [                 REG_W-1:0] write_wait_timeout;
   reg_ack_t                                       write_ack;
+  logic              [                 REG_W-1:0] write_nack_repeat;
+  logic              [                 REG_W-1:0] write_init_interval;
+  logic              [                 REG_W-1:0] write_schedule_slots;
   reg_bcast_accept_t                              write_bcast_accept;
+  logic              [                 REG_W-1:0] write_bcast_rate;
+  logic              [                 REG_W-1:0] write_irq_enable;
   reg_vc_config_t                                 write_vc_config;
+  logic              [                 REG_W-1:0] write_vc_bandwidth;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Transfer phases
@@ -280,7 +312,7 @@ module gsl_regs
 
     lane_state_value              = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_state_value[4*lane+:3] = i_status.lane_state[lane];
+      lane_state_value[LANE_STATE_STRIDE*lane+:3] = i_status.lane_state[lane];
     end
   end
 
@@ -292,6 +324,7 @@ module gsl_regs
   assign vc_status_value    = REG_W'(i_status.vc_babbling);
   assign lane_power_value   = lane_power_fields;
   assign sched_status_value = REG_W'(i_status.sched_slot);
+  assign ecc_capture_value  = ecc_capture_r;
 
   // Select the addressed register
   always_comb begin
@@ -326,6 +359,7 @@ module gsl_regs
       REG_IRQ_STATUS:     read_data = irq_status_value;
       REG_IRQ_ENABLE:     read_data = irq_enable_value;
       REG_SCHED_STATUS:   read_data = sched_status_value;
+      REG_ECC_CAPTURE:    read_data = ecc_capture_value;
       default: begin
         if (vc_config_sel) begin
           read_data = vc_config_value;
@@ -366,17 +400,74 @@ module gsl_regs
   assign o_apb_prdata  = read_data_r;
   assign o_apb_pslverr = error_r;
 
-  // Merge the written bytes into the addressed register
-  assign write_value        = merge_bytes(read_data, i_apb_pwdata, i_apb_pstrb);
-  assign write_ctrl         = write_value;
-  assign write_lane_count   = write_value;
-  assign write_lane_policy  = write_value;
-  assign write_lane_timing  = write_value;
-  assign write_lane_error   = write_value;
-  assign write_wake         = write_value;
-  assign write_ack          = write_value;
-  assign write_bcast_accept = write_value;
-  assign write_vc_config    = write_value;
+  // Decode the written register
+  always_comb begin
+    select                = '0;
+    select.ctrl           = addr == REG_CTRL;
+    select.lane_enable    = addr == REG_LANE_ENABLE;
+    select.lane_count     = addr == REG_LANE_COUNT;
+    select.lane_policy    = addr == REG_LANE_POLICY;
+    select.lane_timing    = addr == REG_LANE_TIMING;
+    select.lane_error     = addr == REG_LANE_ERROR;
+    select.wake           = addr == REG_WAKE;
+    select.vc_enable      = addr == REG_VC_ENABLE;
+    select.wait_timeout   = addr == REG_WAIT_TIMEOUT;
+    select.ack            = addr == REG_ACK;
+    select.nack_repeat    = addr == REG_NACK_REPEAT;
+    select.init_interval  = addr == REG_INIT_INTERVAL;
+    select.schedule_slots = addr == REG_SCHEDULE_SLOTS;
+    select.bcast_accept   = addr == REG_BCAST_ACCEPT;
+    select.bcast_rate     = addr == REG_BCAST_RATE;
+    select.irq_status     = addr == REG_IRQ_STATUS;
+    select.irq_enable     = addr == REG_IRQ_ENABLE;
+    select.ecc_capture    = addr == REG_ECC_CAPTURE;
+    select.vc_config      = vc_config_sel;
+    select.vc_bandwidth   = vc_bandwidth_sel;
+    select.schedule       = schedule_sel;
+  end
+
+  // Hold the select for the access phase. The address then reaches no
+  // configuration flop in the cycle of a write, and each register merges the
+  // written bytes into its own present value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r         <= '0;
+      vc_index_r       <= '0;
+      schedule_index_r <= '0;
+    end else if (capture) begin
+      select_r         <= select;
+      vc_index_r       <= vc_index;
+      schedule_index_r <= schedule_index;
+    end
+  end
+
+  // Merge the written bytes
+  always_comb begin
+    vc_config_own                = '0;
+    vc_config_own.priority_level = cfg_r.vc_priority[vc_index_r];
+    vc_config_own.max_frame      = cfg_r.vc_max_frame[vc_index_r];
+  end
+
+  assign vc_bandwidth_own     = REG_W'(cfg_r.vc_bandwidth[vc_index_r]);
+
+  assign write_ctrl           = merge_bytes(ctrl_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_lane_enable    = merge_bytes(lane_enable_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_lane_count     = merge_bytes(lane_count_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_lane_policy    = merge_bytes(lane_policy_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_lane_timing    = merge_bytes(lane_timing_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_lane_error     = merge_bytes(lane_error_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_wake           = merge_bytes(wake_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_vc_enable      = merge_bytes(vc_enable_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_wait_timeout   = merge_bytes(wait_timeout_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_ack            = merge_bytes(ack_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_nack_repeat    = merge_bytes(nack_repeat_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_init_interval  = merge_bytes(init_interval_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_schedule_slots = merge_bytes(schedule_slots_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_bcast_accept   = merge_bytes(bcast_accept_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_bcast_rate     = merge_bytes(bcast_rate_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_irq_enable     = merge_bytes(irq_enable_value, i_apb_pwdata, i_apb_pstrb);
+  assign write_vc_config      = merge_bytes(vc_config_own, i_apb_pwdata, i_apb_pstrb);
+  assign write_vc_bandwidth   = merge_bytes(vc_bandwidth_own, i_apb_pwdata, i_apb_pstrb);
 
   // Apply writes
   always_comb begin
@@ -384,89 +475,108 @@ module gsl_regs
     cfg_nxt.link_soft_reset = 1'b0;
     irq_enable_nxt          = irq_enable_r;
 
-    if (write) begin
-      unique case (addr)
-        REG_CTRL: begin
-          cfg_nxt.link_enable     = write_ctrl.link_enable;
-          cfg_nxt.link_soft_reset = write_ctrl.link_soft_reset;
+    if (write && select_r.ctrl) begin
+      cfg_nxt.link_enable     = write_ctrl.link_enable;
+      cfg_nxt.link_soft_reset = write_ctrl.link_soft_reset;
+    end
+
+    if (write && select_r.lane_enable) begin
+      cfg_nxt.lane_enable = write_lane_enable[NUM_LANES-1:0];
+    end
+
+    if (write && select_r.lane_count) begin
+      cfg_nxt.lane_count       = write_lane_count.count;
+      cfg_nxt.lane_count_fixed = write_lane_count.fixed;
+      // Store counts above four as four
+      if (32'(write_lane_count.count) > NUM_DATA_LANES) begin
+        cfg_nxt.lane_count = 3'(NUM_DATA_LANES);
+      end
+    end
+
+    if (write && select_r.lane_policy) begin
+      cfg_nxt.lane_up_threshold   = write_lane_policy.up_threshold;
+      cfg_nxt.lane_down_threshold = write_lane_policy.down_threshold;
+    end
+
+    if (write && select_r.lane_timing) begin
+      cfg_nxt.lane_window = write_lane_timing.window;
+      cfg_nxt.lane_dwell  = write_lane_timing.dwell;
+    end
+
+    if (write && select_r.lane_error) begin
+      cfg_nxt.error_threshold = write_lane_error.threshold;
+      cfg_nxt.error_leak      = write_lane_error.leak;
+    end
+
+    if (write && select_r.wake) begin
+      cfg_nxt.wake_lead  = write_wake.lead;
+      cfg_nxt.join_guard = write_wake.join_guard;
+    end
+
+    if (write && select_r.vc_enable) begin
+      cfg_nxt.vc_enable = write_vc_enable[NUM_VC-1:0];
+    end
+
+    if (write && select_r.wait_timeout) begin
+      cfg_nxt.wait_timeout = write_wait_timeout[TIMER_W-1:0];
+    end
+
+    if (write && select_r.ack) begin
+      cfg_nxt.ack_frames = write_ack.frames;
+      cfg_nxt.ack_on_sif = write_ack.on_sif;
+      cfg_nxt.ack_timer  = write_ack.timer;
+    end
+
+    if (write && select_r.nack_repeat) begin
+      cfg_nxt.nack_repeat = write_nack_repeat[TIMER_W-1:0];
+    end
+
+    if (write && select_r.init_interval) begin
+      cfg_nxt.init_interval = write_init_interval[TIMER_W-1:0];
+    end
+
+    if (write && select_r.schedule_slots) begin
+      cfg_nxt.sched_slots = write_schedule_slots[8:0];
+      // Store zero and counts above the table size as the table size
+      if (write_schedule_slots[8:0] == '0 ||
+          32'(write_schedule_slots[8:0]) > SCHEDULE_ENTRIES) begin
+        cfg_nxt.sched_slots = 9'(SCHEDULE_ENTRIES);
+      end
+    end
+
+    if (write && select_r.bcast_accept) begin
+      cfg_nxt.bc_min_interval = write_bcast_accept.min_interval;
+      cfg_nxt.bc_timeout      = write_bcast_accept.timeout;
+    end
+
+    if (write && select_r.bcast_rate) begin
+      cfg_nxt.bc_tx_interval = write_bcast_rate[TIMER_W-1:0];
+    end
+
+    if (write && select_r.irq_enable) begin
+      irq_enable_nxt = write_irq_enable[IRQ_W-1:0];
+    end
+
+    if (write && select_r.vc_config) begin
+      cfg_nxt.vc_priority[vc_index_r]  = write_vc_config.priority_level;
+      cfg_nxt.vc_max_frame[vc_index_r] = write_vc_config.max_frame;
+      // Store zero and lengths above a full frame as a full frame
+      if (write_vc_config.max_frame == '0 || 32'(write_vc_config.max_frame) > MAX_FRAME_WORDS) begin
+        cfg_nxt.vc_max_frame[vc_index_r] = FRAME_LEN_W'(MAX_FRAME_WORDS);
+      end
+    end
+
+    if (write && select_r.vc_bandwidth) begin
+      cfg_nxt.vc_bandwidth[vc_index_r] = write_vc_bandwidth[15:0];
+    end
+
+    // Schedule entries are whole bytes, so a strobe alone picks them
+    if (write && select_r.schedule) begin
+      for (int b = 0; b < STROBE_W; b++) begin
+        if (i_apb_pstrb[b]) begin
+          cfg_nxt.sched_table[STROBE_W*schedule_index_r+b] = i_apb_pwdata[8*b+:NUM_VC];
         end
-        REG_LANE_ENABLE: begin
-          cfg_nxt.lane_enable = write_value[NUM_LANES-1:0];
-        end
-        REG_LANE_COUNT: begin
-          cfg_nxt.lane_count       = write_lane_count.count;
-          cfg_nxt.lane_count_fixed = write_lane_count.fixed;
-          // Store counts above four as four
-          if (32'(write_lane_count.count) > NUM_DATA_LANES) begin
-            cfg_nxt.lane_count = 3'(NUM_DATA_LANES);
-          end
-        end
-        REG_LANE_POLICY: begin
-          cfg_nxt.lane_up_threshold   = write_lane_policy.up_threshold;
-          cfg_nxt.lane_down_threshold = write_lane_policy.down_threshold;
-        end
-        REG_LANE_TIMING: begin
-          cfg_nxt.lane_window = write_lane_timing.window;
-          cfg_nxt.lane_dwell  = write_lane_timing.dwell;
-        end
-        REG_LANE_ERROR: begin
-          cfg_nxt.error_threshold = write_lane_error.threshold;
-          cfg_nxt.error_leak      = write_lane_error.leak;
-        end
-        REG_WAKE: begin
-          cfg_nxt.wake_lead  = write_wake.lead;
-          cfg_nxt.join_guard = write_wake.join_guard;
-        end
-        REG_VC_ENABLE: begin
-          cfg_nxt.vc_enable = write_value[NUM_VC-1:0];
-        end
-        REG_WAIT_TIMEOUT: begin
-          cfg_nxt.wait_timeout = write_value[TIMER_W-1:0];
-        end
-        REG_ACK: begin
-          cfg_nxt.ack_frames = write_ack.frames;
-          cfg_nxt.ack_on_sif = write_ack.on_sif;
-          cfg_nxt.ack_timer  = write_ack.timer;
-        end
-        REG_NACK_REPEAT: begin
-          cfg_nxt.nack_repeat = write_value[TIMER_W-1:0];
-        end
-        REG_INIT_INTERVAL: begin
-          cfg_nxt.init_interval = write_value[TIMER_W-1:0];
-        end
-        REG_SCHEDULE_SLOTS: begin
-          cfg_nxt.sched_slots = write_value[8:0];
-          // Store zero and counts above the table size as the table size
-          if (write_value[8:0] == '0 || 32'(write_value[8:0]) > SCHEDULE_ENTRIES) begin
-            cfg_nxt.sched_slots = 9'(SCHEDULE_ENTRIES);
-          end
-        end
-        REG_BCAST_ACCEPT: begin
-          cfg_nxt.bc_min_interval = write_bcast_accept.min_interval;
-          cfg_nxt.bc_timeout      = write_bcast_accept.timeout;
-        end
-        REG_BCAST_RATE: begin
-          cfg_nxt.bc_tx_interval = write_value[TIMER_W-1:0];
-        end
-        REG_IRQ_ENABLE: begin
-          irq_enable_nxt = write_value[IRQ_W-1:0];
-        end
-        default: begin
-          if (vc_config_sel) begin
-            cfg_nxt.vc_priority[vc_index]  = write_vc_config.priority_level;
-            cfg_nxt.vc_max_frame[vc_index] = write_vc_config.max_frame;
-            // Store zero and lengths above a full frame as a full frame
-            if (write_vc_config.max_frame == '0 ||
-                32'(write_vc_config.max_frame) > MAX_FRAME_WORDS) begin
-              cfg_nxt.vc_max_frame[vc_index] = FRAME_LEN_W'(MAX_FRAME_WORDS);
-            end
-          end else if (vc_bandwidth_sel) begin
-            cfg_nxt.vc_bandwidth[vc_index] = write_value[15:0];
-          end else if (schedule_sel) begin
-            cfg_nxt.sched_table[STROBE_W*schedule_index+:STROBE_W] = write_value;
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -494,7 +604,7 @@ module gsl_regs
   end
 
   // Clear written ones, a new cause in the same cycle stays set
-  assign irq_clear      = (write && addr == REG_IRQ_STATUS) ?
+  assign irq_clear      = (write && select_r.irq_status) ?
                           IRQ_W'(i_apb_pwdata & strobe_mask) : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
@@ -524,12 +634,75 @@ module gsl_regs
   assign o_cfg = cfg_r;
   assign o_irq = irq_r;
 
+  // Register the ECC reports on entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_report_r <= '0;
+    end else begin
+      ecc_report_r <= i_ecc_report;
+    end
+  end
+
+  // Pick the error to capture. The reports come in the order of their source
+  // codes, so the lowest report index is also the lowest source.
+  always_comb begin
+    ecc_lost = 1'b0;
+    for (int report = 0; report < ECC_REPORTS; report++) begin
+      ecc_valid[report]         = ecc_report_r[report].valid;
+      ecc_uncorrectable[report] = ecc_report_r[report].valid && ecc_report_r[report].uncorrectable;
+      ecc_lost                  = ecc_lost || (ecc_report_r[report].valid && ecc_report_r[report].lost);
+    end
+
+    ecc_choice = (ecc_uncorrectable != '0) ? ecc_uncorrectable : ecc_valid;
+    ecc_winner = '0;
+    for (int report = ECC_REPORTS - 1; report >= 0; report--) begin
+      if (ecc_choice[report]) begin
+        ecc_winner = ecc_report_r[report];
+      end
+    end
+  end
+
+  // Clear first, so an error in the access phase of the clear is kept
+  assign ecc_clear = write && select_r.ecc_capture && i_apb_pstrb[STROBE_W-1] &&
+                     i_apb_pwdata[REG_W-1];
+
+  always_comb begin
+    ecc_capture_nxt = ecc_clear ? '0 : ecc_capture_r;
+    ecc_held        = ecc_capture_nxt.valid && ecc_capture_nxt.uncorrectable;
+
+    // Take the winner unless an uncorrectable error is held
+    if (ecc_winner.valid && !ecc_held) begin
+      ecc_capture_nxt.valid         = 1'b1;
+      ecc_capture_nxt.uncorrectable = ecc_winner.uncorrectable;
+      ecc_capture_nxt.source        = ecc_winner.source;
+      ecc_capture_nxt.vc            = ecc_winner.vc;
+      ecc_capture_nxt.address       = ecc_winner.address;
+    end
+
+    // Flag an uncorrectable error left out beside a held one
+    ecc_missed = ecc_lost ||
+                 (ecc_held ? (ecc_uncorrectable != '0) :
+                             ((ecc_uncorrectable & (ecc_uncorrectable - 1'b1)) != '0));
+    if (ecc_capture_nxt.valid && ecc_capture_nxt.uncorrectable && ecc_missed) begin
+      ecc_capture_nxt.overflow = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_capture_r <= '0;
+    end else begin
+      ecc_capture_r <= ecc_capture_nxt;
+    end
+  end
+
   // Statistics
   gsl_stats u_stats (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_events   (i_events),
       .i_addr     (addr),
+      .i_capture  (capture),
       .i_clear    (write),
       .o_hit      (stats_hit),
       .o_read_data(stats_data)
@@ -575,6 +748,41 @@ module gsl_regs
   a_slots_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cfg_r.sched_slots != '0 && 32'(cfg_r.sched_slots) <= SCHEDULE_ENTRIES);
+
+  // The held select names the register of the access phase
+  a_select_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access |-> (select_r == select && vc_index_r == vc_index &&
+                               schedule_index_r == schedule_index));
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r));
+
+  // Each report names the RAMs of its own unit
+  for (genvar report = 0; report < ECC_REPORTS; report++) begin : g_ecc_report
+    a_ecc_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_ecc_report[report].valid |->
+                     (report == ECC_REPORTS - 1 ? i_ecc_report[report].source >= ECC_SRC_BC_TABLE :
+                          32'(i_ecc_report[report].source) == report));
+
+    a_ecc_lost :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_ecc_report[report].lost |-> i_ecc_report[report].valid);
+  end
+
+  // Overflow only beside a held uncorrectable error
+  a_ecc_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ecc_capture_r.overflow |-> (ecc_capture_r.valid && ecc_capture_r.uncorrectable));
+
+  // A held uncorrectable error stays until cleared
+  a_ecc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (ecc_capture_r.valid && ecc_capture_r.uncorrectable && !ecc_clear) |=>
+                   $stable(
+      {ecc_capture_r.source, ecc_capture_r.vc, ecc_capture_r.address}
+  ));
 
   // Interrupt output follows enabled status
   a_irq :

@@ -45,6 +45,13 @@ package gsl_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SCHED_STATUS = 12'h0A8;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_CAPTURE = 12'h0AC;
 
+  // Lane k in LANE_STATE bits 4k+2:4k
+  localparam int unsigned LANE_STATE_STRIDE = 4;
+
+  // ECC reports of the VC transmit bank, VC receive bank, retry transmitter
+  // and broadcast unit, in that order
+  localparam int unsigned ECC_REPORTS = 4;
+
   // Register arrays, base and the address bits above one array
   localparam logic [APB_ADDR_W-1:0] REG_VC_CONFIG = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_VC_BANDWIDTH = 12'h120;
@@ -64,7 +71,7 @@ package gsl_regs_pkg;
   localparam int unsigned STAT_VC_REGION_LSB = 8;
   localparam int unsigned STAT_VC_STRIDE_LSB = 5;
   localparam int unsigned STAT_W = 32;
-  localparam int unsigned STAT_STEP_W = 3;
+  localparam int unsigned STAT_STEP_W = 5;
 
   // Lane counters
   localparam int unsigned LANE_CODE_ERRORS = 0;
@@ -232,6 +239,31 @@ package gsl_regs_pkg;
     logic [4:0]  reserved_low;
     logic [2:0]  priority_level;
   } reg_vc_config_t;
+
+  // Writable registers, one bit each
+  typedef struct packed {
+    logic ctrl;
+    logic lane_enable;
+    logic lane_count;
+    logic lane_policy;
+    logic lane_timing;
+    logic lane_error;
+    logic wake;
+    logic vc_enable;
+    logic wait_timeout;
+    logic ack;
+    logic nack_repeat;
+    logic init_interval;
+    logic schedule_slots;
+    logic bcast_accept;
+    logic bcast_rate;
+    logic irq_status;
+    logic irq_enable;
+    logic ecc_capture;
+    logic vc_config;
+    logic vc_bandwidth;
+    logic schedule;
+  } reg_write_select_t;
 
   typedef struct packed {
     logic       valid;

@@ -8,6 +8,7 @@ module gsl_stats
     input  logic                         i_rst_n,
     input  gsl_events_t                  i_events,
     input  logic        [APB_ADDR_W-1:0] i_addr,
+    input  logic                         i_capture,
     input  logic                         i_clear,
     output logic                         o_hit,
     output logic        [    STAT_W-1:0] o_read_data
@@ -31,6 +32,14 @@ module gsl_stats
   logic                                                    lane_hit;
   logic                                                    link_hit;
   logic                                                    vc_hit;
+  logic                                                    clear_lane_r;
+  logic                                                    clear_link_r;
+  logic                                                    clear_vc_r;
+  logic [           2:0]                                   clear_lane_index_r;
+  logic [           1:0]                                   clear_lane_kind_r;
+  logic [           4:0]                                   clear_link_index_r;
+  logic [      VC_W-1:0]                                   clear_vc_index_r;
+  logic [           2:0]                                   clear_vc_kind_r;
 
   localparam int unsigned SUM_W = STAT_W + 1;
 
@@ -80,6 +89,7 @@ module gsl_stats
     link_step[BCAST_RX_FRAMES]      = STAT_STEP_W'(i_events.bc_rx_frame);
     link_step[BCAST_ECC_SINGLE]     = STAT_STEP_W'(i_events.bc_ecc_single);
     link_step[BCAST_ECC_DOUBLE]     = STAT_STEP_W'(i_events.bc_ecc_double);
+    link_step[BCAST_RESTART_DROPS]  = STAT_STEP_W'(i_events.bc_restart_drops);
 
     for (int vc = 0; vc < NUM_VC; vc++) begin
       vc_step[vc][VC_TX_FRAMES]         = STAT_STEP_W'(i_events.vc_tx_frame[vc]);
@@ -112,6 +122,29 @@ module gsl_stats
   assign vc_hit   = vc_region && (32'(vc_kind) < VC_STATS);
   assign o_hit    = lane_hit || link_hit || vc_hit;
 
+  // Hold the addressed counter for a clear in the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_lane_r       <= 1'b0;
+      clear_link_r       <= 1'b0;
+      clear_vc_r         <= 1'b0;
+      clear_lane_index_r <= '0;
+      clear_lane_kind_r  <= '0;
+      clear_link_index_r <= '0;
+      clear_vc_index_r   <= '0;
+      clear_vc_kind_r    <= '0;
+    end else if (i_capture) begin
+      clear_lane_r       <= lane_hit;
+      clear_link_r       <= link_hit;
+      clear_vc_r         <= vc_hit;
+      clear_lane_index_r <= lane_index;
+      clear_lane_kind_r  <= lane_kind;
+      clear_link_index_r <= link_index;
+      clear_vc_index_r   <= vc_index;
+      clear_vc_kind_r    <= vc_kind;
+    end
+  end
+
   // Count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,14 +157,18 @@ module gsl_stats
           lane_count_r[lane][kind] <= count_step(
               lane_count_r[lane][kind],
               lane_step[lane][kind],
-              i_clear && lane_hit && (32'(lane_index) == lane) && (32'(lane_kind) == kind)
+              i_clear && clear_lane_r && (32'(clear_lane_index_r) == lane) &&
+              (32'(clear_lane_kind_r) == kind)
           );
         end
       end
 
       for (int index = 0; index < LINK_STATS; index++) begin
-        link_count_r[index] <= count_step(link_count_r[index], link_step[index],
-                                          i_clear && link_hit && (32'(link_index) == index));
+        link_count_r[index] <= count_step(
+            link_count_r[index],
+            link_step[index],
+            i_clear && clear_link_r && (32'(clear_link_index_r) == index)
+        );
       end
 
       for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -139,7 +176,8 @@ module gsl_stats
           vc_count_r[vc][kind] <= count_step(
               vc_count_r[vc][kind],
               vc_step[vc][kind],
-              i_clear && vc_hit && (32'(vc_index) == vc) && (32'(vc_kind) == kind)
+              i_clear && clear_vc_r && (32'(clear_vc_index_r) == vc) &&
+              (32'(clear_vc_kind_r) == kind)
           );
         end
       end
@@ -181,11 +219,19 @@ module gsl_stats
   for (genvar index = 0; index < LINK_STATS; index++) begin : g_link_no_wrap
     a_link_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !(i_clear && link_hit && (32'(link_index) == index)) |=>
+                     !(i_clear && clear_link_r && (32'(clear_link_index_r) == index)) |=>
                      (link_count_r[index] >= $past(
         link_count_r[index]
     )));
   end
+
+  // The held counter is the one the access phase addresses
+  a_clear_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_clear |-> ({clear_lane_r, clear_link_r, clear_vc_r} == {lane_hit, link_hit, vc_hit} &&
+                                (!lane_hit || {clear_lane_index_r, clear_lane_kind_r} == {lane_index, lane_kind}) &&
+                                (!link_hit || clear_link_index_r == link_index) &&
+                                (!vc_hit || {clear_vc_index_r, clear_vc_kind_r} == {vc_index, vc_kind})));
 
   // A cleared counter reads zero next cycle
   a_clear :

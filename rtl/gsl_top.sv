@@ -246,6 +246,11 @@ module gsl_top
   logic            [             2:0]                  bc_dropped;
   logic                                                bc_ecc_single;
   logic                                                bc_ecc_double;
+  logic            [             4:0]                  bc_restart_drops;
+
+  // ECC reports
+  import gsl_regs_pkg::ECC_REPORTS;
+  gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report;
 
   // Register block
   gsl_regs u_regs (
@@ -264,8 +269,13 @@ module gsl_top
       .o_cfg        (cfg),
       .i_status     (status),
       .i_events     (events),
+      .i_ecc_report (ecc_report),
       .o_irq        (o_irq)
   );
+
+  // Not yet driven by their units
+  assign ecc_report       = '0;
+  assign bc_restart_drops = '0;
 
   // Lane units
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -769,6 +779,7 @@ module gsl_top
     events.bc_rx_frame           = rx_bc_valid;
     events.bc_ecc_single         = bc_ecc_single;
     events.bc_ecc_double         = bc_ecc_double;
+    events.bc_restart_drops      = bc_restart_drops;
   end
 
 endmodule

@@ -7,9 +7,13 @@ module tb_regs;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned ADDR_SPACE = 4096;
   localparam int unsigned LANE_COUNTERS = 4;
-  localparam int unsigned LINK_COUNTERS = 21;
+  localparam int unsigned LINK_COUNTERS = 22;
   localparam int unsigned VC_COUNTERS = 7;
   localparam int unsigned RANDOM_EVENT_CYCLES = 3000;
+  localparam int unsigned RESTART_DROPS_MAX = 17;
+  localparam int unsigned ECC_REPORTS = 4;
+  localparam int unsigned ECC_RANDOM_CYCLES = 2000;
+  localparam logic [11:0] ECC_CAPTURE = 12'h0AC;
 
   // Register kinds of the map
   typedef enum int {
@@ -21,6 +25,7 @@ module tb_regs;
     K_MAX_FRAME,
     K_STATUS,
     K_W1C,
+    K_ECC,
     K_COUNTER
   } kind_e;
 
@@ -32,33 +37,48 @@ module tb_regs;
     kind_e       kind;
   } reg_desc_t;
 
-  logic               clk;
-  logic               rst_n;
-  logic               psel;
-  logic               penable;
-  logic               pwrite;
-  logic        [11:0] paddr;
-  logic        [31:0] pwdata;
-  logic        [ 3:0] pstrb;
-  logic        [ 2:0] pprot;
-  logic               pready;
-  logic        [31:0] prdata;
-  logic               pslverr;
-  gsl_cfg_t           cfg;
-  gsl_status_t        status;
-  gsl_events_t        events;
-  logic               irq;
+  // One access of a back-to-back burst, with events and ECC reports in its access phase
+  typedef struct {
+    logic                              write;
+    logic [11:0]                       addr;
+    logic [31:0]                       data;
+    logic [3:0]                        strobe;
+    gsl_events_t                       pulse;
+    gsl_ecc_report_t [ECC_REPORTS-1:0] reports;
+  } access_t;
 
-  reg_desc_t          regs              [$];
-  int                 reg_at            [logic [11:0]];
-  logic        [31:0] shadow            [logic [11:0]];
-  int unsigned        cycle;
-  int unsigned        errors;
-  int unsigned        soft_reset_pulses;
-  gsl_events_t        access_events;
-  logic               access_pulse;
-  logic        [31:0] pending_irq;
-  gsl_events_t        pending_pulse;
+  logic                              clk;
+  logic                              rst_n;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic            [           11:0] paddr;
+  logic            [           31:0] pwdata;
+  logic            [            3:0] pstrb;
+  logic            [            2:0] pprot;
+  logic                              pready;
+  logic            [           31:0] prdata;
+  logic                              pslverr;
+  gsl_cfg_t                          cfg;
+  gsl_status_t                       status;
+  gsl_events_t                       events;
+  gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report;
+  logic                              irq;
+
+  reg_desc_t                         regs              [$];
+  int                                reg_at            [logic [11:0]];
+  logic            [           31:0] shadow            [logic [11:0]];
+  int unsigned                       cycle;
+  int unsigned                       errors;
+  int unsigned                       soft_reset_pulses;
+  gsl_events_t                       access_events;
+  logic                              access_pulse;
+  logic            [           31:0] pending_irq;
+  gsl_events_t                       pending_pulse;
+  gsl_ecc_report_t [ECC_REPORTS-1:0] setup_reports;
+  gsl_ecc_report_t [ECC_REPORTS-1:0] access_reports;
+  gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report_q;
+  logic            [           31:0] ecc_model;
 
   gsl_regs dut (
       .i_clk        (clk),
@@ -76,6 +96,7 @@ module tb_regs;
       .o_cfg        (cfg),
       .i_status     (status),
       .i_events     (events),
+      .i_ecc_report (ecc_report),
       .o_irq        (irq)
   );
 
@@ -93,6 +114,57 @@ module tb_regs;
   // Count soft reset pulses
   always @(posedge clk) begin
     if (rst_n && cfg.link_soft_reset) soft_reset_pulses <= soft_reset_pulses + 1;
+  end
+
+  // Better of two ECC reports: uncorrectable first, then the lower source code
+  function automatic logic ecc_better(input gsl_ecc_report_t candidate,
+                                      input gsl_ecc_report_t best);
+    if (candidate.uncorrectable != best.uncorrectable) return candidate.uncorrectable;
+    return candidate.source < best.source;
+  endfunction
+
+  // ECC_CAPTURE after one cycle of reports, from the register description
+  function automatic logic [31:0] ecc_capture_next(
+      input logic [31:0] held, input gsl_ecc_report_t [ECC_REPORTS-1:0] reports, input logic clear);
+    logic [31:0] value;
+    int          winner;
+    int          missed;
+    value  = clear ? '0 : held;
+    winner = -1;
+    missed = 0;
+    for (int report = 0; report < ECC_REPORTS; report++) begin
+      if (reports[report].valid) begin
+        if (winner < 0 || ecc_better(reports[report], reports[winner])) winner = report;
+        if (reports[report].uncorrectable) missed++;
+        if (reports[report].lost) missed++;
+      end
+    end
+    if (winner >= 0 && !(value[31] && value[30])) begin
+      value[9:0]   = reports[winner].address;
+      value[14:12] = reports[winner].vc;
+      value[18:16] = reports[winner].source;
+      value[30]    = reports[winner].uncorrectable;
+      value[31]    = 1'b1;
+      if (reports[winner].uncorrectable) missed--;
+    end
+    if (value[31] && value[30] && missed > 0) value[29] = 1'b1;
+    return value;
+  endfunction
+
+  // Follow ECC_CAPTURE cycle by cycle, the clear seen on the bus
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_report_q <= '0;
+      ecc_model    <= '0;
+    end else begin
+      ecc_report_q <= ecc_report;
+      ecc_model <= ecc_capture_next(
+          ecc_model,
+          ecc_report_q,
+          psel && penable && pready && pwrite && paddr[11:2] == ECC_CAPTURE[11:2] && pstrb[3] &&
+              pwdata[31]
+      );
+    end
   end
 
   task automatic fail(input string message);
@@ -143,6 +215,7 @@ module tb_regs;
     add_reg("IRQ_STATUS", 12'h0A0, 32'h0, 32'h0, K_W1C);
     add_reg("IRQ_ENABLE", 12'h0A4, 32'h0, 32'h1FFF, K_RW);
     add_reg("SCHEDULE_STATUS", 12'h0A8, 32'h0, 32'h0, K_STATUS);
+    add_reg("ECC_CAPTURE", ECC_CAPTURE, 32'h0, 32'h0, K_ECC);
     for (int vc = 0; vc < 8; vc++) begin
       add_reg($sformatf("VC_CONFIG%0d", vc), 12'h100 + 12'(4 * vc), 32'h4000, 32'h7F07,
               K_MAX_FRAME);
@@ -324,9 +397,13 @@ module tb_regs;
     pwdata  = write ? data : $urandom;
     pstrb   = write ? strobe : 4'h0;
     pprot   = 3'($urandom);
+    ecc_report    = setup_reports;
+    setup_reports = '0;
     @(negedge clk);
-    penable = 1'b1;
-    waits   = 0;
+    penable        = 1'b1;
+    ecc_report     = access_reports;
+    access_reports = '0;
+    waits          = 0;
     pending_irq   = '0;
     pending_pulse = '0;
     if (access_pulse) begin
@@ -337,7 +414,8 @@ module tb_regs;
     while (!pready) begin
       waits++;
       @(negedge clk);
-      events = '0;
+      events     = '0;
+      ecc_report = '0;
       if (waits > 4) fail("PREADY stuck low");
     end
     read_data = prdata;
@@ -345,6 +423,7 @@ module tb_regs;
     @(negedge clk);
     if (prdata !== '0 || pslverr !== 1'b0) fail("PRDATA or PSLVERR not zero after the access");
     events       = '0;
+    ecc_report   = '0;
     access_pulse = 1'b0;
     psel         = 1'b0;
     penable      = 1'b0;
@@ -381,6 +460,7 @@ module tb_regs;
       K_RO:      return desc.reset;
       K_STATUS:  return status_value(addr);
       K_W1C:     return shadow[addr];
+      K_ECC:     return ecc_model;
       K_COUNTER: return shadow[addr];
       default:   return shadow[addr];
     endcase
@@ -423,10 +503,11 @@ module tb_regs;
       if (pready !== 1'b0) fail("PREADY high during reset");
       if (pslverr !== 1'b0 || prdata !== '0) fail("PSLVERR or PRDATA not zero during reset");
     end
-    psel    = 1'b0;
-    penable = 1'b0;
-    events  = '0;
-    rst_n   = 1'b1;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    events     = '0;
+    ecc_report = '0;
+    rst_n      = 1'b1;
     shadow_reset();
   endtask
 
@@ -471,7 +552,8 @@ module tb_regs;
         17: return 32'(pulse.bc_tx_frame);
         18: return 32'(pulse.bc_rx_frame);
         19: return 32'(pulse.bc_ecc_single);
-        default: return 32'(pulse.bc_ecc_double);
+        20: return 32'(pulse.bc_ecc_double);
+        default: return 32'(pulse.bc_restart_drops);
       endcase
     end
     if (offset >= 'h300 && offset < 'h400 && (offset % 32) < 4 * VC_COUNTERS) begin
@@ -495,6 +577,7 @@ module tb_regs;
     offset = int'(addr);
     if (offset == 'h294) return 7;
     if (offset == 'h2B4) return 4;
+    if (offset == 'h2D4) return RESTART_DROPS_MAX;
     if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) return 2;
     return 1;
   endfunction
@@ -510,6 +593,8 @@ module tb_regs;
       pulse.nack_ignored = 3'(amount);
     end else if (offset == 'h2B4) begin
       pulse.bc_dropped = 3'(amount);
+    end else if (offset == 'h2D4) begin
+      pulse.bc_restart_drops = 5'(amount);
     end else if (offset >= 'h300 && (offset % 32) inside {'h14, 'h18}) begin
       vc = (offset - 'h300) / 32;
       if ((offset % 32) == 'h14) begin
@@ -575,6 +660,151 @@ module tb_regs;
       dut.u_stats.vc_count_r[(offset-'h300)/32][((offset-'h300)%32)/4] = value;
     end
     shadow[addr] = value;
+  endtask
+
+  // One ECC error of the unit at a report position, somewhere in its RAM
+  function automatic gsl_ecc_report_t ecc_error(input int report, input logic uncorrectable,
+                                                input logic lost);
+    gsl_ecc_report_t error;
+    error               = '0;
+    error.valid         = 1'b1;
+    error.uncorrectable = uncorrectable;
+    error.lost          = lost;
+    case (report)
+      0: begin
+        error.source  = ECC_SRC_VC_TX;
+        error.vc      = 3'($urandom);
+        error.address = 10'($urandom_range(255));
+      end
+      1: begin
+        error.source  = ECC_SRC_VC_RX;
+        error.vc      = 3'($urandom);
+        error.address = 10'($urandom_range(255));
+      end
+      2: begin
+        error.source  = ECC_SRC_RETRY;
+        error.address = 10'($urandom);
+      end
+      default: begin
+        error.source  = gsl_ecc_source_e'(3'(ECC_SRC_BC_TABLE) + 3'($urandom_range(2)));
+        error.address = 10'($urandom_range(255));
+      end
+    endcase
+    return error;
+  endfunction
+
+  function automatic gsl_ecc_report_t [ECC_REPORTS-1:0] random_reports(input int percent = 30);
+    gsl_ecc_report_t [ECC_REPORTS-1:0] reports;
+    reports = '0;
+    for (int report = 0; report < ECC_REPORTS; report++) begin
+      if ($urandom_range(99) < percent) begin
+        reports[report] = ecc_error(report, 1'($urandom), $urandom_range(7) == 0);
+      end
+    end
+    return reports;
+  endfunction
+
+  // ECC_CAPTURE value from its fields
+  function automatic logic [31:0] ecc_value(input logic uncorrectable, input logic overflow,
+                                            input gsl_ecc_report_t error);
+    logic [31:0] value;
+    value        = '0;
+    value[31]    = 1'b1;
+    value[30]    = uncorrectable;
+    value[29]    = overflow;
+    value[18:16] = error.source;
+    value[14:12] = error.vc;
+    value[9:0]   = error.address;
+    return value;
+  endfunction
+
+  // Events that set every interrupt bit driven by events
+  function automatic gsl_events_t irq_pulse();
+    gsl_events_t pulse;
+    pulse                        = '0;
+    pulse.lane_unhealthy[0]      = 1'b1;
+    pulse.vc_tx_ecc_double[0]    = 1'b1;
+    pulse.retry_ecc_single       = 1'b1;
+    pulse.vc_credit_violation[0] = 1'b1;
+    pulse.nack_received          = 1'b1;
+    pulse.nack_sent              = 1'b1;
+    pulse.ctrl_crc_error         = 1'b1;
+    pulse.link_restart           = 1'b1;
+    pulse.credit_resync          = 1'b1;
+    pulse.bc_dropped             = 3'd1;
+    return pulse;
+  endfunction
+
+  function automatic access_t read_access(input logic [11:0] addr);
+    access_t access;
+    access.write   = 1'b0;
+    access.addr    = addr;
+    access.data    = '0;
+    access.strobe  = '0;
+    access.pulse   = '0;
+    access.reports = '0;
+    return access;
+  endfunction
+
+  function automatic access_t write_access(input logic [11:0] addr, input logic [31:0] data,
+                                           input logic [3:0] strobe);
+    access_t access;
+    access        = read_access(addr);
+    access.write  = 1'b1;
+    access.data   = data;
+    access.strobe = strobe;
+    return access;
+  endfunction
+
+  // Accesses with no idle cycle between them. A read expects the value of its
+  // setup cycle, which already holds the write of the access before.
+  task automatic apb_burst(input access_t accesses[$], input string where);
+    logic [31:0] expected;
+    foreach (accesses[i]) begin
+      psel     = 1'b1;
+      penable  = 1'b0;
+      pwrite   = accesses[i].write;
+      paddr    = accesses[i].addr;
+      pwdata   = accesses[i].write ? accesses[i].data : $urandom;
+      pstrb    = accesses[i].write ? accesses[i].strobe : 4'h0;
+      pprot    = 3'($urandom);
+      expected = accesses[i].write ? '0 : expected_read(accesses[i].addr);
+      @(negedge clk);
+      penable    = 1'b1;
+      events     = accesses[i].pulse;
+      ecc_report = accesses[i].reports;
+      if (pready !== 1'b1 || pslverr !== 1'b0) begin
+        fail($sformatf(
+             "%s: access %0d to %h: PREADY %b PSLVERR %b",
+             where,
+             i,
+             accesses[i].addr,
+             pready,
+             pslverr
+             ));
+      end
+      if (prdata !== expected) begin
+        fail($sformatf(
+             "%s: access %0d, %s %h, strobe %b: PRDATA %h, expected %h",
+             where,
+             i,
+             accesses[i].write ? "write" : "read",
+             accesses[i].addr,
+             accesses[i].strobe,
+             prdata,
+             expected
+             ));
+      end
+      @(negedge clk);
+      events     = '0;
+      ecc_report = '0;
+      model_events(accesses[i].pulse, (accesses[i].write && is_counter(accesses[i].addr
+                   )) ? int'(accesses[i].addr) : -1);
+      if (accesses[i].write) shadow_write(accesses[i].addr, accesses[i].data, accesses[i].strobe);
+      shadow[12'h0A0] |= irq_of(accesses[i].pulse);
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   // Tests
@@ -779,10 +1009,18 @@ module tb_regs;
     pulse.bc_rx_frame       = 1'b1;
     pulse.bc_ecc_single     = 1'b1;
     pulse.bc_ecc_double     = 1'b1;
+    pulse.bc_restart_drops  = 5'd1;
     pulse_events(pulse, 2);
     for (int index = 12; index < LINK_COUNTERS; index++) begin
       expect_count(12'h280 + 12'(4 * index), 32'd2, "broadcast counters side by side");
     end
+    pulse = '0;
+    pulse.bc_restart_drops = 5'(RESTART_DROPS_MAX);
+    pulse_events(pulse, 1);
+    expect_count(12'h2D4, 32'd19, "17 more restart drops in one cycle");
+    pulse.bc_restart_drops = 5'd16;
+    pulse_events(pulse, 1);
+    expect_count(12'h2D4, 32'd35, "16 more restart drops");
     check_all("several events");
 
     // Clear by writing any value
@@ -812,6 +1050,17 @@ module tb_regs;
     expect_count(12'h294, 32'hFFFF_FFFE, "six ignored NACKs below the top");
     pulse_events(pulse, 1);
     expect_count(12'h294, 32'hFFFF_FFFF, "six ignored NACKs past the top");
+    @(negedge clk);
+    load_counter(12'h2D4, 32'hFFFF_FFEE);
+    pulse = '0;
+    pulse.bc_restart_drops = 5'(RESTART_DROPS_MAX);
+    pulse_events(pulse, 1);
+    expect_count(12'h2D4, 32'hFFFF_FFFF, "17 restart drops up to the top");
+    apb_write(12'h2D4, 32'h0, 4'hF, 1'b0);
+    @(negedge clk);
+    load_counter(12'h2D4, 32'hFFFF_FFEF);
+    pulse_events(pulse, 1);
+    expect_count(12'h2D4, 32'hFFFF_FFFF, "17 restart drops past the top");
     pulse = '0;
     pulse.vc_tx_ecc_single[7] = 1'b1;
     pulse.vc_rx_ecc_single[7] = 1'b1;
@@ -853,21 +1102,27 @@ module tb_regs;
       pulse = '0;
       for (int b = 0; b < $bits(gsl_events_t); b++) pulse[b] = ($urandom_range(3) == 0);
       if ($urandom_range(15) == 0) pulse = '1;
+      if (32'(pulse.bc_restart_drops) > RESTART_DROPS_MAX) begin
+        pulse.bc_restart_drops = 5'(RESTART_DROPS_MAX);
+      end
       if ($urandom_range(7) == 0) begin
         do index = $urandom_range(regs.size() - 1); while (regs[index].kind != K_COUNTER);
-        access_events = pulse;
-        access_pulse  = 1'b1;
+        access_events  = pulse;
+        access_pulse   = 1'b1;
+        access_reports = random_reports();
         if ($urandom_range(1) == 0) begin
           apb_write(regs[index].addr, $urandom, 4'($urandom), 1'b0);
         end else begin
           check_read(regs[index].addr, "random events");
         end
       end else begin
-        events = pulse;
+        events     = pulse;
+        ecc_report = random_reports();
         model_events(pulse, -1);
         shadow[12'h0A0] |= irq_of(pulse);
         @(negedge clk);
-        events = '0;
+        events     = '0;
+        ecc_report = '0;
       end
     end
     @(negedge clk);
@@ -1065,6 +1320,281 @@ module tb_regs;
     check_read(12'h008, "soft reset cleared link enable");
   endtask
 
+  // Every byte-strobe pattern on every writable register, back to back
+  task automatic test_burst_strobes();
+    access_t accesses[$];
+    access_t access;
+    int      bursts;
+    int      index;
+    $display("test back-to-back strobes: 16 patterns on every writable register");
+    apply_reset(2);
+    bursts = 0;
+    foreach (regs[i]) begin
+      accesses.delete();
+      case (regs[i].kind)
+        K_RW, K_CTRL, K_LANE_COUNT, K_SLOTS, K_MAX_FRAME: begin
+          // Read each pattern back at once, then write all patterns in a row
+          for (int strobe = 0; strobe < 16; strobe++) begin
+            accesses.push_back(write_access(regs[i].addr, $urandom, 4'(strobe)));
+            accesses.push_back(read_access(regs[i].addr));
+          end
+          for (int strobe = 0; strobe < 16; strobe++) begin
+            accesses.push_back(write_access(regs[i].addr, $urandom, 4'(strobe)));
+          end
+          accesses.push_back(read_access(regs[i].addr));
+        end
+        K_W1C, K_ECC, K_COUNTER: begin
+          // Set the register by hardware in the access phase of a read, then clear
+          for (int strobe = 0; strobe < 16; strobe++) begin
+            access = read_access(regs[i].addr);
+            if (regs[i].kind == K_W1C) access.pulse = irq_pulse();
+            if (regs[i].kind == K_COUNTER) begin
+              access.pulse = counter_pulse(regs[i].addr, most_events(regs[i].addr));
+            end
+            if (regs[i].kind == K_ECC) access.reports = random_reports(60);
+            accesses.push_back(access);
+            accesses.push_back(write_access(regs[i].addr, $urandom | 32'h8000_0000, 4'(strobe)));
+            accesses.push_back(read_access(regs[i].addr));
+          end
+        end
+        default: ;
+      endcase
+      if (accesses.size() != 0) begin
+        apb_burst(accesses, regs[i].name);
+        bursts++;
+      end
+    end
+    $display("  %0d registers written", bursts);
+    check_all("after back-to-back strobes");
+
+    $display("  1000 random accesses back to back");
+    accesses.delete();
+    for (int n = 0; n < 1000; n++) begin
+      index = $urandom_range(regs.size() - 1);
+      if ($urandom_range(1) == 0) begin
+        access = write_access(regs[index].addr, $urandom, 4'($urandom));
+      end else begin
+        access = read_access(regs[index].addr);
+      end
+      if ($urandom_range(3) == 0) access.pulse = counter_pulse(regs[index].addr, 1);
+      if ($urandom_range(3) == 0) access.reports = random_reports();
+      accesses.push_back(access);
+    end
+    apb_burst(accesses, "random burst");
+    check_all("after random burst");
+    clear_counters();
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+  endtask
+
+  // Reports for one cycle outside any access
+  task automatic pulse_reports(input gsl_ecc_report_t [ECC_REPORTS-1:0] reports);
+    @(negedge clk);
+    ecc_report = reports;
+    @(negedge clk);
+    ecc_report = '0;
+    @(negedge clk);
+  endtask
+
+  // Compare the model with a value worked out by hand, then read the register
+  task automatic expect_ecc(input logic [31:0] value, input string where);
+    if (ecc_model !== value) begin
+      fail($sformatf("%s: ECC model holds %h, expected %h", where, ecc_model, value));
+    end
+    check_read(ECC_CAPTURE, where);
+  endtask
+
+  task automatic clear_ecc();
+    apb_write(ECC_CAPTURE, 32'h8000_0000, 4'h8, 1'b0);
+  endtask
+
+  task automatic test_ecc_capture();
+    gsl_ecc_report_t [ECC_REPORTS-1:0] reports;
+    gsl_ecc_report_t                   first;
+    gsl_ecc_report_t                   second;
+    gsl_ecc_report_t                   third;
+    $display("test ECC capture: priority, replacement, hold, overflow, lost reports, clear");
+    apply_reset(2);
+
+    $display("  a correctable error, two cycles to show");
+    reports    = '0;
+    reports[2] = ecc_error(2, 1'b0, 1'b0);
+    @(negedge clk);
+    ecc_report = reports;
+    @(negedge clk);
+    ecc_report = '0;
+    expect_ecc(32'h0, "one cycle after the error");
+    expect_ecc(ecc_value(1'b0, 1'b0, reports[2]), "correctable error");
+
+    $display("  a later correctable error replaces it");
+    reports    = '0;
+    reports[0] = ecc_error(0, 1'b0, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b0, 1'b0, reports[0]), "correctable replaced");
+
+    $display("  priority among the reports of one cycle");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b0, 1'b0);
+    reports[3] = ecc_error(3, 1'b0, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b0, 1'b0, reports[1]), "lower source of two correctable");
+    reports[2] = ecc_error(2, 1'b0, 1'b0);
+    reports[3] = ecc_error(3, 1'b1, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b0, reports[3]), "uncorrectable ahead of correctable");
+    clear_ecc();
+    expect_ecc(32'h0, "cleared");
+    reports    = '0;
+    reports[2] = ecc_error(2, 1'b1, 1'b0);
+    reports[3] = ecc_error(3, 1'b1, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, reports[2]), "two uncorrectable in one cycle");
+    clear_ecc();
+
+    $display("  an uncorrectable error is held, a further one overflows");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b1, 1'b0);
+    first      = reports[1];
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b0, first), "uncorrectable captured");
+    reports    = '0;
+    reports[0] = ecc_error(0, 1'b0, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b0, first), "correctable beside a held uncorrectable");
+    reports[3] = ecc_error(3, 1'b1, 1'b0);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "second uncorrectable overflows");
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "overflow stays");
+
+    $display("  writes that do not clear");
+    apb_write(ECC_CAPTURE, 32'h8000_0000, 4'h7, 1'b0);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "bit 31 without its strobe");
+    apb_write(ECC_CAPTURE, 32'h7FFF_FFFF, 4'hF, 1'b0);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "every bit but 31");
+    clear_ecc();
+    expect_ecc(32'h0, "cleared after overflow");
+
+    $display("  lost bits of a report");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b0, 1'b1);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b0, 1'b0, reports[1]), "lost beside a correctable capture");
+    reports    = '0;
+    reports[2] = ecc_error(2, 1'b1, 1'b1);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, reports[2]), "lost beside an uncorrectable capture");
+    clear_ecc();
+    reports    = '0;
+    reports[0] = ecc_error(0, 1'b1, 1'b0);
+    first      = reports[0];
+    pulse_reports(reports);
+    reports    = '0;
+    reports[3] = ecc_error(3, 1'b0, 1'b1);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "lost beside a held uncorrectable");
+    clear_ecc();
+
+    $display("  errors around the clearing write");
+    reports    = '0;
+    reports[2] = ecc_error(2, 1'b1, 1'b0);
+    pulse_reports(reports);
+    second         = ecc_error(0, 1'b1, 1'b0);
+    access_reports = '0;
+    access_reports[0] = second;
+    clear_ecc();
+    @(negedge clk);
+    expect_ecc(ecc_value(1'b1, 1'b0, second), "uncorrectable in the access phase of the clear");
+    third         = ecc_error(3, 1'b0, 1'b0);
+    setup_reports = '0;
+    setup_reports[3] = third;
+    clear_ecc();
+    expect_ecc(ecc_value(1'b0, 1'b0, third), "correctable in the setup phase of the clear");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b0, 1'b0);
+    @(negedge clk);
+    ecc_report = reports;
+    @(negedge clk);
+    clear_ecc();
+    expect_ecc(32'h0, "error in the cycle before the setup phase is cleared");
+
+    $display("  %0d cycles of random reports, reads and clears", ECC_RANDOM_CYCLES);
+    for (int n = 0; n < ECC_RANDOM_CYCLES; n++) begin
+      case ($urandom_range(
+          7
+      ))
+        0: check_read(ECC_CAPTURE, "random reports");
+        1: begin
+          access_reports = random_reports();
+          setup_reports  = random_reports();
+          apb_write(ECC_CAPTURE, $urandom, 4'($urandom), 1'b0);
+        end
+        default: begin
+          @(negedge clk);
+          ecc_report = random_reports();
+          @(negedge clk);
+          ecc_report = '0;
+        end
+      endcase
+    end
+    repeat (2) @(negedge clk);
+    check_read(ECC_CAPTURE, "after random reports");
+
+    $display("  block reset clears the capture");
+    reports    = '0;
+    reports[3] = ecc_error(3, 1'b1, 1'b0);
+    pulse_reports(reports);
+    apply_reset(2);
+    expect_ecc(32'h0, "after reset");
+  endtask
+
+  // Resets that meet a write
+  task automatic test_write_reset();
+    int waits;
+    $display("test write and reset: access phase in reset, setup phase in reset");
+    apb_write(12'h024, 32'h5A, 4'h1, 1'b0);
+
+    // Reset in the access phase of a write, which must not land
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h024;
+    pwdata  = 32'h0;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    apply_reset(2);
+    check_all("reset in the access phase of a write");
+
+    // Setup phase in reset, access phase in the first cycle after it
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h024;
+    pwdata  = 32'hA5;
+    pstrb   = 4'h1;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    shadow_reset();
+    waits = 0;
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+      if (waits > 2) fail("write after reset never completed");
+    end
+    if (waits != 1 || pslverr)
+      fail($sformatf("write after reset: waits %0d error %b", waits, pslverr));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    shadow_write(12'h024, 32'hA5, 4'h1);
+    check_all("write with its setup phase in reset");
+  endtask
+
   task automatic test_mid_traffic_reset();
     $display("test reset in mid traffic");
     repeat (50) apb_write(regs[$urandom_range(regs.size()-1)].addr, $urandom, 4'hF, 1'b0);
@@ -1093,6 +1623,9 @@ module tb_regs;
     events        = '0;
     access_events = '0;
     access_pulse  = 1'b0;
+    ecc_report     = '0;
+    setup_reports  = '0;
+    access_reports = '0;
     cycle         = 0;
     errors        = 0;
     soft_reset_pulses = 0;
@@ -1105,12 +1638,15 @@ module tb_regs;
     test_reset_values();
     test_read_write();
     test_strobes();
+    test_burst_strobes();
     test_unmapped();
     test_status();
     test_counters();
     test_random_events();
     test_interrupts();
+    test_ecc_capture();
     test_soft_reset();
+    test_write_reset();
     test_mid_traffic_reset();
 
     if (errors != 0) $fatal(1, "FAIL tb_regs: %0d errors", errors);
