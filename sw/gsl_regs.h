@@ -193,6 +193,21 @@
 #define GSL_SCHED_SLOT_SHIFT               0u
 #define GSL_SCHED_SLOT_MASK                0x000000FFu
 
+/* ECC error capture, cleared by writing GSL_ECC_VALID_MASK */
+#define GSL_ECC_CAPTURE_OFFSET             0x0ACu
+#define GSL_ECC_ADDRESS_SHIFT              0u
+#define GSL_ECC_ADDRESS_MASK               0x000003FFu
+#define GSL_ECC_VC_SHIFT                   12u
+#define GSL_ECC_VC_MASK                    0x00007000u
+#define GSL_ECC_SOURCE_SHIFT               16u
+#define GSL_ECC_SOURCE_MASK                0x00070000u
+#define GSL_ECC_OVERFLOW_SHIFT             29u
+#define GSL_ECC_OVERFLOW_MASK              0x20000000u
+#define GSL_ECC_UNCORRECTABLE_SHIFT        30u
+#define GSL_ECC_UNCORRECTABLE_MASK         0x40000000u
+#define GSL_ECC_VALID_SHIFT                31u
+#define GSL_ECC_VALID_MASK                 0x80000000u
+
 /* Per-VC configuration, n = 0 to 7 */
 #define GSL_VC_CONFIG_OFFSET(n)            (0x100u + 4u * (n))
 #define GSL_VC_PRIORITY_SHIFT              0u
@@ -232,6 +247,7 @@
 #define GSL_BCAST_RX_FRAMES_OFFSET         0x2C8u
 #define GSL_BCAST_ECC_SINGLE_OFFSET        0x2CCu
 #define GSL_BCAST_ECC_DOUBLE_OFFSET        0x2D0u
+#define GSL_BCAST_RESTART_DROPS_OFFSET     0x2D4u
 
 /* VC counters, n = 0 to 7 */
 #define GSL_VC_TX_FRAMES_OFFSET(n)         (0x300u + 32u * (n))
