@@ -590,7 +590,8 @@ leaves the bit set, so no interrupt is lost.
    * - 11
      - ``irq_bcast_loss``
      - A broadcast from either port was rejected by the filter, or a
-       broadcast was dropped.
+       broadcast counted in BCAST_DROPPED was dropped. Broadcasts that a
+       restart drops raise ``irq_restart`` only.
    * - 12
      - ``irq_vc_babbling``
      - A VC's bandwidth credit counter reached its lower limit.
