@@ -75,6 +75,8 @@ module tb_regs;
   logic                              access_pulse;
   logic            [           31:0] pending_irq;
   gsl_events_t                       pending_pulse;
+  gsl_events_t                       setup_events;
+  gsl_events_t                       pending_setup;
   gsl_ecc_report_t [ECC_REPORTS-1:0] setup_reports;
   gsl_ecc_report_t [ECC_REPORTS-1:0] access_reports;
   gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report_q;
@@ -386,7 +388,7 @@ module tb_regs;
     return bits;
   endfunction
 
-  // APB transfer, optional event pulse in the access phase
+  // APB transfer, optional events and reports in the setup and access phases
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] read_data,
                               output logic error, output int waits);
@@ -399,13 +401,17 @@ module tb_regs;
     pprot   = 3'($urandom);
     ecc_report    = setup_reports;
     setup_reports = '0;
+    events        = setup_events;
+    pending_setup = setup_events;
+    setup_events  = '0;
     @(negedge clk);
     penable        = 1'b1;
     ecc_report     = access_reports;
     access_reports = '0;
     waits          = 0;
-    pending_irq   = '0;
-    pending_pulse = '0;
+    events         = '0;
+    pending_irq    = '0;
+    pending_pulse  = '0;
     if (access_pulse) begin
       events        = access_events;
       pending_irq   = irq_of(access_events);
@@ -439,6 +445,8 @@ module tb_regs;
       fail($sformatf("write %h: PSLVERR %b, expected %b", addr, error, expect_error));
     end
     if (waits != 0) fail($sformatf("write %h: %0d wait states", addr, waits));
+    model_events(pending_setup, -1);
+    shadow[12'h0A0] |= irq_of(pending_setup);
     model_events(pending_pulse, (!expect_error && is_counter(addr)) ? int'(addr) : -1);
     if (!expect_error) shadow_write(addr, data, strobe);
     shadow[12'h0A0] |= pending_irq;
@@ -448,6 +456,8 @@ module tb_regs;
     int waits;
     apb_transfer(1'b0, addr, '0, 4'h0, data, error, waits);
     if (waits != 0) fail($sformatf("read %h: %0d wait states", addr, waits));
+    model_events(pending_setup, -1);
+    shadow[12'h0A0] |= irq_of(pending_setup);
     model_events(pending_pulse, -1);
     shadow[12'h0A0] |= pending_irq;
   endtask
@@ -1081,6 +1091,11 @@ module tb_regs;
         apb_write(addr, $urandom, 4'hF, 1'b0);
         expect_count(addr, 32'd0, "write wins");
 
+        // Events in the setup phase of a write count and are cleared with the rest
+        setup_events = counter_pulse(addr, most_events(addr));
+        apb_write(addr, $urandom, 4'($urandom), 1'b0);
+        expect_count(addr, 32'd0, "events in the setup phase cleared");
+
         // Events in the access phase of a read count after it
         access_events = counter_pulse(addr, most_events(addr));
         access_pulse  = 1'b1;
@@ -1228,6 +1243,12 @@ module tb_regs;
     check_irq("clear against set");
     apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
     check_irq("after clear");
+
+    // A cause in the setup phase is set before the clear and cleared with it
+    setup_events = counter_pulse(12'h28C, 1);
+    apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
+    if (shadow[12'h0A0] != 32'h0) fail("irq model out of step");
+    check_read(12'h0A0, "cause in the setup phase of the clear");
 
     // Babbling interrupt follows the rise of a VC's babbling bit only
     apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
@@ -1623,6 +1644,7 @@ module tb_regs;
     events        = '0;
     access_events = '0;
     access_pulse  = 1'b0;
+    setup_events  = '0;
     ecc_report     = '0;
     setup_reports  = '0;
     access_reports = '0;
