@@ -563,12 +563,12 @@ leaves the bit set, so no interrupt is lost.
        itself unhealthy.
    * - 3
      - ``irq_ecc_double``
-     - A double-bit ECC error in a VC buffer, in the retry buffer or in the
-       broadcast filter table.
+     - A double-bit ECC error in a VC buffer, in the retry buffer, in the
+       broadcast filter table or in a broadcast queue.
    * - 4
      - ``irq_ecc_single``
-     - A corrected single-bit ECC error in a VC buffer, in the retry buffer or
-       in the broadcast filter table.
+     - A corrected ECC error in a VC buffer, in the retry buffer, in the
+       broadcast filter table or in a broadcast queue.
    * - 5
      - ``irq_credit_violation``
      - A received frame exceeded its VC's credits.
@@ -603,16 +603,25 @@ ECC_CAPTURE names the RAM and the word of an ECC error, so you can find a
 failing location that the counters only count. It captures an error while it
 holds none or holds a correctable one, so it shows the latest correctable error
 until an uncorrectable error arrives. An uncorrectable error is then held until
-you clear the register, and a further uncorrectable error sets
-``ecc_overflow`` and is not captured. Writing one to bit 31, with ``pstrb``
-bit 3 set, clears the whole register.
+you clear the register, and a further uncorrectable error at another word sets
+``ecc_overflow`` and is not captured. The held word found bad again, for
+example when a frame is resent, does not set ``ecc_overflow``.
+
+To clear the register, write back the value you read. A write with bit 31 set
+and ``pstrb`` bit 3 set clears the whole register when its bits 30 and 29
+equal ``ecc_uncorrectable`` and ``ecc_overflow`` in the access phase, and is
+ignored otherwise. An uncorrectable error or an overflow that arrived after
+your read is therefore kept, and you see it at the next read.
 
 Errors are taken in the cycle after the RAM's read word is checked, and a read
 whose setup phase is two or more cycles later shows them. An error taken in the
 setup phase or the access phase of the clearing write is captured after the
 clear, so it is not lost. When several units report an error in one cycle, an
 uncorrectable error goes ahead of a correctable one, and then the lower
-``ecc_source`` code goes first. An uncorrectable error of that cycle that is
+``ecc_source`` code goes first. A unit that sees several errors in one cycle
+reports one of them by the same order, and then the lowest VC, and sets the
+report's lost bit when it leaves an uncorrectable error out. An uncorrectable
+error of that cycle that is
 not captured sets ``ecc_overflow`` when the register then holds an
 uncorrectable error. This includes an uncorrectable error that a unit leaves
 out of its report because it reports another error of the same cycle.
@@ -638,18 +647,22 @@ out of its report because it reports another error of the same cycle.
        filter table, 4 broadcast transmit queue, 5 broadcast receive queue.
    * - 29
      - ``ecc_overflow``
-     - An uncorrectable error was not captured because one was held.
+     - An uncorrectable error was not captured, because one was held or
+       another was captured in the same cycle.
    * - 30
      - ``ecc_uncorrectable``
      - The captured error was a double-bit error.
    * - 31
      - ``ecc_valid``
-     - An error is captured. W1C, and clearing it clears every field.
+     - An error is captured. Writing one clears every field when bits 30 and
+       29 of the write match the register, as described above.
 
 A corrected error includes a word of a VC buffer or the retry buffer whose
-three packet-end copies disagree, with the vote correcting it. Such a word
-counts once as a corrected error, whether or not its code word also had a
-single-bit error.
+three packet-end copies disagree while its code word is not uncorrectable. Such
+a word counts once as a corrected error, whether or not its code word also had
+a single-bit error. The broadcast queues' errors are shown here and set
+``irq_ecc_single`` or ``irq_ecc_double`` in the cycle after the register takes
+them, although no counter counts them.
 
 Statistics
 ~~~~~~~~~~

@@ -120,6 +120,9 @@ module gsl_regs
   logic                                           ecc_clear;
   logic                                           ecc_held;
   logic                                           ecc_missed;
+  logic              [           ECC_REPORTS-1:0] ecc_repeat;
+  logic                                           ecc_queue_single;
+  logic                                           ecc_queue_double;
   reg_ecc_capture_t                               ecc_capture_r;
   reg_ecc_capture_t                               ecc_capture_nxt;
 
@@ -588,9 +591,9 @@ module gsl_regs
     irq_set[IRQ_LANE_UNHEALTHY]   = (|i_events.lane_unhealthy) ||
                                     (|(lane_healthy_r & ~i_status.lane_rx_healthy & rx_map_r));
     irq_set[IRQ_ECC_DOUBLE]       = (|i_events.vc_tx_ecc_double) || (|i_events.vc_rx_ecc_double) || i_events.retry_ecc_double ||
-                                    i_events.bc_ecc_double;
+                                    i_events.bc_ecc_double || ecc_queue_double;
     irq_set[IRQ_ECC_SINGLE]       = (|i_events.vc_tx_ecc_single) || (|i_events.vc_rx_ecc_single) || i_events.retry_ecc_single ||
-                                    i_events.bc_ecc_single;
+                                    i_events.bc_ecc_single || ecc_queue_single;
     irq_set[IRQ_CREDIT_VIOLATION] = |i_events.vc_credit_violation;
     irq_set[IRQ_NACK_RECEIVED]    = i_events.nack_received;
     irq_set[IRQ_NACK_SENT]        = i_events.nack_sent;
@@ -662,9 +665,21 @@ module gsl_regs
     end
   end
 
-  // Clear first, so an error in the access phase of the clear is kept
+  // Take the broadcast queues' errors, which no counter counts, as ECC interrupt causes
+  assign ecc_queue_single = ecc_report_r[ECC_REPORTS-1].valid &&
+                            !ecc_report_r[ECC_REPORTS-1].uncorrectable &&
+                            (ecc_report_r[ECC_REPORTS-1].source != ECC_SRC_BC_TABLE);
+  assign ecc_queue_double = ecc_report_r[ECC_REPORTS-1].valid &&
+                            ecc_report_r[ECC_REPORTS-1].uncorrectable &&
+                            (ecc_report_r[ECC_REPORTS-1].source != ECC_SRC_BC_TABLE);
+
+  // Clear first, so an error in the access phase of the clear is kept. The clear compares the
+  // written kind and overflow bits with the register, so an error captured after software
+  // read the register is not wiped by the write-back of that read.
   assign ecc_clear = write && select_r.ecc_capture && i_apb_pstrb[STROBE_W-1] &&
-                     i_apb_pwdata[REG_W-1];
+                     i_apb_pwdata[REG_W-1] &&
+                     (i_apb_pwdata[REG_W-2] == ecc_capture_r.uncorrectable) &&
+                     (i_apb_pwdata[REG_W-3] == ecc_capture_r.overflow);
 
   always_comb begin
     ecc_capture_nxt = ecc_clear ? '0 : ecc_capture_r;
@@ -679,9 +694,15 @@ module gsl_regs
       ecc_capture_nxt.address       = ecc_winner.address;
     end
 
-    // Flag an uncorrectable error left out beside a held one
+    // Flag an uncorrectable error left out beside a held one, other than the held word read
+    // again
+    for (int report = 0; report < ECC_REPORTS; report++) begin
+      ecc_repeat[report] = (ecc_report_r[report].source == ecc_capture_nxt.source) &&
+                           (ecc_report_r[report].vc == ecc_capture_nxt.vc) &&
+                           (ecc_report_r[report].address == ecc_capture_nxt.address);
+    end
     ecc_missed = ecc_lost ||
-                 (ecc_held ? (ecc_uncorrectable != '0) :
+                 (ecc_held ? ((ecc_uncorrectable & ~ecc_repeat) != '0) :
                              ((ecc_uncorrectable & (ecc_uncorrectable - 1'b1)) != '0));
     if (ecc_capture_nxt.valid && ecc_capture_nxt.uncorrectable && ecc_missed) begin
       ecc_capture_nxt.overflow = 1'b1;

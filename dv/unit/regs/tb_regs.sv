@@ -131,17 +131,23 @@ module tb_regs;
     logic [31:0] value;
     int          winner;
     int          missed;
+    logic        held_uncorrectable;
     value  = clear ? '0 : held;
     winner = -1;
     missed = 0;
+    held_uncorrectable = value[31] && value[30];
     for (int report = 0; report < ECC_REPORTS; report++) begin
       if (reports[report].valid) begin
         if (winner < 0 || ecc_better(reports[report], reports[winner])) winner = report;
-        if (reports[report].uncorrectable) missed++;
+        // The held word read again is no missed error
+        if (reports[report].uncorrectable && !(held_uncorrectable &&
+            reports[report].address == value[9:0] && reports[report].vc == value[14:12] &&
+            reports[report].source == value[18:16]))
+          missed++;
         if (reports[report].lost) missed++;
       end
     end
-    if (winner >= 0 && !(value[31] && value[30])) begin
+    if (winner >= 0 && !held_uncorrectable) begin
       value[9:0]   = reports[winner].address;
       value[14:12] = reports[winner].vc;
       value[18:16] = reports[winner].source;
@@ -164,7 +170,7 @@ module tb_regs;
           ecc_model,
           ecc_report_q,
           psel && penable && pready && pwrite && paddr[11:2] == ECC_CAPTURE[11:2] && pstrb[3] &&
-              pwdata[31]
+              pwdata[31] && pwdata[30:29] == ecc_model[30:29]
       );
     end
   end
@@ -1424,8 +1430,9 @@ module tb_regs;
     check_read(ECC_CAPTURE, where);
   endtask
 
+  // Write back the kind and overflow bits as software read them
   task automatic clear_ecc();
-    apb_write(ECC_CAPTURE, 32'h8000_0000, 4'h8, 1'b0);
+    apb_write(ECC_CAPTURE, {1'b1, ecc_model[30:29], 29'h0}, 4'h8, 1'b0);
   endtask
 
   task automatic test_ecc_capture();
@@ -1487,7 +1494,68 @@ module tb_regs;
     pulse_reports(reports);
     expect_ecc(ecc_value(1'b1, 1'b1, first), "overflow stays");
 
+    $display("  the held word read again does not overflow");
+    clear_ecc();
+    reports    = '0;
+    reports[2] = ecc_error(2, 1'b1, 1'b0);
+    first      = reports[2];
+    pulse_reports(reports);
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b0, first), "same uncorrectable word again");
+    reports[2].address = first.address ^ 10'h001;
+    pulse_reports(reports);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "another word of the same RAM overflows");
+    clear_ecc();
+
+    $display("  broadcast queue errors raise the ECC interrupts");
+    begin
+      logic [31:0] irq_before;
+      logic [31:0] irq_after;
+      logic        error;
+      apb_read(12'h0A0, irq_before, error);
+      apb_write(12'h0A0, 32'h18, 4'hF, 1'b0);
+      shadow[12'h0A0] &= ~32'h18;
+      reports    = '0;
+      reports[3] = ecc_error(3, 1'b1, 1'b0);
+      reports[3].source = ECC_SRC_BC_RX_QUEUE;
+      pulse_reports(reports);
+      reports[3] = ecc_error(3, 1'b0, 1'b0);
+      reports[3].source = ECC_SRC_BC_TX_QUEUE;
+      pulse_reports(reports);
+      repeat (2) @(negedge clk);
+      apb_read(12'h0A0, irq_after, error);
+      if (irq_after[4:3] != 2'b11) fail($sformatf("queue errors left IRQ_STATUS at %h", irq_after));
+      shadow[12'h0A0] |= 32'h18;
+      apb_write(12'h0A0, 32'h18, 4'hF, 1'b0);
+      shadow[12'h0A0] &= ~32'h18;
+    end
+    clear_ecc();
+
+    $display("  a clear that does not match the register is ignored");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b0, 1'b0);
+    pulse_reports(reports);
+    check_read(ECC_CAPTURE, "correctable read before the clear");
+    reports    = '0;
+    reports[3] = ecc_error(3, 1'b1, 1'b0);
+    first      = reports[3];
+    pulse_reports(reports);
+    apb_write(ECC_CAPTURE, 32'h8000_0000, 4'h8, 1'b0);
+    expect_ecc(ecc_value(1'b1, 1'b0, first), "uncorrectable kept by a stale clear");
+    reports[3].address = first.address ^ 10'h002;
+    pulse_reports(reports);
+    apb_write(ECC_CAPTURE, 32'hC000_0000, 4'h8, 1'b0);
+    expect_ecc(ecc_value(1'b1, 1'b1, first), "overflow kept by a stale clear");
+    clear_ecc();
+    expect_ecc(32'h0, "cleared by a matching write");
+
     $display("  writes that do not clear");
+    reports    = '0;
+    reports[1] = ecc_error(1, 1'b1, 1'b0);
+    first      = reports[1];
+    pulse_reports(reports);
+    reports[1].address = first.address ^ 10'h004;
+    pulse_reports(reports);
     apb_write(ECC_CAPTURE, 32'h8000_0000, 4'h7, 1'b0);
     expect_ecc(ecc_value(1'b1, 1'b1, first), "bit 31 without its strobe");
     apb_write(ECC_CAPTURE, 32'h7FFF_FFFF, 4'hF, 1'b0);
