@@ -1156,17 +1156,20 @@ lost in any other way comes again with the refresh.
 Flow-control credits
 --------------------
 
-A credit is 64 words of space in a VC receive buffer, enough for one frame of
-any length. Each VC receiver keeps a cumulative 8-bit FCT count. The count
-starts at zero at every link-up, and rises by one whenever the free space that
-has not yet been promised reaches 64 words, so an empty 256-word buffer promises
-four credits. An accepted frame releases its 64-word
-promise and occupies its real length. Its space is promised again as the sink
-drains it. A word stays in the buffer's count until the sink takes the beat
-that carries it, or until the receiver drops it (an end word, an empty packet
-or the rest of a cut packet). Words already read from the RAM into the stream
-stage therefore still count, and a stalled sink holds at most 256 words of a
-VC.
+A credit is 64 words of space in a VC receive RAM, enough for one frame of any
+length. Each VC receiver keeps a cumulative 8-bit FCT count. The count starts at
+zero at every link-up, and rises by one whenever the RAM space that has not yet
+been promised reaches 64 words, so an empty 256-word RAM promises four credits.
+An accepted frame releases its 64-word promise and occupies its real length. A
+word leaves the count when it is read from the RAM into the stream stage, and
+its space can then be promised again.
+
+The stream stage sits between the RAM and the AXI4-Stream master and holds at
+most six words of a VC. Four of them are read ahead (in the RAM read, the
+decoder and a small FIFO), one is the beat held back until the next word shows
+whether it is the last, and one is the beat on the port. These six words are
+outside the credit promise. With its sink stalled, a VC therefore takes at most
+262 words from the link, 256 in the RAM and 6 in the stream stage.
 
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
@@ -1182,14 +1185,14 @@ to 127. A grant takes one credit. A frame cancelled by a tick gives it back.
 Credit invariant
 ~~~~~~~~~~~~~~~~
 
-At every moment, for each VC, the words in the receive buffer plus 64 for each
-promised frame not yet received never exceed 256. Only an accepted frame uses a
-promise, so a frame discarded for an error keeps it and its resend needs no new
-credit. A frame that the receiver would otherwise accept, arriving when every
-promised credit has been used, is a credit violation. It is discarded and
-counted, and it starts a credit resynchronization through INIT. The NACK
-episode it starts is withdrawn at link-up (see `Requests that meet`_). A receive buffer
-can therefore never overflow.
+At every moment, for each VC, the words of accepted frames still in the receive
+RAM plus 64 for each promise not yet used never exceed 256. Only an accepted
+frame uses a promise, so a frame discarded for an error keeps it and its resend
+needs no new credit. A frame that the receiver would otherwise accept, arriving
+when every promised credit has been used, is a credit violation. It is
+discarded and counted, and it starts a credit resynchronization through INIT.
+The NACK episode it starts is withdrawn at link-up (see `Requests that meet`_).
+A receive RAM can therefore never overflow.
 
 Channel latency that one VC can fill
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
