@@ -139,12 +139,6 @@ module gsl_vc_rx_formal
       a_read_ahead_fill :
       assert (32'(u_dut.read_ahead_r) == 32'(u_dut.ram_valid_r) + 32'(u_dut.u_dec.valid_r) +
                                          32'(u_dut.u_word_fifo.count_r));
-      a_read_inside :
-      assert (VC_COUNT_W'(u_dut.read_ptr_r - u_dut.release_ptr_r) <= u_dut.committed_words);
-      a_stream_words :
-      assert (32'(VC_COUNT_W'(u_dut.read_ptr_r - u_dut.release_ptr_r)) ==
-              32'(u_dut.read_ahead_r) + 32'(u_dut.u_axis_out.hold_valid_r) +
-              32'(u_dut.u_axis_out.out_valid_r));
     end
     if (i_rst_n && counting_r) begin
       a_fct_step : assert ((fct_count == fct_prev_r) || (fct_count == fct_prev_r + 1'b1));

@@ -12,8 +12,6 @@ module gsl_vc_axis_out
     input  logic      i_word_double,
     input  logic      i_word_end,
     output logic      o_word_pop,
-    output logic      o_word_drop,
-    output logic      o_word_taken,
 
     // Stream
     output logic                      o_tvalid,
@@ -169,10 +167,6 @@ module gsl_vc_axis_out
   assign o_tlast  = out_r.last;
   assign o_tuser  = out_r.user;
   assign o_packet = out_valid_r && i_tready && out_r.last;
-
-  // Release a word when the sink takes its beat, or at once when no beat carries it
-  assign o_word_drop  = o_word_pop && !word_kept;
-  assign o_word_taken = out_valid_r && i_tready;
 
 `ifndef SYNTHESIS
   a_tvalid_held :

@@ -43,12 +43,10 @@ module gsl_vc_rx
   localparam int unsigned READ_AHEAD_W = $clog2(READ_AHEAD + 1);
   localparam int unsigned RAM_W = CODEWORD_W + PACKET_END_COPIES;
   localparam int unsigned WORD_ENTRY_W = WORD_W + 2;
-  localparam int unsigned STREAM_STAGES = 2;
 
   logic      [       VC_COUNT_W-1:0] spec_ptr_r;
   logic      [       VC_COUNT_W-1:0] commit_ptr_r;
   logic      [       VC_COUNT_W-1:0] read_ptr_r;
-  logic      [       VC_COUNT_W-1:0] release_ptr_r;
   logic      [       VC_COUNT_W-1:0] spec_words;
   logic      [       VC_COUNT_W-1:0] total_words;
   logic      [       VC_COUNT_W-1:0] committed_words;
@@ -86,8 +84,6 @@ module gsl_vc_rx
   logic      [     WORD_ENTRY_W-1:0] fifo_head;
   logic                              fifo_pop;
   logic                              fifo_full;
-  logic                              word_drop;
-  logic                              word_taken;
   logic                              frame_r;
 
   gsl_secded_enc u_cut_enc (
@@ -95,11 +91,11 @@ module gsl_vc_rx
       .o_codeword(cut_codeword)
   );
 
-  assign spec_words  = spec_ptr_r - commit_ptr_r;
-  // Count a word until the sink takes it or the stream stage drops it, because the read-ahead
-  // FIFO and the two beat registers hold up to six words that the credits must cover.
-  assign total_words = spec_ptr_r - release_ptr_r;
-  assign committed_words = commit_ptr_r - release_ptr_r;
+  // Count the words in the RAM only. The stream stage holds up to six more words of the VC,
+  // which the credits do not cover.
+  assign spec_words      = spec_ptr_r - commit_ptr_r;
+  assign total_words     = spec_ptr_r - read_ptr_r;
+  assign committed_words = commit_ptr_r - read_ptr_r;
   assign commit      = frame_active_r && i_frame_end && i_frame_accept;
   assign rewind      = frame_active_r && ((i_frame_end && !i_frame_accept) || i_frame_abort ||
                                           i_frame_start);
@@ -198,12 +194,10 @@ module gsl_vc_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_ptr_r    <= '0;
-      release_ptr_r <= '0;
       read_ahead_r  <= '0;
       ram_valid_r   <= 1'b0;
     end else begin
-      read_ptr_r    <= read_ptr_r + VC_COUNT_W'(read_issue);
-      release_ptr_r <= release_ptr_r + VC_COUNT_W'(word_drop) + VC_COUNT_W'(word_taken);
+      read_ptr_r   <= read_ptr_r + VC_COUNT_W'(read_issue);
       read_ahead_r <= read_ahead_r + READ_AHEAD_W'(read_issue) - READ_AHEAD_W'(fifo_pop);
       ram_valid_r  <= read_issue;
     end
@@ -264,8 +258,6 @@ module gsl_vc_rx
       .i_word_double(fifo_head[WORD_W]),
       .i_word_end   (fifo_head[WORD_W+1]),
       .o_word_pop   (fifo_pop),
-      .o_word_drop  (word_drop),
-      .o_word_taken (word_taken),
       .o_tvalid     (o_tvalid),
       .i_tready     (i_tready),
       .o_tdata      (o_tdata),
@@ -300,10 +292,6 @@ module gsl_vc_rx
 
   a_cut_word_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_pending_r |-> !frame_active_r);
-
-  a_release_behind_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(VC_COUNT_W'(read_ptr_r - release_ptr_r)) <= READ_AHEAD + STREAM_STAGES);
 
   a_read_ahead_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
