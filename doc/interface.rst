@@ -1920,6 +1920,24 @@ word becomes the last beat of the packet, with ``tuser`` set and ``tkeep`` of
 ``1111``, and no byte of the bad word reaches the stream. The words after it,
 up to and including the word that holds the packet's end, are dropped.
 
+Each VC buffer counts an error on every read that finds it, in VC_ECC_SINGLE or
+VC_ECC_DOUBLE of the word's VC, and reports it to ECC_CAPTURE with the word's
+address. A receive word is read once. A transmit word is read again when a tick
+cancel or a link restart rewinds the fill to a frame's first word, and a
+restart also reads the last word released and the rest of a packet that it
+cuts. Each of these reads counts the error again, and a frame filled again
+carries the same cut. When several VCs of one buffer find errors in the same
+cycle, the buffer reports the uncorrectable error of the lowest VC, or the
+corrected error of the lowest VC when none is uncorrectable. Every one of them
+is counted.
+
+A word whose three packet-end copies disagree counts as a corrected error, also
+when its code word is clean, and a read of it counts once when its code word
+also has a single-bit error. The packet end is then taken from the code word,
+and the vote of the copies is used only when the code word is uncorrectable. A
+word with an uncorrectable code word counts only as an uncorrectable error,
+whatever its copies hold.
+
 The broadcast filter table is read once per lookup, and the entry's outcome
 depends on whether the channel was accepted since block reset. An entry of a
 channel that was never accepted is not decoded, so whatever the RAM holds
