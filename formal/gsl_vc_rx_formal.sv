@@ -30,6 +30,7 @@ module gsl_vc_rx_formal
   logic                      packet;
   logic                      ecc_single;
   logic                      ecc_double;
+  logic [      VC_PTR_W-1:0] ecc_address;
 
   gsl_vc_rx u_dut (
       .i_clk         (i_clk),
@@ -54,7 +55,8 @@ module gsl_vc_rx_formal
       .o_frame       (frame),
       .o_packet      (packet),
       .o_ecc_single  (ecc_single),
-      .o_ecc_double  (ecc_double)
+      .o_ecc_double  (ecc_double),
+      .o_ecc_address (ecc_address)
   );
 
   // Start in reset

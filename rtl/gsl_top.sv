@@ -231,10 +231,12 @@ module gsl_top
   logic            [      NUM_VC-1:0]                  vc_tx_packet;
   logic            [      NUM_VC-1:0]                  vc_tx_ecc_single;
   logic            [      NUM_VC-1:0]                  vc_tx_ecc_double;
+  gsl_ecc_report_t                                     vc_tx_ecc_report;
   logic            [      NUM_VC-1:0]                  vc_rx_packet;
   logic            [      NUM_VC-1:0]                  vc_rx_frame;
   logic            [      NUM_VC-1:0]                  vc_rx_ecc_single;
   logic            [      NUM_VC-1:0]                  vc_rx_ecc_double;
+  gsl_ecc_report_t                                     vc_rx_ecc_report;
   logic            [      NUM_VC-1:0]                  vc_credit_violation;
 
   // Broadcast unit
@@ -634,7 +636,8 @@ module gsl_top
       .i_sdf_vc       (sdf_vc),
       .o_packet       (vc_tx_packet),
       .o_ecc_single   (vc_tx_ecc_single),
-      .o_ecc_double   (vc_tx_ecc_double)
+      .o_ecc_double   (vc_tx_ecc_double),
+      .o_ecc_report   (vc_tx_ecc_report)
   );
 
   // VC receive buffers
@@ -668,7 +671,8 @@ module gsl_top
       .o_packet          (vc_rx_packet),
       .o_credit_violation(vc_credit_violation),
       .o_ecc_single      (vc_rx_ecc_single),
-      .o_ecc_double      (vc_rx_ecc_double)
+      .o_ecc_double      (vc_rx_ecc_double),
+      .o_ecc_report      (vc_rx_ecc_report)
   );
 
   // Broadcast unit

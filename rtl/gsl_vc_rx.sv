@@ -30,10 +30,11 @@ module gsl_vc_rx
     output logic                      o_tuser,
 
     // Events
-    output logic o_frame,
-    output logic o_packet,
-    output logic o_ecc_single,
-    output logic o_ecc_double
+    output logic                o_frame,
+    output logic                o_packet,
+    output logic                o_ecc_single,
+    output logic                o_ecc_double,
+    output logic [VC_PTR_W-1:0] o_ecc_address
 );
 
   localparam int unsigned MAX_CREDITS = VC_BUF_DEPTH / CREDIT_WORDS;
@@ -76,6 +77,9 @@ module gsl_vc_rx
   logic      [            RAM_W-1:0] rd_data;
   logic      [PACKET_END_COPIES-1:0] rd_end_copies_r;
   logic                              dec_end;
+  logic                              end_copies_split;
+  logic      [         VC_PTR_W-1:0] ram_addr_r;
+  logic      [         VC_PTR_W-1:0] dec_addr_r;
   logic                              dec_valid;
   gsl_word_t                         dec_word;
   logic                              dec_single;
@@ -227,12 +231,17 @@ module gsl_vc_rx
       .o_double  (dec_double)
   );
 
-  // Vote the packet end copies in step with the decoder
+  // Vote the packet end copies and follow the word address in step with the decoder
   always_ff @(posedge i_clk) begin
-    if (ram_valid_r) rd_end_copies_r <= rd_data[CODEWORD_W+:PACKET_END_COPIES];
+    if (read_issue) ram_addr_r <= read_ptr_r[VC_PTR_W-1:0];
+    if (ram_valid_r) begin
+      rd_end_copies_r <= rd_data[CODEWORD_W+:PACKET_END_COPIES];
+      dec_addr_r      <= ram_addr_r;
+    end
   end
 
-  assign dec_end = gsl_end_vote(rd_end_copies_r);
+  assign dec_end          = gsl_end_vote(rd_end_copies_r);
+  assign end_copies_split = (rd_end_copies_r != '0) && (rd_end_copies_r != '1);
 
   gsl_vc_fifo #(
       .DEPTH(READ_AHEAD),
@@ -270,8 +279,9 @@ module gsl_vc_rx
   assign o_credit_avail = (credit_r != '0);
   assign o_fct_count    = fct_count_r;
   assign o_frame        = frame_r;
-  assign o_ecc_single   = dec_single;
+  assign o_ecc_single   = dec_valid && !dec_double && (dec_single || end_copies_split);
   assign o_ecc_double   = dec_double;
+  assign o_ecc_address  = dec_addr_r;
 
 `ifndef SYNTHESIS
   a_buffer_bound :

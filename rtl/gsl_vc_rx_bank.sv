@@ -36,11 +36,12 @@ module gsl_vc_rx_bank
     input  logic                   i_fct_sent,
 
     // Events
-    output logic [NUM_VC-1:0] o_frame,
-    output logic [NUM_VC-1:0] o_packet,
-    output logic [NUM_VC-1:0] o_credit_violation,
-    output logic [NUM_VC-1:0] o_ecc_single,
-    output logic [NUM_VC-1:0] o_ecc_double
+    output logic            [NUM_VC-1:0] o_frame,
+    output logic            [NUM_VC-1:0] o_packet,
+    output logic            [NUM_VC-1:0] o_credit_violation,
+    output logic            [NUM_VC-1:0] o_ecc_single,
+    output logic            [NUM_VC-1:0] o_ecc_double,
+    output gsl_ecc_report_t              o_ecc_report
 );
 
   logic                                   vc_frame_start;
@@ -96,6 +97,8 @@ module gsl_vc_rx_bank
       .o_codeword(wr_codeword)
   );
 
+  logic [NUM_VC-1:0][VC_PTR_W-1:0] vc_ecc_address;
+
   // Per-VC buffers
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
     assign vc_start[vc] = vc_frame_start && !start_violation && (i_frame_vc == VC_W'(vc));
@@ -128,7 +131,8 @@ module gsl_vc_rx_bank
         .o_frame       (o_frame[vc]),
         .o_packet      (o_packet[vc]),
         .o_ecc_single  (o_ecc_single[vc]),
-        .o_ecc_double  (o_ecc_double[vc])
+        .o_ecc_double  (o_ecc_double[vc]),
+        .o_ecc_address (vc_ecc_address[vc])
     );
   end
 
@@ -144,6 +148,38 @@ module gsl_vc_rx_bank
       .o_fct_count(o_fct_count),
       .i_fct_sent (i_fct_sent)
   );
+
+  // Report one ECC error a cycle, an uncorrectable one first and then the lowest VC
+  logic            [VC_W-1:0] ecc_double_vc;
+  logic            [VC_W-1:0] ecc_single_vc;
+  logic            [VC_W-1:0] ecc_vc;
+  gsl_ecc_report_t            ecc_report_r;
+
+  always_comb begin
+    ecc_double_vc = '0;
+    ecc_single_vc = '0;
+    for (int vc = NUM_VC - 1; vc >= 0; vc--) begin
+      if (o_ecc_double[vc]) ecc_double_vc = VC_W'(vc);
+      if (o_ecc_single[vc]) ecc_single_vc = VC_W'(vc);
+    end
+  end
+
+  assign ecc_vc = (o_ecc_double != '0) ? ecc_double_vc : ecc_single_vc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_report_r <= '0;
+    end else begin
+      ecc_report_r.valid         <= (o_ecc_double != '0) || (o_ecc_single != '0);
+      ecc_report_r.uncorrectable <= (o_ecc_double != '0);
+      ecc_report_r.lost          <= (o_ecc_double & (o_ecc_double - 1'b1)) != '0;
+      ecc_report_r.source        <= ECC_SRC_VC_RX;
+      ecc_report_r.vc            <= ecc_vc;
+      ecc_report_r.address       <= 10'(vc_ecc_address[ecc_vc]);
+    end
+  end
+
+  assign o_ecc_report = ecc_report_r;
 
   assign o_credit_violation = credit_violation_r;
 

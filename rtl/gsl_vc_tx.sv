@@ -35,9 +35,10 @@ module gsl_vc_tx
     output logic      o_stream_double,
 
     // Events
-    output logic o_packet,
-    output logic o_ecc_single,
-    output logic o_ecc_double
+    output logic                o_packet,
+    output logic                o_ecc_single,
+    output logic                o_ecc_double,
+    output logic [VC_PTR_W-1:0] o_ecc_address
 );
 
   // One slot stays free so the last released word survives for the restart check
@@ -118,6 +119,9 @@ module gsl_vc_tx
 
   logic                                 rd_en;
   logic         [         VC_PTR_W-1:0] rd_addr;
+  logic         [         VC_PTR_W-1:0] ram_addr_r;
+  logic         [         VC_PTR_W-1:0] dec_addr_r;
+  logic                                 end_copies_split;
   read_tag_e                            read_tag;
   read_tag_e                            tag_ram_r;
   read_tag_e                            tag_dec_r;
@@ -354,8 +358,15 @@ module gsl_vc_tx
     end
   end
 
-  assign end_voted = gsl_end_vote(end_copies_r);
-  assign word_end  = dec_double ? end_voted : dec_end;
+  assign end_voted        = gsl_end_vote(end_copies_r);
+  assign end_copies_split = (end_copies_r != '0) && (end_copies_r != '1);
+  assign word_end         = dec_double ? end_voted : dec_end;
+
+  // Follow each read's address to the decoder
+  always_ff @(posedge i_clk) begin
+    if (rd_en) ram_addr_r <= rd_addr;
+    if (tag_ram_r != READ_NONE) dec_addr_r <= ram_addr_r;
+  end
 
   // Stamp each word on arrival and read the stamp of the next oldest word. A read of the
   // slot being written takes the new stamp from a bypass, because the RAM does not define it.
@@ -400,8 +411,9 @@ module gsl_vc_tx
   assign o_stream_word   = dec_word;
   assign o_stream_end    = word_end;
   assign o_stream_double = dec_double;
-  assign o_ecc_single    = dec_single;
+  assign o_ecc_single    = dec_valid && !dec_double && (dec_single || end_copies_split);
   assign o_ecc_double    = dec_double;
+  assign o_ecc_address   = dec_addr_r;
 
 `ifndef SYNTHESIS
   a_capacity :

@@ -44,9 +44,10 @@ module gsl_vc_tx_bank
     input logic [VC_W-1:0] i_sdf_vc,
 
     // Events
-    output logic [NUM_VC-1:0] o_packet,
-    output logic [NUM_VC-1:0] o_ecc_single,
-    output logic [NUM_VC-1:0] o_ecc_double
+    output logic            [NUM_VC-1:0] o_packet,
+    output logic            [NUM_VC-1:0] o_ecc_single,
+    output logic            [NUM_VC-1:0] o_ecc_double,
+    output gsl_ecc_report_t              o_ecc_report
 );
 
   localparam int unsigned GRANT_DEPTH = 4;
@@ -124,7 +125,6 @@ module gsl_vc_tx_bank
   logic                           fill_last_r;
   gsl_word_t                      fill_word_r;
 
-
   assign grant         = i_grant_valid && !i_restart;
   assign vc_grant_any  = grant && !i_grant_bcast;
   assign cancel        = i_cancel_valid && !i_restart;
@@ -138,6 +138,8 @@ module gsl_vc_tx_bank
       time_r <= time_r + 1'b1;
     end
   end
+
+  logic [NUM_VC-1:0][VC_PTR_W-1:0] vc_ecc_address;
 
   // Per-VC buffers
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
@@ -172,7 +174,8 @@ module gsl_vc_tx_bank
         .o_stream_double(vc_stream_double[vc]),
         .o_packet       (o_packet[vc]),
         .o_ecc_single   (o_ecc_single[vc]),
-        .o_ecc_double   (o_ecc_double[vc])
+        .o_ecc_double   (o_ecc_double[vc]),
+        .o_ecc_address  (vc_ecc_address[vc])
     );
   end
 
@@ -335,6 +338,38 @@ module gsl_vc_tx_bank
   always_ff @(posedge i_clk) begin
     fill_word_r <= fill_word;
   end
+
+  // Report one ECC error a cycle, an uncorrectable one first and then the lowest VC
+  logic            [VC_W-1:0] ecc_double_vc;
+  logic            [VC_W-1:0] ecc_single_vc;
+  logic            [VC_W-1:0] ecc_vc;
+  gsl_ecc_report_t            ecc_report_r;
+
+  always_comb begin
+    ecc_double_vc = '0;
+    ecc_single_vc = '0;
+    for (int vc = NUM_VC - 1; vc >= 0; vc--) begin
+      if (o_ecc_double[vc]) ecc_double_vc = VC_W'(vc);
+      if (o_ecc_single[vc]) ecc_single_vc = VC_W'(vc);
+    end
+  end
+
+  assign ecc_vc = (o_ecc_double != '0) ? ecc_double_vc : ecc_single_vc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_report_r <= '0;
+    end else begin
+      ecc_report_r.valid         <= (o_ecc_double != '0) || (o_ecc_single != '0);
+      ecc_report_r.uncorrectable <= (o_ecc_double != '0);
+      ecc_report_r.lost          <= (o_ecc_double & (o_ecc_double - 1'b1)) != '0;
+      ecc_report_r.source        <= ECC_SRC_VC_TX;
+      ecc_report_r.vc            <= ecc_vc;
+      ecc_report_r.address       <= 10'(vc_ecc_address[ecc_vc]);
+    end
+  end
+
+  assign o_ecc_report = ecc_report_r;
 
   assign o_fill_valid    = fill_valid_r;
   assign o_fill_word     = fill_word_r;

@@ -49,63 +49,65 @@ module tb_vc;
   always #5 clk = ~clk;
 
   // Transmit bank ports
-  logic      [     NUM_VC-1:0]                     tx_tvalid;
-  logic      [     NUM_VC-1:0]                     tx_tready;
-  logic      [     NUM_VC-1:0][        DATA_W-1:0] tx_tdata;
-  logic      [     NUM_VC-1:0][BYTES_PER_WORD-1:0] tx_tkeep;
-  logic      [     NUM_VC-1:0]                     tx_tlast;
-  logic      [     NUM_VC-1:0]                     tx_tuser;
-  logic      [     NUM_VC-1:0][    VC_COUNT_W-1:0] vc_words;
-  logic      [     NUM_VC-1:0]                     vc_has_end;
-  logic                                            grant_valid;
-  logic                                            grant_bcast;
-  logic      [       VC_W-1:0]                     grant_vc;
-  logic      [FRAME_LEN_W-1:0]                     grant_len;
-  logic                                            fill_valid;
-  gsl_word_t                                       fill_word;
-  logic                                            fill_last;
-  logic                                            sdf_sent;
-  logic                                            sdf_first;
-  logic                                            sdf_bcast;
-  logic      [       VC_W-1:0]                     sdf_vc;
-  logic      [     NUM_VC-1:0]                     tx_packet;
-  logic      [     NUM_VC-1:0]                     tx_ecc_single;
-  logic      [     NUM_VC-1:0]                     tx_ecc_double;
-  logic      [     NUM_VC-1:0][       TIMER_W-1:0] vc_age;
-  logic                                            cancel_valid;
-  logic      [       VC_W-1:0]                     cancel_vc;
-  logic      [  BC_DATA_W-1:0]                     bc_fill_data;
-  logic                                            bc_fill_taken;
+  logic            [     NUM_VC-1:0]                     tx_tvalid;
+  logic            [     NUM_VC-1:0]                     tx_tready;
+  logic            [     NUM_VC-1:0][        DATA_W-1:0] tx_tdata;
+  logic            [     NUM_VC-1:0][BYTES_PER_WORD-1:0] tx_tkeep;
+  logic            [     NUM_VC-1:0]                     tx_tlast;
+  logic            [     NUM_VC-1:0]                     tx_tuser;
+  logic            [     NUM_VC-1:0][    VC_COUNT_W-1:0] vc_words;
+  logic            [     NUM_VC-1:0]                     vc_has_end;
+  logic                                                  grant_valid;
+  logic                                                  grant_bcast;
+  logic            [       VC_W-1:0]                     grant_vc;
+  logic            [FRAME_LEN_W-1:0]                     grant_len;
+  logic                                                  fill_valid;
+  gsl_word_t                                             fill_word;
+  logic                                                  fill_last;
+  logic                                                  sdf_sent;
+  logic                                                  sdf_first;
+  logic                                                  sdf_bcast;
+  logic            [       VC_W-1:0]                     sdf_vc;
+  logic            [     NUM_VC-1:0]                     tx_packet;
+  logic            [     NUM_VC-1:0]                     tx_ecc_single;
+  logic            [     NUM_VC-1:0]                     tx_ecc_double;
+  gsl_ecc_report_t                                       tx_ecc_report;
+  logic            [     NUM_VC-1:0][       TIMER_W-1:0] vc_age;
+  logic                                                  cancel_valid;
+  logic            [       VC_W-1:0]                     cancel_vc;
+  logic            [  BC_DATA_W-1:0]                     bc_fill_data;
+  logic                                                  bc_fill_taken;
 
   // Receive bank ports
-  logic                                            link_up;
-  logic                                            restart;
-  logic                                            resync;
-  logic                                            wr_valid;
-  logic      [       VC_W-1:0]                     wr_vc;
-  gsl_word_t                                       wr_word;
-  logic                                            frame_start;
-  logic      [       VC_W-1:0]                     frame_vc;
-  logic                                            frame_bcast;
-  logic                                            frame_end;
-  logic                                            frame_abort;
-  logic                                            frame_accept;
-  logic                                            frame_violation;
-  logic      [     NUM_VC-1:0]                     rx_tvalid;
-  logic      [     NUM_VC-1:0]                     rx_tready;
-  logic      [     NUM_VC-1:0][        DATA_W-1:0] rx_tdata;
-  logic      [     NUM_VC-1:0][BYTES_PER_WORD-1:0] rx_tkeep;
-  logic      [     NUM_VC-1:0]                     rx_tlast;
-  logic      [     NUM_VC-1:0]                     rx_tuser;
-  logic                                            fct_req;
-  logic      [       VC_W-1:0]                     fct_vc;
-  logic      [FCT_COUNT_W-1:0]                     fct_count;
-  logic                                            fct_sent;
-  logic      [     NUM_VC-1:0]                     rx_frame;
-  logic      [     NUM_VC-1:0]                     rx_packet;
-  logic      [     NUM_VC-1:0]                     credit_violation;
-  logic      [     NUM_VC-1:0]                     rx_ecc_single;
-  logic      [     NUM_VC-1:0]                     rx_ecc_double;
+  logic                                                  link_up;
+  logic                                                  restart;
+  logic                                                  resync;
+  logic                                                  wr_valid;
+  logic            [       VC_W-1:0]                     wr_vc;
+  gsl_word_t                                             wr_word;
+  logic                                                  frame_start;
+  logic            [       VC_W-1:0]                     frame_vc;
+  logic                                                  frame_bcast;
+  logic                                                  frame_end;
+  logic                                                  frame_abort;
+  logic                                                  frame_accept;
+  logic                                                  frame_violation;
+  logic            [     NUM_VC-1:0]                     rx_tvalid;
+  logic            [     NUM_VC-1:0]                     rx_tready;
+  logic            [     NUM_VC-1:0][        DATA_W-1:0] rx_tdata;
+  logic            [     NUM_VC-1:0][BYTES_PER_WORD-1:0] rx_tkeep;
+  logic            [     NUM_VC-1:0]                     rx_tlast;
+  logic            [     NUM_VC-1:0]                     rx_tuser;
+  logic                                                  fct_req;
+  logic            [       VC_W-1:0]                     fct_vc;
+  logic            [FCT_COUNT_W-1:0]                     fct_count;
+  logic                                                  fct_sent;
+  logic            [     NUM_VC-1:0]                     rx_frame;
+  logic            [     NUM_VC-1:0]                     rx_packet;
+  logic            [     NUM_VC-1:0]                     credit_violation;
+  logic            [     NUM_VC-1:0]                     rx_ecc_single;
+  logic            [     NUM_VC-1:0]                     rx_ecc_double;
+  gsl_ecc_report_t                                       rx_ecc_report;
 
   gsl_vc_tx_bank u_tx (
       .i_clk          (clk),
@@ -137,7 +139,8 @@ module tb_vc;
       .i_sdf_vc       (sdf_vc),
       .o_packet       (tx_packet),
       .o_ecc_single   (tx_ecc_single),
-      .o_ecc_double   (tx_ecc_double)
+      .o_ecc_double   (tx_ecc_double),
+      .o_ecc_report   (tx_ecc_report)
   );
 
   gsl_vc_rx_bank u_rx (
@@ -170,7 +173,8 @@ module tb_vc;
       .o_packet          (rx_packet),
       .o_credit_violation(credit_violation),
       .o_ecc_single      (rx_ecc_single),
-      .o_ecc_double      (rx_ecc_double)
+      .o_ecc_double      (rx_ecc_double),
+      .o_ecc_report      (rx_ecc_report)
   );
 
   // Scoreboard state
@@ -187,8 +191,8 @@ module tb_vc;
   bit                   restart_done;
   int                   delivered;
   int                   total_packets;
-  int                   single_events;
-  int                   double_events;
+  int                   single_events    [     2];
+  int                   double_events    [     2];
   int                   violation_events;
   int                   tx_doubles_done;
   int                   rx_doubles_done;
@@ -323,7 +327,7 @@ module tb_vc;
           end
           if (rx_tlast[vc]) check_packet(vc, rx_tuser[vc]);
         end
-        rx_tready[vc] <= !stall[vc] && ($urandom_range(0, 99) >= 30);
+        rx_tready[vc] <= !stall[vc] && (lockstep || ($urandom_range(0, 99) >= 30));
       end
     end
   end
@@ -562,9 +566,12 @@ module tb_vc;
         end
       end
       expected[vc] = keep;
+      allow_hidden_reads(vc, fill_position[vc], fill_position[vc] + 3, fill_position[vc] + 3);
+      allow_hidden_reads(vc, released - 1, released - 1, released - 1);
       fill_position[vc] = released;
       if ((released < word_packet[vc].size()) && (word_index[vc][released] != 0)) begin
         fill_position[vc] = packet_last[vc][word_packet[vc][released]] + 1;
+        allow_hidden_reads(vc, released, fill_position[vc] - 1, fill_position[vc] - 1);
       end
       fct_seen[vc] = 0;
       granted[vc]  = 0;
@@ -603,6 +610,7 @@ module tb_vc;
       wanted.d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
     end
     words_checked++;
+    note_read(vc, position);
     if (word !== wanted) begin
       errors++;
       $display("FAIL: VC %0d fill word %h, expected %h (packet %0d word %0d)", vc, word, wanted,
@@ -631,6 +639,7 @@ module tb_vc;
     // is dropped, as the retry transmitter does.
     if (fill_valid && cancel_now && (grants.size() != 0) && (grants[0].id == cancel_id)) begin
       cancel_dropped_words++;
+      note_read(grants[0].vc, fill_position[grants[0].vc]);
     end else if (fill_valid) begin
       if (grants.size() == 0) begin
         errors++;
@@ -714,6 +723,10 @@ module tb_vc;
             received = filling.words.size();
             filling  = null;
             cancels_mid_fill++;
+          end
+          if (i == 0) begin
+            allow_hidden_reads(vc, fill_position[vc], fill_position[vc] + 2,
+                               fill_position[vc] - received + len - 1);
           end
           fill_words_pending -= len - received;
           grants.delete(i);
@@ -972,19 +985,24 @@ module tb_vc;
     return 0;
   endfunction
 
-  // Bit-error injection straight into the RAM arrays
-  logic                              inject_valid;
-  logic                              inject_rx;
-  int                                inject_vc;
-  int                                inject_address;
-  logic [      63:0]                 inject_mask;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_stream_ptr;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0] tx_write_ptr;
-  logic [NUM_VC-1:0]                 tx_write;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0] rx_read_ptr;
-  logic [NUM_VC-1:0][VC_COUNT_W-1:0] rx_commit_ptr;
-  logic [NUM_VC-1:0]                 rx_read_issue;
-  logic [NUM_VC-1:0]                 rx_credit_zero;
+  // Bit-error injection straight into the RAM arrays, applied at the next falling edge
+  typedef struct {
+    bit          rx;
+    int          vc;
+    int          address;
+    logic [63:0] mask;
+  } flip_t;
+
+  localparam int unsigned COPY_BIT = CODEWORD_W;
+
+  flip_t                              flips_pending  [$];
+  logic  [NUM_VC-1:0][VC_COUNT_W-1:0] tx_stream_ptr;
+  logic  [NUM_VC-1:0][VC_COUNT_W-1:0] tx_write_ptr;
+  logic  [NUM_VC-1:0]                 tx_write;
+  logic  [NUM_VC-1:0][VC_COUNT_W-1:0] rx_read_ptr;
+  logic  [NUM_VC-1:0][VC_COUNT_W-1:0] rx_commit_ptr;
+  logic  [NUM_VC-1:0]                 rx_read_issue;
+  logic  [NUM_VC-1:0]                 rx_credit_zero;
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_inject
     assign tx_stream_ptr[vc]  = u_tx.g_vc[vc].u_vc.stream_ptr_r;
@@ -996,50 +1014,175 @@ module tb_vc;
     assign rx_credit_zero[vc] = (u_rx.g_vc[vc].u_vc.credit_r == '0);
 
     always @(negedge clk) begin
-      if (inject_valid && (inject_vc == vc)) begin
-        if (inject_rx) begin
-          if (inject_address >= 128) begin
-            u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[inject_address - 128]
-              ^= inject_mask;
+      foreach (flips_pending[i]) begin
+        automatic flip_t flip = flips_pending[i];
+        if (flip.vc == vc) begin
+          if (flip.rx) begin
+            if (flip.address >= 128) begin
+              u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[flip.address - 128]
+                ^= flip.mask;
+            end else begin
+              u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[flip.address]
+                ^= flip.mask;
+            end
           end else begin
-            u_rx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[inject_address]
-              ^= inject_mask;
-          end
-        end else begin
-          if (inject_address >= 128) begin
-            u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[inject_address - 128]
-              ^= inject_mask;
-          end else begin
-            u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[inject_address]
-              ^= inject_mask;
+            if (flip.address >= 128) begin
+              u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem[flip.address - 128]
+                ^= flip.mask;
+            end else begin
+              u_tx.g_vc[vc].u_vc.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[flip.address]
+                ^= flip.mask;
+            end
           end
         end
       end
     end
   end
 
-  int tx_write_abs [NUM_VC];
-  int rx_read_abs  [NUM_VC];
-  int tx_flip_abs  [NUM_VC];
-  int rx_flip_abs  [NUM_VC];
+  int tx_write_abs[NUM_VC];
+  int rx_read_abs[NUM_VC];
+  int tx_flip_abs[NUM_VC];
+  int rx_flip_abs[NUM_VC];
   int single_flips;
+  int copy_flips;
+  int error_rereads;
+  int double_copy_flips;
+
+  // Error bursts, several VCs at once
+  localparam int unsigned BURST_STALL_CYCLES = 300;
+  localparam int unsigned BURST_OPEN_CYCLES = 60;
+  localparam int unsigned BURST_DOUBLES = 3;
+  localparam int BURST_CYCLES[2] = '{8000, 16000};
+
+  int burst_step;
+  int burst_index;
+  int burst_timer;
+  bit lockstep;
+
+  // Words with an error by position, how often the fill port showed each transmit one, the
+  // reads that a cancel or a restart may have hidden, and the last word placed at each address
+  localparam int BAD_SINGLE = 0;
+  localparam int BAD_DOUBLE = 1;
+
+  int rx_single_count;
+  int tx_bad          [NUM_VC] [int];
+  int tx_shown        [NUM_VC] [int];
+  int tx_reads        [     2];
+  int tx_hidden       [     2];
+  int flipped_position[     2] [NUM_VC][int];
 
   function automatic packet_c find_packet(input int vc, input int id);
     foreach (expected[vc][i]) if (expected[vc][i].id == id) return expected[vc][i];
     return null;
   endfunction
 
+  // Place one corrected or uncorrectable error at an absolute word position
+  task automatic place_error(input bit on_rx, input int vc, input int position,
+                             input bit make_double);
+    flip_t   flip;
+    packet_c packet;
+    flip.rx      = on_rx;
+    flip.vc      = vc;
+    flip.address = position % VC_BUF_DEPTH;
+    if (!make_double) begin
+      // Flip a code word bit, one or two end copies, or a code word bit and one copy. Each
+      // such word counts once as a corrected error.
+      case ($urandom_range(
+          0, 3
+      ))
+        0: flip.mask = 64'(1) << $urandom_range(0, CODEWORD_W - 1);
+        1: flip.mask = 64'(1) << (COPY_BIT + $urandom_range(0, PACKET_END_COPIES - 1));
+        2: begin
+          flip.mask = (64'(1) << $urandom_range(0, CODEWORD_W - 1)) |
+                      (64'(1) << (COPY_BIT + $urandom_range(0, PACKET_END_COPIES - 1)));
+        end
+        default: flip.mask = 64'(3) << (COPY_BIT + $urandom_range(0, PACKET_END_COPIES - 2));
+      endcase
+      if (flip.mask[COPY_BIT+:PACKET_END_COPIES] != '0) copy_flips++;
+      single_flips++;
+      if (on_rx) rx_flip_abs[vc] = position;
+      else tx_flip_abs[vc] = position;
+      if (on_rx) rx_single_count++;
+      else tx_bad[vc][position] = BAD_SINGLE;
+    end else begin
+      // Let a transmit double error hit the K flags and the packet's end word too, because the
+      // transmit buffer keeps each word's end outside the code word. One end copy may be
+      // upset as well, which leaves the vote right and adds no corrected error.
+      automatic int top = on_rx ? 23 : WORD_W - 1;
+      automatic int first = $urandom_range(0, top);
+      automatic int second = $urandom_range(0, top - 1);
+      if (second >= first) second++;
+      flip.mask = (64'(1) << first) | (64'(1) << second);
+      if ($urandom_range(0, 2) == 0) begin
+        flip.mask |= 64'(1) << (COPY_BIT + $urandom_range(0, PACKET_END_COPIES - 1));
+        double_copy_flips++;
+      end
+      packet = find_packet(vc, word_packet[vc][position]);
+      packet.error_kind = on_rx ? ERROR_RX_DOUBLE : ERROR_TX_DOUBLE;
+      packet.error_word = word_index[vc][position];
+
+      // Expect nothing of a packet whose first word is bad
+      if (packet.error_word == 0) begin
+        foreach (expected[vc][i]) begin
+          if (expected[vc][i].id == packet.id) begin
+            expected[vc].delete(i);
+            break;
+          end
+        end
+        total_packets--;
+      end
+      if (on_rx) begin
+        rx_flip_abs[vc] = position;
+        rx_doubles_done++;
+      end else begin
+        tx_flip_abs[vc] = position;
+        tx_doubles_done++;
+        tx_bad[vc][position] = BAD_DOUBLE;
+      end
+      $display("[%0d] double error in %s word %0d of VC %0d packet %0d", cycle,
+               on_rx ? "receive" : "transmit", packet.error_word, vc, packet.id);
+    end
+    flipped_position[on_rx][vc][flip.address] = position;
+    flips_pending.push_back(flip);
+  endtask
+
+  // Count a read of a transmit word that the fill port shows
+  task automatic note_read(input int vc, input int position);
+    if (!tx_bad[vc].exists(position)) return;
+    tx_reads[tx_bad[vc][position]]++;
+    if (tx_shown[vc].exists(position)) error_rereads++;
+    else tx_shown[vc][position] = 0;
+    tx_shown[vc][position]++;
+  endtask
+
+  // Allow for reads of a transmit VC's words from first to last, and not past limit, that were
+  // made but never reached the fill port
+  task automatic allow_hidden_reads(input int vc, input int first, input int last, input int limit);
+    for (int position = first; (position <= last) && (position <= limit); position++) begin
+      if (tx_bad[vc].exists(position)) tx_hidden[tx_bad[vc][position]]++;
+    end
+  endtask
+
+  // A word that may take an uncorrectable error without breaking the expectations
+  function automatic bit double_allowed(input bit on_rx, input int vc, input int position);
+    packet_c packet;
+    packet = find_packet(vc, word_packet[vc][position]);
+    return (packet != null) && (packet.error_kind == ERROR_NONE) &&
+        (!on_rx || !word_end[vc][position]);
+  endfunction
+
   always @(posedge clk) begin
-    inject_valid <= 1'b0;
+    flips_pending.delete();
     if (rst_n) begin
-      if ($urandom_range(0, 39) == 0) begin
-        automatic int      vc = $urandom_range(0, NUM_VC - 1);
-        automatic bit      on_rx = 1'($urandom());
-        automatic int      region;
-        automatic int      offset;
-        automatic int      position;
-        automatic bit      make_double;
-        automatic packet_c packet;
+      if (burst_step != 0) begin
+        burst_errors();
+      end else if ($urandom_range(0, 39) == 0) begin
+        automatic int vc = $urandom_range(0, NUM_VC - 1);
+        automatic bit on_rx = 1'($urandom());
+        automatic int region;
+        automatic int offset;
+        automatic int position;
+        automatic bit make_double;
         if (on_rx) region = int'(rx_commit_ptr[vc] - rx_read_ptr[vc]) & 9'h1FF;
         else region = int'(tx_write_ptr[vc] - tx_stream_ptr[vc]) & 9'h1FF;
         make_double = ($urandom_range(0, on_rx ? 3 : 9) == 0) && (cycle < DOUBLE_LAST_CYCLE) &&
@@ -1048,52 +1191,8 @@ module tb_vc;
           offset   = $urandom_range(2, region - 1);
           position = on_rx ? (rx_read_abs[vc] + offset) : (tx_write_abs[vc] - region + offset);
           if (position > (on_rx ? rx_flip_abs[vc] : tx_flip_abs[vc])) begin
-            packet = find_packet(vc, word_packet[vc][position]);
-            if (!make_double) begin
-              inject_valid   <= 1'b1;
-              inject_rx      <= on_rx;
-              inject_vc      <= vc;
-              inject_address <= position % VC_BUF_DEPTH;
-              inject_mask    <= 64'(1) << $urandom_range(0, CODEWORD_W - 1);
-              single_flips++;
-              if (on_rx) rx_flip_abs[vc] = position;
-              else tx_flip_abs[vc] = position;
-            end else if ((packet != null) && (packet.error_kind == ERROR_NONE) &&
-                         (!on_rx || !word_end[vc][position])) begin
-              // Let a transmit double error hit the K flags and the packet's end word too,
-              // because the transmit buffer keeps each word's end outside the code word
-              automatic int top = on_rx ? 23 : WORD_W - 1;
-              automatic int first = $urandom_range(0, top);
-              automatic int second = $urandom_range(0, top - 1);
-              if (second >= first) second++;
-              inject_valid   <= 1'b1;
-              inject_rx      <= on_rx;
-              inject_vc      <= vc;
-              inject_address <= position % VC_BUF_DEPTH;
-              inject_mask    <= (64'(1) << first) | (64'(1) << second);
-              packet.error_kind = on_rx ? ERROR_RX_DOUBLE : ERROR_TX_DOUBLE;
-              packet.error_word = word_index[vc][position];
-
-              // Expect nothing of a packet whose first word is bad
-              if (packet.error_word == 0) begin
-                foreach (expected[vc][i]) begin
-                  if (expected[vc][i].id == packet.id) begin
-                    expected[vc].delete(i);
-                    break;
-                  end
-                end
-                total_packets--;
-              end
-              if (on_rx) begin
-                rx_flip_abs[vc] = position;
-                rx_doubles_done++;
-              end else begin
-                tx_flip_abs[vc] = position;
-                tx_doubles_done++;
-              end
-              $display("[%0d] double error in %s word %0d of VC %0d packet %0d", cycle,
-                       on_rx ? "receive" : "transmit", packet.error_word, vc, packet.id);
-            end
+            if (!make_double) place_error(on_rx, vc, position, 1'b0);
+            else if (double_allowed(on_rx, vc, position)) place_error(on_rx, vc, position, 1'b1);
           end
         end
       end
@@ -1120,17 +1219,132 @@ module tb_vc;
     end
   end
 
-  // Event counts
+  // Stall every sink until the receive reads stop, place an error in the next word each VC
+  // will read, then let all sinks take every beat, so several VCs find errors in one cycle
+  task automatic burst_errors();
+    burst_timer++;
+    if (burst_step == 1 && burst_timer == BURST_STALL_CYCLES) begin
+      automatic int doubles = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        automatic int region = int'(rx_commit_ptr[vc] - rx_read_ptr[vc]) & 9'h1FF;
+        automatic int position = rx_read_abs[vc];
+        if ((region > 0) && (position > rx_flip_abs[vc])) begin
+          if ((burst_index == 2) && (doubles < BURST_DOUBLES) && double_allowed(
+                  1'b1, vc, position
+              )) begin
+            place_error(1'b1, vc, position, 1'b1);
+            doubles++;
+          end else begin
+            place_error(1'b1, vc, position, 1'b0);
+          end
+        end
+      end
+      $display("[%0d] error burst %0d placed, %0d of them uncorrectable", cycle, burst_index,
+               doubles);
+      burst_step  = 2;
+      burst_timer = 0;
+      stall       = '0;
+      lockstep    = 1'b1;
+    end else if (burst_step == 2 && burst_timer == BURST_OPEN_CYCLES) begin
+      burst_step = 0;
+      lockstep   = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && (burst_step == 0) && (burst_index < 2) && (cycle == BURST_CYCLES[burst_index]))
+    begin
+      burst_step  = 1;
+      burst_timer = 0;
+      stall       = '1;
+      $display("[%0d] stalling every sink for error burst %0d", cycle, burst_index + 1);
+      burst_index++;
+    end
+  end
+
+  // Event counts, and each registered report against the events of the cycle before it
+  logic [NUM_VC-1:0] tx_single_last;
+  logic [NUM_VC-1:0] tx_double_last;
+  logic [NUM_VC-1:0] rx_single_last;
+  logic [NUM_VC-1:0] rx_double_last;
+  int                report_checks;
+  int                shared_cycles;
+  int                shared_double_cycles;
+  int                lost_cycles;
+
+  // A receive word is reported as it is read, and a transmit word while the RAM holds it
+  function automatic bit placed_at(input bit on_rx, input int vc, input int address);
+    int position;
+    if (!flipped_position[on_rx][vc].exists(address)) return 0;
+    position = flipped_position[on_rx][vc][address];
+    if (on_rx) return (rx_read_abs[vc] > position) && (rx_read_abs[vc] - position <= 6);
+    return (tx_write_abs[vc] > position) && (tx_write_abs[vc] - position <= VC_BUF_DEPTH);
+  endfunction
+
+  task automatic check_report(input bit on_rx, input gsl_ecc_report_t report,
+                              input logic [NUM_VC-1:0] single, input logic [NUM_VC-1:0] double);
+    gsl_ecc_report_t wanted;
+    int              events;
+    int              doubles;
+    int              address;
+    wanted               = '0;
+    events               = $countones(single | double);
+    doubles              = $countones(double);
+    wanted.valid         = (events != 0);
+    wanted.uncorrectable = (doubles != 0);
+    wanted.lost          = (doubles > 1);
+    wanted.source        = on_rx ? ECC_SRC_VC_RX : ECC_SRC_VC_TX;
+    for (int vc = NUM_VC - 1; vc >= 0; vc--) begin
+      if ((doubles != 0) ? double[vc] : single[vc]) wanted.vc = VC_W'(vc);
+    end
+    if (events > 1) shared_cycles++;
+    if ((events > 1) && (doubles != 0)) shared_double_cycles++;
+    if (doubles > 1) lost_cycles++;
+    if (!wanted.valid) begin
+      if (report.valid) begin
+        errors++;
+        $display("FAIL: %s ECC report %p with no error in the cycle before",
+                 on_rx ? "receive" : "transmit", report);
+      end
+      return;
+    end
+    report_checks++;
+    address = int'(report.address);
+    if ((report.valid != 1'b1) || (report.uncorrectable != wanted.uncorrectable) ||
+        (report.lost != wanted.lost) || (report.source != wanted.source) ||
+        (report.vc != wanted.vc) || (address >= VC_BUF_DEPTH)) begin
+      errors++;
+      $display("FAIL: %s ECC report %p, expected %p", on_rx ? "receive" : "transmit", report,
+               wanted);
+    end else if (!placed_at(on_rx, int'(report.vc), address)) begin
+      errors++;
+      $display("FAIL: %s ECC report names word %0d of VC %0d, which holds no placed error",
+               on_rx ? "receive" : "transmit", address, report.vc);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
-      single_events += $countones(tx_ecc_single) + $countones(rx_ecc_single);
-      double_events += $countones(tx_ecc_double) + $countones(rx_ecc_double);
+      single_events[0] += $countones(tx_ecc_single);
+      single_events[1] += $countones(rx_ecc_single);
+      double_events[0] += $countones(tx_ecc_double);
+      double_events[1] += $countones(rx_ecc_double);
       violation_events += $countones(credit_violation);
       if ((credit_violation & ~(NUM_VC'(1) << VIOLATION_VC)) != '0) begin
         errors++;
         $display("FAIL: credit violation on VC mask %b", credit_violation);
       end
+      check_report(1'b0, tx_ecc_report, tx_single_last, tx_double_last);
+      check_report(1'b1, rx_ecc_report, rx_single_last, rx_double_last);
+      if (((tx_ecc_single & tx_ecc_double) != '0) || ((rx_ecc_single & rx_ecc_double) != '0)) begin
+        errors++;
+        $display("FAIL: one word counted as both a corrected and an uncorrectable error");
+      end
     end
+    tx_single_last <= rst_n ? tx_ecc_single : '0;
+    tx_double_last <= rst_n ? tx_ecc_double : '0;
+    rx_single_last <= rst_n ? rx_ecc_single : '0;
+    rx_double_last <= rst_n ? rx_ecc_double : '0;
   end
 
   // Starve one VC of credits, then send it a frame anyway
@@ -1203,10 +1417,24 @@ module tb_vc;
     cycle             = 0;
     delivered         = 0;
     total_packets     = 0;
-    single_events     = 0;
-    double_events     = 0;
+    single_events     = '{0, 0};
+    double_events     = '{0, 0};
+    tx_reads          = '{0, 0};
+    tx_hidden         = '{0, 0};
     violation_events  = 0;
     single_flips      = 0;
+    copy_flips        = 0;
+    error_rereads     = 0;
+    double_copy_flips = 0;
+    rx_single_count   = 0;
+    report_checks     = 0;
+    shared_cycles     = 0;
+    shared_double_cycles = 0;
+    lost_cycles       = 0;
+    burst_step        = 0;
+    burst_index       = 0;
+    burst_timer       = 0;
+    lockstep          = 1'b0;
     tx_doubles_done   = 0;
     rx_doubles_done   = 0;
     violation_done    = 1'b0;
@@ -1275,9 +1503,19 @@ module tb_vc;
 
     $display("Frames accepted %0d, rejected %0d, aborted %0d", frames_sent, frames_rejected,
              frames_aborted);
-    $display("Single-bit flips %0d, corrected events %0d", single_flips, single_events);
-    $display("Double-bit errors %0d transmit and %0d receive, events %0d", tx_doubles_done,
-             rx_doubles_done, double_events);
+    $display("Corrected errors placed %0d (%0d on end copies), %0d of them receive words",
+             single_flips, copy_flips, rx_single_count);
+    $display("Receive events %0d corrected and %0d uncorrectable", single_events[1],
+             double_events[1]);
+    $display(
+        "Transmit events %0d corrected and %0d uncorrectable, for %0d and %0d reads shown at the fill port and %0d and %0d hidden by a cancel or the restart",
+        single_events[0], double_events[0], tx_reads[BAD_SINGLE], tx_reads[BAD_DOUBLE],
+        tx_hidden[BAD_SINGLE], tx_hidden[BAD_DOUBLE]);
+    $display(
+        "ECC reports %0d, cycles with errors of several VCs %0d, %0d of them uncorrectable, %0d with two uncorrectable",
+        report_checks, shared_cycles, shared_double_cycles, lost_cycles);
+    $display("Double-bit errors %0d transmit and %0d receive", tx_doubles_done, rx_doubles_done);
+    $display("Transmit words with an error that the fill port showed again %0d", error_rereads);
     $display("Fill words checked against the packet mapping %0d", words_checked);
     $display("FCTs lost %0d, longest gap between FCTs of one VC %0d cycles", fct_lost,
              fct_longest_gap);
@@ -1313,14 +1551,31 @@ module tb_vc;
         $display("FAIL: VC %0d still expects %0d packets", vc, expected[vc].size());
       end
     end
-    if (single_events < single_flips / 2) begin
+    // Every read of a word with an error counts. A receive word is read once. A transmit word
+    // counts for each time the fill port shows it, and at most once more for each read that a
+    // cancel or the restart kept from the port.
+    if ((single_events[1] != rx_single_count) || (double_events[1] != rx_doubles_done)) begin
       errors++;
-      $display("FAIL: too few corrected errors reported");
+      $display("FAIL: receive error events do not match the errors placed");
     end
-    if ((tx_doubles_done == 0) || (rx_doubles_done == 0) ||
-        (double_events != tx_doubles_done + rx_doubles_done)) begin
+    for (int kind = BAD_SINGLE; kind <= BAD_DOUBLE; kind++) begin
+      automatic int events = (kind == BAD_SINGLE) ? single_events[0] : double_events[0];
+      if ((events < tx_reads[kind]) || (events > tx_reads[kind] + tx_hidden[kind])) begin
+        errors++;
+        $display("FAIL: %0d transmit %s events for %0d reads shown and %0d hidden", events,
+                 (kind == BAD_SINGLE) ? "corrected" : "uncorrectable", tx_reads[kind],
+                 tx_hidden[kind]);
+      end
+    end
+    if ((copy_flips == 0) || (double_copy_flips == 0) || (shared_cycles == 0) ||
+        (shared_double_cycles == 0) || (error_rereads == 0)) begin
       errors++;
-      $display("FAIL: double-bit error events do not match the injections");
+      $display(
+          "FAIL: end copy upsets, errors of several VCs in one cycle or reads again of a word with an error not reached");
+    end
+    if ((tx_doubles_done == 0) || (rx_doubles_done == 0)) begin
+      errors++;
+      $display("FAIL: no double-bit error placed on one side");
     end
     if (violation_events != 1) begin
       errors++;
