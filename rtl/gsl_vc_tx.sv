@@ -88,6 +88,7 @@ module gsl_vc_tx
   logic         [       VC_COUNT_W-1:0] free_ptr_nxt;
   logic         [       VC_COUNT_W-1:0] used_nxt;
   logic         [       VC_COUNT_W-1:0] used;
+  logic         [       VC_COUNT_W-1:0] rewind_ptr;
 
   logic         [       VC_COUNT_W-1:0] last_end_r;
   logic                                 end_pending_r;
@@ -226,6 +227,9 @@ module gsl_vc_tx
     if (i_restart) purge_state_nxt = boundary_known_r ? PURGE_IDLE : PURGE_CHECK;
   end
 
+  // Grant pointer after a cancel
+  assign rewind_ptr = grant_ptr_r - VC_COUNT_W'(last_grant_len_r);
+
   // Pointers
   always_comb begin
     wr_ptr_nxt      = wr_ptr_r + VC_COUNT_W'(wr_valid);
@@ -239,7 +243,7 @@ module gsl_vc_tx
 
     // Rewind a cancelled frame, which is always this VC's newest grant
     if (i_cancel) begin
-      grant_ptr_nxt = grant_ptr_r - VC_COUNT_W'(last_grant_len_r);
+      grant_ptr_nxt = rewind_ptr;
       if ((stream_ptr_nxt - free_ptr_r) > (grant_ptr_nxt - free_ptr_r)) begin
         stream_ptr_nxt = grant_ptr_nxt;
       end
@@ -262,12 +266,13 @@ module gsl_vc_tx
   assign used = wr_ptr_r - free_ptr_r;
   assign room = (32'(used_nxt) + ROOM_SLACK <= CAPACITY);
 
-  // Track the latest packet end against the grant and release points
+  // Track the latest packet end against the grant and release points. The grant port arrives
+  // late, behind the MAC's tick logic, so it enters last and the cancel compare takes the
+  // rewound pointer from flops. A grant never meets a cancel, a restart or a purge.
   always_comb begin
     last_end_nxt    = last_end_r;
     end_pending_nxt = end_pending_r;
     end_live_nxt    = end_live_r;
-    if (i_grant && ((last_end_r - grant_ptr_r) < VC_COUNT_W'(i_grant_len))) end_pending_nxt = 1'b0;
     if (i_release && ((last_end_r - release_ptr_r) < VC_COUNT_W'(release_len))) begin
       end_live_nxt = 1'b0;
     end
@@ -277,8 +282,9 @@ module gsl_vc_tx
     end
     if (i_restart) end_pending_nxt = end_live_r;
     if (i_cancel) begin
-      end_pending_nxt = end_live_r && ((last_end_r - grant_ptr_nxt) < (wr_ptr_r - grant_ptr_nxt));
+      end_pending_nxt = end_live_r && ((last_end_r - rewind_ptr) < (wr_ptr_r - rewind_ptr));
     end
+    if (i_grant && ((last_end_r - grant_ptr_r) < VC_COUNT_W'(i_grant_len))) end_pending_nxt = 1'b0;
     if (wr_valid && wr_end) begin
       last_end_nxt    = wr_ptr_r;
       end_pending_nxt = 1'b1;
@@ -429,6 +435,9 @@ module gsl_vc_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
     i_cancel |-> !i_grant && !purging && release_valid &&
                  (VC_COUNT_W'(last_grant_len_r) <= (grant_ptr_r - release_ptr_r)));
+
+  a_cancel_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> !i_grant && !i_restart);
 
   a_grant_within_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
