@@ -1168,8 +1168,11 @@ The stream stage sits between the RAM and the AXI4-Stream master and holds at
 most six words of a VC. Four of them are read ahead (in the RAM read, the
 decoder and a small FIFO), one is the beat held back until the next word shows
 whether it is the last, and one is the beat on the port. These six words are
-outside the credit promise. With its sink stalled, a VC therefore takes at most
-262 words from the link, 256 in the RAM and 6 in the stream stage.
+outside the credit promise. With its sink stalled, a VC therefore holds at most
+262 words, 256 in the RAM and 6 in the stream stage. A word that the stream
+stage drops (an end word that carries no byte, an empty packet or the rest of a
+cut packet) holds no space, so a VC can take more words from the link than it
+holds while the sink is stalled.
 
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
