@@ -461,6 +461,14 @@ module tb_vc;
   bit                     violation_seen_in_frame;
   bit                     sdf_driven;
 
+  // Directed cancel after the restart
+  bit                     restart_case_armed;
+  bit                     restart_case_request;
+  bit                     restart_case_done;
+  int                     restart_case_cycle;
+  int                     restart_case_vc;
+  int                     restart_case_position;
+
   localparam int SEND_IDLE = 0;
   localparam int SEND_DATA = 1;
   localparam int SEND_END = 2;
@@ -586,6 +594,7 @@ module tb_vc;
     fill_words_pending = 0;
     cancel_id          = -1;
     newest_id          = -1;
+    restart_case_armed = 1'b1;
     $display("[%0d] link restart, %0d packets lost in flight", cycle, lost);
   endtask
 
@@ -763,7 +772,9 @@ module tb_vc;
     end
 
     // Cancel the newest grant now and then, as a tick does when its VC leaves the slot
-    if (!cancel_now && (newest_id >= 0) && ($urandom_range(0, 29) == 0)) begin
+    if (!cancel_now && (newest_id >= 0) && (($urandom_range(
+            0, 29
+        ) == 0) || (cycle == restart_case_cycle))) begin
       automatic int found_vc = -1;
       foreach (grants[i]) begin
         if ((grants[i].id == newest_id) && !grants[i].bcast &&
@@ -795,6 +806,8 @@ module tb_vc;
     end
     if (cancel_chosen) begin
       // No grant goes with a cancel
+    end else if (cycle < restart_case_cycle) begin
+      // Hold grants back until the directed cancel
     end else if ((fill_words_pending <= LOOKAHEAD_WORDS) && (link_queue.size() < LINK_QUEUE_FRAMES) &&
           (grants.size() < 2) && ($urandom_range(
             0, 3
@@ -815,6 +828,16 @@ module tb_vc;
           grant.len         = (words < max_frame[vc]) ? words : max_frame[vc];
           grant.first       = grant_position[vc];
           grant.grant_cycle = cycle;
+
+          // Cancel the first frame after the restart once its first word is read, before
+          // any word is filled, with an uncorrectable error in that word
+          if (restart_case_armed && (grants.size() == 0) && (filling == null)) begin
+            restart_case_armed    = 1'b0;
+            restart_case_cycle    = cycle + 2;
+            restart_case_vc       = vc;
+            restart_case_position = fill_position[vc];
+            restart_case_request  = 1'b1;
+          end
           grants.push_back(grant);
           newest_id          = grant.id;
           newest_grant_cycle = cycle;
@@ -1174,7 +1197,13 @@ module tb_vc;
   always @(posedge clk) begin
     flips_pending.delete();
     if (rst_n) begin
-      if (burst_step != 0) begin
+      if (restart_case_request) begin
+        restart_case_request = 1'b0;
+        restart_case_done = double_allowed(1'b0, restart_case_vc, restart_case_position);
+        place_error(1'b0, restart_case_vc, restart_case_position, restart_case_done);
+        $display("[%0d] frame after the restart on VC %0d to be cancelled before its fill", cycle,
+                 restart_case_vc);
+      end else if (burst_step != 0) begin
         burst_errors();
       end else if ($urandom_range(0, 39) == 0) begin
         automatic int vc = $urandom_range(0, NUM_VC - 1);
@@ -1435,6 +1464,10 @@ module tb_vc;
     burst_index       = 0;
     burst_timer       = 0;
     lockstep          = 1'b0;
+    restart_case_armed = 1'b0;
+    restart_case_request = 1'b0;
+    restart_case_done = 1'b0;
+    restart_case_cycle = -1;
     tx_doubles_done   = 0;
     rx_doubles_done   = 0;
     violation_done    = 1'b0;
@@ -1568,10 +1601,10 @@ module tb_vc;
       end
     end
     if ((copy_flips == 0) || (double_copy_flips == 0) || (shared_cycles == 0) ||
-        (shared_double_cycles == 0) || (error_rereads == 0)) begin
+        (shared_double_cycles == 0) || (error_rereads == 0) || !restart_case_done) begin
       errors++;
       $display(
-          "FAIL: end copy upsets, errors of several VCs in one cycle or reads again of a word with an error not reached");
+          "FAIL: end copy upsets, errors of several VCs in one cycle, reads again of a word with an error or the cancel after the restart not reached");
     end
     if ((tx_doubles_done == 0) || (rx_doubles_done == 0)) begin
       errors++;
