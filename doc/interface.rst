@@ -1156,17 +1156,23 @@ lost in any other way comes again with the refresh.
 Flow-control credits
 --------------------
 
-A credit is 64 words of space in a VC receive buffer, enough for one frame of
-any length. Each VC receiver keeps a cumulative 8-bit FCT count. The count
-starts at zero at every link-up, and rises by one whenever the free space that
-has not yet been promised reaches 64 words, so an empty 256-word buffer promises
-four credits. An accepted frame releases its 64-word
-promise and occupies its real length. Its space is promised again as the sink
-drains it. A word stays in the buffer's count until the sink takes the beat
-that carries it, or until the receiver drops it (an end word, an empty packet
-or the rest of a cut packet). Words already read from the RAM into the stream
-stage therefore still count, and a stalled sink holds at most 256 words of a
-VC.
+A credit is 64 words of space in a VC receive RAM, enough for one frame of any
+length. Each VC receiver keeps a cumulative 8-bit FCT count. The count starts at
+zero at every link-up, and rises by one whenever the RAM space that has not yet
+been promised reaches 64 words, so an empty 256-word RAM promises four credits.
+An accepted frame releases its 64-word promise and occupies its real length. A
+word leaves the count when it is read from the RAM into the stream stage, and
+its space can then be promised again.
+
+The stream stage sits between the RAM and the AXI4-Stream master and holds at
+most six words of a VC. Four of them are read ahead (in the RAM read, the
+decoder and a small FIFO), one is the beat held back until the next word shows
+whether it is the last, and one is the beat on the port. These six words are
+outside the credit promise. With its sink stalled, a VC therefore holds at most
+262 words, 256 in the RAM and 6 in the stream stage. A word that the stream
+stage drops (an end word that carries no byte, an empty packet or the rest of a
+cut packet) holds no space, so a VC can take more words from the link than it
+holds while the sink is stalled.
 
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
@@ -1182,14 +1188,14 @@ to 127. A grant takes one credit. A frame cancelled by a tick gives it back.
 Credit invariant
 ~~~~~~~~~~~~~~~~
 
-At every moment, for each VC, the words in the receive buffer plus 64 for each
-promised frame not yet received never exceed 256. Only an accepted frame uses a
-promise, so a frame discarded for an error keeps it and its resend needs no new
-credit. A frame that the receiver would otherwise accept, arriving when every
-promised credit has been used, is a credit violation. It is discarded and
-counted, and it starts a credit resynchronization through INIT. The NACK
-episode it starts is withdrawn at link-up (see `Requests that meet`_). A receive buffer
-can therefore never overflow.
+At every moment, for each VC, the words of accepted frames still in the receive
+RAM plus 64 for each promise not yet used never exceed 256. Only an accepted
+frame uses a promise, so a frame discarded for an error keeps it and its resend
+needs no new credit. A frame that the receiver would otherwise accept, arriving
+when every promised credit has been used, is a credit violation. It is
+discarded and counted, and it starts a credit resynchronization through INIT.
+The NACK episode it starts is withdrawn at link-up (see `Requests that meet`_).
+A receive RAM can therefore never overflow.
 
 Channel latency that one VC can fill
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1916,6 +1922,24 @@ A VC receive buffer makes the cut as the sink reads. The beat before the bad
 word becomes the last beat of the packet, with ``tuser`` set and ``tkeep`` of
 ``1111``, and no byte of the bad word reaches the stream. The words after it,
 up to and including the word that holds the packet's end, are dropped.
+
+Each VC buffer counts an error on every read that finds it, in VC_ECC_SINGLE or
+VC_ECC_DOUBLE of the word's VC, and reports it to ECC_CAPTURE with the word's
+address. A receive word is read once. A transmit word is read again when a tick
+cancel or a link restart rewinds the fill to a frame's first word, and a
+restart also reads the last word released and the rest of a packet that it
+cuts. Each of these reads counts the error again, and a frame filled again
+carries the same cut. When several VCs of one buffer find errors in the same
+cycle, the buffer reports the uncorrectable error of the lowest VC, or the
+corrected error of the lowest VC when none is uncorrectable. Every one of them
+is counted.
+
+A word whose three packet-end copies disagree counts as a corrected error, also
+when its code word is clean, and a read of it counts once when its code word
+also has a single-bit error. The packet end is then taken from the code word,
+and the vote of the copies is used only when the code word is uncorrectable. A
+word with an uncorrectable code word counts only as an uncorrectable error,
+whatever its copies hold.
 
 The broadcast filter table is read once per lookup, and the entry's outcome
 depends on whether the channel was accepted since block reset. An entry of a

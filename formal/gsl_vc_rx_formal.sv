@@ -30,6 +30,7 @@ module gsl_vc_rx_formal
   logic                      packet;
   logic                      ecc_single;
   logic                      ecc_double;
+  logic [      VC_PTR_W-1:0] ecc_address;
 
   gsl_vc_rx u_dut (
       .i_clk         (i_clk),
@@ -54,7 +55,8 @@ module gsl_vc_rx_formal
       .o_frame       (frame),
       .o_packet      (packet),
       .o_ecc_single  (ecc_single),
-      .o_ecc_double  (ecc_double)
+      .o_ecc_double  (ecc_double),
+      .o_ecc_address (ecc_address)
   );
 
   // Start in reset
@@ -139,12 +141,6 @@ module gsl_vc_rx_formal
       a_read_ahead_fill :
       assert (32'(u_dut.read_ahead_r) == 32'(u_dut.ram_valid_r) + 32'(u_dut.u_dec.valid_r) +
                                          32'(u_dut.u_word_fifo.count_r));
-      a_read_inside :
-      assert (VC_COUNT_W'(u_dut.read_ptr_r - u_dut.release_ptr_r) <= u_dut.committed_words);
-      a_stream_words :
-      assert (32'(VC_COUNT_W'(u_dut.read_ptr_r - u_dut.release_ptr_r)) ==
-              32'(u_dut.read_ahead_r) + 32'(u_dut.u_axis_out.hold_valid_r) +
-              32'(u_dut.u_axis_out.out_valid_r));
     end
     if (i_rst_n && counting_r) begin
       a_fct_step : assert ((fct_count == fct_prev_r) || (fct_count == fct_prev_r + 1'b1));
