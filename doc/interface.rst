@@ -1399,7 +1399,11 @@ point at which a channel can be marked.
 
 The port and time stamp of each channel are held in a RAM with SECDED, and
 whether the channel was ever accepted is held in flops tripled with majority
-voting. `Memory errors and upsets`_ gives the outcome of a table error.
+voting. A broadcast whose channel entry is uncorrectable is rejected, and the
+entry is rewritten as though that broadcast had been accepted. A table error
+therefore never opens a channel, and no source gets more broadcasts through
+than the rate limit allows. `Memory errors and upsets`_ gives the outcome of
+every table error.
 
 The LATE flag is carried from input to output and never filtered, so it is
 neither a cause of rejection nor of acceptance. A rejected broadcast is
@@ -1421,7 +1425,8 @@ below a quarter of the stamp range.
      - Function
    * - ``BC_TIME_UNIT``
      - 256
-     - Cycles per broadcast time unit, at least 4.
+     - Cycles per broadcast time unit, at least 8, so that a broadcast is
+       judged in the time unit it arrived in or the next.
    * - ``BC_STAMP_W``
      - 18
      - Width of the time stamp in bits, at least 10. Both limits must be at
@@ -1921,9 +1926,9 @@ The broadcast filter table is read once per lookup, and the entry's outcome
 depends on whether the channel was accepted since block reset. An entry of a
 channel that was never accepted is not decoded, so whatever the RAM holds
 there is never counted. For a channel that was accepted, the table behaves as
-below. Each error is counted once, because every lookup that finds a corrected
-error writes the entry back and a lookup that follows within four cycles uses
-the entry being written.
+below. Each error is counted once, because every lookup that finds an error
+writes the entry and a lookup that follows within four cycles uses the entry
+being written.
 
 .. list-table::
    :header-rows: 1
@@ -1936,26 +1941,44 @@ the entry being written.
      - The broadcast is judged on the corrected entry, which is written back.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - A broadcast, uncorrectable
-     - The broadcast is accepted as though it were the first on its channel,
-       and its entry is written.
-     - BCAST_ECC_DOUBLE, ``irq_ecc_double``
+     - The broadcast is rejected. Its entry is rewritten with the port and
+       arrival time of that broadcast, as though it had been accepted.
+     - BCAST_ECC_DOUBLE, ``irq_ecc_double``, and the rejection
    * - The sweep, corrected
      - The corrected entry is written back, marked idle if its age calls for
        it.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - The sweep, uncorrectable
-     - The channel is treated as never accepted, so its next broadcast is
-       accepted as the first.
+     - The entry is rewritten with the local port and the time unit before
+       the one in which the sweep visits, as though a local broadcast had
+       been accepted then.
      - BCAST_ECC_DOUBLE, ``irq_ecc_double``
 
-No broadcast is lost to a table error. The cost is that an uncorrectable error
-can let through one broadcast that the filter would have rejected. A hard fault
-of two bits in one entry stays uncorrectable when the entry is rewritten, so a
-broadcast on that channel is then accepted whenever the channel had no lookup
-in the four cycles before it, and BCAST_ECC_DOUBLE keeps rising. An upset in one
-copy of the tripled bits is repaired at the next clock edge. Broadcasts waiting
-for the table slot and being judged are held for a few cycles in flops without
-ECC.
+The rewritten entry is never older than the last broadcast accepted on its
+channel, because broadcasts are judged in the order they arrived and every
+broadcast judged after the sweep's visit arrived in the time unit before it or
+later. A source on either port therefore gets at most one broadcast per
+``bc_min_interval`` through on a channel, or one per ``bc_timeout`` when that
+is shorter, whatever errors the table takes.
+
+The cost of an uncorrectable error is the broadcast that finds it, and the
+channel then waits as though a broadcast had been accepted from the port that
+the rewritten entry names. Broadcasts from the other port can be rejected for
+up to ``bc_timeout`` units. Note that the rewritten entry names one port, so a
+broadcast from that port can pass after ``bc_min_interval`` even where the
+entry that was lost named the other port.
+
+A soft error is gone once its entry is rewritten. A hard fault of two bits in
+one entry can leave the rewritten entry uncorrectable, and whether it does
+depends on the bits written. While it does, every broadcast on that channel
+that reads the entry from the RAM is rejected and counted in
+BCAST_ECC_DOUBLE. ECC_CAPTURE names the channel (see `ECC error capture`_), so
+you can move its traffic to another channel. A lookup within four cycles of a
+rewrite is judged on the rewritten entry as usual.
+
+An upset in one copy of the tripled bits is repaired at the next clock edge.
+Broadcasts waiting for the table slot and being judged are held for a few
+cycles in flops without ECC.
 
 An upset in any other control register is repaired by the protocol. Retry
 repairs the data, the FCT refresh and the credit resynchronization repair the
