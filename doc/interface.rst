@@ -1375,12 +1375,13 @@ accepted one and its time. A broadcast is accepted when any of these holds:
 * its channel's age is at least ``bc_timeout``.
 
 A local broadcast arrives in the cycle it is taken from ``i_bc_tx_tdata``, and
-a broadcast from the link arrives in the cycle the retry receiver accepts its
-frame. Broadcasts are judged one at a time in the order they arrived, as
-described in `Table lookups`_. Every broadcast is judged against all broadcasts
-accepted before it on its channel, however close they are, so two broadcasts in
-adjacent cycles see each other. When a link and a local broadcast arrive in the
-same cycle, the link broadcast is judged first (see `Requests that meet`_).
+a broadcast from the link arrives in the cycle after the retry receiver accepts
+its frame, because the broadcast unit registers it first. Broadcasts are judged
+one at a time in the order they arrived, as described in `Table lookups`_.
+Every broadcast is judged against all broadcasts accepted before it on its
+channel, however close they are, so two broadcasts in adjacent cycles see each
+other. When a link and a local broadcast arrive in the same cycle, the link
+broadcast is judged first (see `Requests that meet`_).
 
 The age of a channel is counted in broadcast time units. A time unit counter
 steps once every 256 cycles from block reset, and the age is the number of
@@ -1452,9 +1453,10 @@ judged in the cycle in which it gets the slot, and its outcome takes effect at
 the end of the third cycle after that one, as the queue rules below state. Its
 age is still taken from the arrival times.
 
-A broadcast is judged no later than 8 cycles after it arrives. With four lanes
-a broadcast frame is at least four words, so broadcasts from the link arrive at
-least four cycles apart and never more than two wait.
+A broadcast is judged no later than 8 cycles after it arrives, which for a
+broadcast from the link is 9 cycles after the retry receiver accepts its frame.
+With four lanes a broadcast frame is at least four words, so broadcasts from
+the link arrive at least four cycles apart and never more than two wait.
 
 A broadcast from the link that does not get the slot in its arrival cycle is
 dropped without being judged when two broadcasts from the link are still

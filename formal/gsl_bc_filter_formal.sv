@@ -4,7 +4,7 @@ module gsl_bc_filter_formal
   import gsl_pkg::*;
 #(
     parameter  int unsigned PROOF_CHANNELS  = 4,
-    parameter  int unsigned PROOF_UNIT      = 4,
+    parameter  int unsigned PROOF_UNIT      = 8,
     parameter  int unsigned PROOF_STAMP_W   = 4,
     localparam int unsigned PROOF_CHANNEL_W = $clog2(PROOF_CHANNELS)
 ) (

@@ -65,6 +65,11 @@ module gsl_bc
   logic [   TX_COUNT_W-1:0]                tx_held_r;
   logic [   TX_COUNT_W-1:0]                tx_held_nxt;
 
+  // Link requests
+  logic                                    link_valid_r;
+  logic [    BC_DATA_W-1:0]                link_data_r;
+  logic [    BC_USER_W-1:0]                link_field_r;
+
   // Waiting broadcasts and the table slot
   logic [      STAMP_W-1:0]                now;
   logic                                    link_arrival;
@@ -149,9 +154,23 @@ module gsl_bc
 
   assign o_bc_tx_tready = tx_ready_r;
 
+  // Register link requests, which come late from the deframer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_valid_r <= 1'b0;
+    end else begin
+      link_valid_r <= i_rx_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_data_r  <= i_rx_data;
+    link_field_r <= i_rx_field;
+  end
+
   // Stamp each arrival with the time unit it arrived in
-  assign link_arrival       = i_rx_valid;
-  assign link_arrival_data  = {now, i_rx_field, i_rx_data};
+  assign link_arrival       = link_valid_r;
+  assign link_arrival_data  = {now, link_field_r, link_data_r};
   assign local_arrival_data = {now, i_bc_tx_tuser, i_bc_tx_tdata};
 
   // Serve the oldest waiting broadcast, else an arrival with the link first

@@ -34,6 +34,7 @@ module gsl_bc_filter
   localparam int unsigned ENTRY_W = STAMP_W + 2;
   localparam int unsigned STORE_W = ENTRY_W + ECC_W;
   localparam logic [1:0] LAST_QUARTER = 2'b11;
+  localparam logic PORT_LOCAL = 1'b1;
 
   typedef struct packed {
     logic               expired;
@@ -108,6 +109,7 @@ module gsl_bc_filter
   logic    [ CHANNEL_W-1:0] channel_d;
   logic                     valid_d;
   logic    [   STAMP_W-1:0] now_d;
+  logic    [   STAMP_W-1:0] unit_before_d;
   logic    [   STAMP_W-1:0] min_start_d;
   logic    [   STAMP_W-1:0] timeout_start_d;
   logic    [     TAG_W-1:0] tag_d;
@@ -121,7 +123,6 @@ module gsl_bc_filter
   logic                     ecc_counted;
   logic                     single;
   logic                     double;
-  logic                     seen;
   logic    [   STAMP_W-1:0] age;
   // Only the top quarter bits of the differences are tested
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,6 +132,7 @@ module gsl_bc_filter
   logic                     pass_min;
   logic                     pass_timeout;
   logic                     old;
+  logic                     pass;
   logic                     accept;
   result_t                  result;
 
@@ -287,8 +289,9 @@ module gsl_bc_filter
     sweep_d         <= sweep_c;
     port_d          <= port_c;
     channel_d       <= channel_c;
-    valid_d       <= valid_c;
+    valid_d         <= valid_c;
     now_d           <= now_c;
+    unit_before_d   <= now_c - 1'b1;
     min_start_d     <= min_start_c;
     timeout_start_d <= timeout_start_c;
     tag_d           <= tag_c;
@@ -315,7 +318,6 @@ module gsl_bc_filter
   assign ecc_counted = lookup_d && !forwarded && valid_d;
   assign single = ecc_counted && single_d;
   assign double = ecc_counted && double_d;
-  assign seen = entry_valid && !double;
 
   // Apply both limits
   // An entry that has not expired is younger than three quarters of the stamp range and
@@ -328,18 +330,28 @@ module gsl_bc_filter
   assign pass_timeout = (past_timeout[STAMP_W-1-:2] != LAST_QUARTER);
   assign old = (2'(now_d[STAMP_W-1-:2] - entry.stamp[STAMP_W-1-:2]) >= 2'd2);
 
-  assign accept = !seen || entry.expired || ((entry.port == port_d) && pass_min) || pass_timeout;
+  // Reject on an uncorrectable entry, so a stuck entry can never let a babbling source through
+  assign pass = !entry_valid || entry.expired || ((entry.port == port_d) && pass_min) || pass_timeout;
+  assign accept = pass && !double;
 
   // Build the table content after this lookup
   always_comb begin
     result.lookup  = lookup_d;
     result.channel = channel_d;
-    if (sweep_d) begin
-      result.valid         = seen;
+    if (sweep_d && double) begin
+      // Restart the age from the unit before the sweep. Every broadcast judged after the
+      // sweep slot arrived in that unit or later, so no age goes negative.
+      result.valid         = 1'b1;
+      result.entry.expired = 1'b0;
+      result.entry.port    = PORT_LOCAL;
+      result.entry.stamp   = unit_before_d;
+      result.write         = 1'b1;
+    end else if (sweep_d) begin
+      result.valid         = entry_valid;
       result.entry         = entry;
       result.entry.expired = entry.expired || old;
-      result.write         = lookup_d && seen && ((old && !entry.expired) || single);
-    end else if (accept) begin
+      result.write         = lookup_d && entry_valid && ((old && !entry.expired) || single);
+    end else if (accept || double) begin
       result.valid         = 1'b1;
       result.entry.expired = 1'b0;
       result.entry.port    = port_d;
@@ -372,8 +384,8 @@ module gsl_bc_filter
 
 `ifndef SYNTHESIS
   initial begin
-    assert (TIME_UNIT >= 4)
-    else $error("gsl_bc_filter: TIME_UNIT must be at least 4");
+    assert (TIME_UNIT >= 8)
+    else $error("gsl_bc_filter: TIME_UNIT must be at least 8");
     assert (CHANNELS >= 2)
     else $error("gsl_bc_filter: CHANNELS must be at least 2");
     assert (QUARTER >= CHANNELS)
@@ -387,13 +399,18 @@ module gsl_bc_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(i_min_interval) <= QUARTER) && (32'(i_timeout) <= QUARTER));
 
+  // A broadcast waits less than one time unit for its slot
+  a_stamp_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_stamp == now_r) || (i_stamp == now_r - 1'b1));
+
   a_no_request_in_sweep_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stepped_r |-> !i_valid);
 
   // An entry that has not expired is never within a quarter of wrapping
   a_stamp_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lookup_d && seen && !entry.expired |-> (32'(age) < 3 * QUARTER));
+    lookup_d && entry_valid && !double && !entry.expired |-> (32'(age) < 3 * QUARTER));
 
   // A read skipped for a write of the same entry always finds that write in the history
   a_skipped_read_forwarded :
@@ -412,6 +429,10 @@ module gsl_bc_filter
   a_first_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lookup_d && !sweep_d && !entry_valid |-> accept);
+
+  a_uncorrectable_rejected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    double |-> !accept && result.write && result.valid);
 
   a_no_count_without_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,7 @@
 module tb_bc;
   import gsl_pkg::*;
 
-  localparam int unsigned TIME_UNIT = 4;
+  localparam int unsigned TIME_UNIT = 8;
   localparam int unsigned STAMP_W = 10;
   localparam int unsigned STAMP_UNITS = 2 ** STAMP_W;
   localparam int unsigned LIMIT_MAX = STAMP_UNITS / 4;
@@ -14,6 +14,8 @@ module tb_bc;
   localparam int unsigned EVENT_CYCLES = 4;
   localparam int unsigned WAIT_MAX = 8;
   localparam int unsigned DECIDE_CYCLES = 5;
+  localparam int unsigned SEND_CYCLES = DECIDE_CYCLES + 3;
+  localparam int unsigned HISTORY = 4;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned DRAIN_CYCLES = 4000;
   localparam int unsigned TILE_DEPTH = 128;
@@ -34,6 +36,10 @@ module tb_bc;
   localparam int UPSET_SINGLE = 1;
   localparam int UPSET_DOUBLE = 2;
 
+  // Stored bits of the table word with STAMP_W of 10
+  localparam int PORT_BIT = STAMP_W;
+  localparam int EXPIRED_BIT = STAMP_W + 1;
+
   typedef struct {
     int                   port;
     longint               cycle;
@@ -49,7 +55,10 @@ module tb_bc;
     int     port;
     longint stamp;
     int     upset;
+    bit     stuck;
+    longint last_lookup;
   } channel_t;
+
 
   logic   clk;
   logic   rst_n;
@@ -200,7 +209,7 @@ module tb_bc;
   bit restart_request;
   logic [7:0] channel_pool[$];
   bcast_t local_plan[$];
-  bcast_t link_plan[$];
+  bit link_sent;
   int local_expect_r;
   int link_expect_r;
   int drop_kind;
@@ -232,6 +241,9 @@ module tb_bc;
   bit expect_first_take;
   bit first_take_wanted;
   bit rx_hold_r;
+  bit rate_check;
+  longint last_accept_unit[BC_CHANNELS][2];
+  bit last_accept_known[BC_CHANNELS][2];
   logic [BC_DATA_W-1:0] rx_hold_data;
   logic [BC_USER_W-1:0] rx_hold_user;
 
@@ -296,23 +308,19 @@ module tb_bc;
     end
   end
 
-  // Drive broadcasts from the link
+  // Drive random broadcasts from the link. A directed one is driven half a cycle earlier by
+  // send_link and replaces any random one, so it reaches the filter with a local broadcast
+  // planned in the same cycle.
   int unsigned link_idle;
 
   always @(posedge clk) begin
     link_valid <= 1'b0;
     link_data  <= {$urandom(), $urandom()};
     link_field <= 12'($urandom());
-    link_idle  <= link_idle + 1;
-    if (link_plan.size() != 0) begin
-      bcast_t item;
-      item = link_plan.pop_front();
-      link_valid    <= 1'b1;
-      link_data     <= item.data;
-      link_field    <= item.field;
-      link_expect_r <= item.expect_result;
-      link_idle     <= 0;
-    end else if (link_auto && (link_idle >= link_gap) && ($urandom_range(99) < link_rate)) begin
+    link_idle  <= link_sent ? 0 : link_idle + 1;
+    if (link_auto && !link_sent && (link_idle >= link_gap) && ($urandom_range(
+            99
+        ) < link_rate)) begin
       bcast_t item;
       item = random_bcast(PORT_LINK);
       link_valid    <= 1'b1;
@@ -321,6 +329,7 @@ module tb_bc;
       link_expect_r <= EXPECT_ANY;
       link_idle     <= 0;
     end
+    link_sent = 1'b0;
   end
 
   // Drive the MAC, the fill side and the sink
@@ -347,6 +356,19 @@ module tb_bc;
     if (restart) restart_request = 1'b0;
   end
 
+  // Follow the unit's link request register
+  logic link_seen_valid;
+  logic [BC_DATA_W-1:0] link_seen_data;
+  logic [BC_USER_W-1:0] link_seen_field;
+  int link_seen_expect;
+
+  always @(posedge clk) begin
+    link_seen_valid  <= rst_n && link_valid;
+    link_seen_data   <= link_data;
+    link_seen_field  <= link_field;
+    link_seen_expect <= link_expect_r;
+  end
+
   // Time base of the specification, counted from the first cycle after reset
   function automatic longint units_at(longint at_cycle);
     return (at_cycle - release_cycle) / TIME_UNIT;
@@ -368,16 +390,35 @@ module tb_bc;
     return (same_port && (age >= longint'(min_interval))) || (age >= longint'(timeout));
   endfunction
 
-  function automatic bit model_decide(bcast_t item, channel_t entry);
-    if (!entry.seen) return 1'b1;
-    if (entry.upset == UPSET_DOUBLE) return 1'b1;
-    return pass_at(entry.port == item.port, units_at(item.cycle) - entry.stamp);
+  // A stuck channel reads back uncorrectable when the link port was written and corrected
+  // when the local port was, because its port and expired bits are held at one.
+  function automatic int table_error(int channel, longint slot);
+    channel_t entry;
+    entry = table_model[channel];
+    if (!entry.seen) return UPSET_NONE;
+    if (entry.stuck) begin
+      if (slot - entry.last_lookup <= HISTORY) return UPSET_NONE;
+      return (entry.port == PORT_LINK) ? UPSET_DOUBLE : UPSET_SINGLE;
+    end
+    return entry.upset;
+  endfunction
+
+  function automatic void note_error(int channel, int kind);
+    if (kind == UPSET_SINGLE) single_now++;
+    if (kind == UPSET_DOUBLE) double_now++;
+  endfunction
+
+  function automatic void write_entry(int channel, int port, longint stamp);
+    table_model[channel].seen  = 1'b1;
+    table_model[channel].port  = port;
+    table_model[channel].stamp = stamp;
   endfunction
 
   function automatic void model_reset();
     foreach (table_model[c]) begin
-      table_model[c].seen  = 1'b0;
-      table_model[c].upset = UPSET_NONE;
+      table_model[c].seen        = 1'b0;
+      table_model[c].upset       = UPSET_NONE;
+      table_model[c].last_lookup = -1000;
     end
     link_waiting.delete();
     local_waiting.delete();
@@ -397,18 +438,25 @@ module tb_bc;
     rx_delivered_lag2 = 0;
     rx_ecc_dropped    = 0;
     rx_hold_r         = 1'b0;
+    foreach (last_accept_known[c]) last_accept_known[c] = '{1'b0, 1'b0};
   endfunction
 
   // Check one decision against the model and queue the accepted broadcast
   function automatic bit process_decision(bcast_t item, bit accepted);
     channel_t entry;
+    int channel;
+    int error;
     bit expected;
     bit overflow;
-    entry = table_model[item.field[7:0]];
-    expected = model_decide(item, entry);
-    if (entry.seen && (entry.upset == UPSET_SINGLE)) single_now++;
-    if (entry.seen && (entry.upset == UPSET_DOUBLE)) double_now++;
-    table_model[item.field[7:0]].upset = UPSET_NONE;
+    channel = int'(item.field[7:0]);
+    entry = table_model[channel];
+    error = table_error(channel, item.slot);
+    note_error(channel, error);
+    table_model[channel].upset = UPSET_NONE;
+    table_model[channel].last_lookup = item.slot;
+    if (!entry.seen) expected = 1'b1;
+    else if (error == UPSET_DOUBLE) expected = 1'b0;
+    else expected = pass_at(entry.port == item.port, units_at(item.cycle) - entry.stamp);
     if (accepted != expected) begin
       fail($sformatf(
            "port %0d channel %0d judged at cycle %0d: accepted %0d, model says %0d",
@@ -427,12 +475,31 @@ module tb_bc;
       fail($sformatf(
            "port %0d channel %0d accepted, test expects rejection", item.port, item.field[7:0]));
     end
+
+    // An uncorrectable entry is rewritten as though its broadcast had been accepted
+    if (accepted || (error == UPSET_DOUBLE)) write_entry(channel, item.port, units_at(item.cycle));
+    // Hold each port of each channel to its rate limit, whatever the table holds
+    if (accepted && rate_check && last_accept_known[channel][item.port] && (units_at(
+            item.cycle
+        ) - last_accept_unit[channel][item.port] <
+            longint'((min_interval < timeout) ? min_interval : timeout))) begin
+      fail($sformatf(
+           "port %0d channel %0d accepted %0d units after the last, past the rate limit",
+           item.port,
+           channel,
+           units_at(
+               item.cycle
+           ) - last_accept_unit[channel][item.port]
+           ));
+    end
+    if (accepted) begin
+      last_accept_unit[channel][item.port]  = units_at(item.cycle);
+      last_accept_known[channel][item.port] = 1'b1;
+    end
+
     overflow = 1'b0;
     if (accepted) begin
       count_accepted++;
-      table_model[item.field[7:0]].seen  = 1'b1;
-      table_model[item.field[7:0]].port  = item.port;
-      table_model[item.field[7:0]].stamp = units_at(item.cycle);
       if (item.port == PORT_LOCAL) begin
         tx_expected.push_back(item);
       end else if (rx_kept - rx_delivered_lag2 - rx_ecc_dropped >= RX_DEPTH) begin
@@ -449,18 +516,17 @@ module tb_bc;
     return overflow;
   endfunction
 
-  // A sweep visit repairs or clears an upset entry
+  // A sweep visit repairs an upset entry, or rewrites an uncorrectable one from the local port
+  // and the unit before the visit
   function automatic void process_sweep(longint slot);
     int channel;
+    int error;
     channel = sweep_channel_at(slot);
-    if (table_model[channel].seen && (table_model[channel].upset == UPSET_SINGLE)) begin
-      single_now++;
-    end
-    if (table_model[channel].seen && (table_model[channel].upset == UPSET_DOUBLE)) begin
-      double_now++;
-      table_model[channel].seen = 1'b0;
-    end
+    error = table_error(channel, slot);
+    note_error(channel, error);
+    if (error == UPSET_DOUBLE) write_entry(channel, PORT_LOCAL, units_at(slot) - 1);
     table_model[channel].upset = UPSET_NONE;
+    table_model[channel].last_lookup = slot;
   endfunction
 
   // Hand out the table slot of this cycle by the specification's rules
@@ -626,12 +692,12 @@ module tb_bc;
       ready_after_reset = 1'b1;
 
       // Arrivals of this cycle and the table slot
-      link_arrival  = link_valid;
+      link_arrival  = link_seen_valid;
       local_arrival = tx_tvalid && tx_tready;
       if (link_arrival) begin
-        link_item       = make_bcast(PORT_LINK, link_field[7:0], 1'b0, link_expect_r);
-        link_item.data  = link_data;
-        link_item.field = link_field;
+        link_item       = make_bcast(PORT_LINK, link_seen_field[7:0], 1'b0, link_seen_expect);
+        link_item.data  = link_seen_data;
+        link_item.field = link_seen_field;
         link_item.cycle = cycle;
       end
       if (local_arrival) begin
@@ -713,7 +779,14 @@ module tb_bc;
   endtask
 
   task automatic send_link(logic [7:0] channel, bit late, int expect_result);
-    link_plan.push_back(make_bcast(PORT_LINK, channel, late, expect_result));
+    bcast_t item;
+    if (link_sent) fail("two link broadcasts planned for one cycle");
+    item          = make_bcast(PORT_LINK, channel, late, expect_result);
+    link_sent     = 1'b1;
+    link_valid    = 1'b1;
+    link_data     = item.data;
+    link_field    = item.field;
+    link_expect_r = item.expect_result;
   endtask
 
   task automatic configure(int unsigned min_units, int unsigned timeout_units);
@@ -735,7 +808,7 @@ module tb_bc;
     link_auto  = 1'b0;
     open_all();
     waited = 0;
-    while ((local_plan.size() != 0) || (link_plan.size() != 0) || tx_tvalid ||
+    while ((local_plan.size() != 0) || link_sent || tx_tvalid || link_valid || link_seen_valid ||
            (link_waiting.size() != 0) || (local_waiting.size() != 0) || (lookups.size() != 0) ||
            (tx_expected.size() != 0) || (granted.size() != 0) || (rx_expected.size() != 0)) begin
       @(negedge clk);
@@ -1176,7 +1249,7 @@ module tb_bc;
     idle(1);
     wide_tx_tvalid  = 1'b0;
     wide_link_valid = 1'b0;
-    idle(DECIDE_CYCLES + 1);
+    idle(SEND_CYCLES - 1);
     if (port == PORT_LOCAL) begin
       if ((wide_local_accepted - accepted_before != int'(accept)) ||
           (wide_local_rejected - rejected_before != int'(!accept))) begin
@@ -1192,13 +1265,13 @@ module tb_bc;
     localparam int unsigned UNIT = BC_TIME_UNIT_DEFAULT;
     $display("test default unit: limits of 2 and 4 units of %0d cycles with an 18-bit stamp", UNIT);
     wide_send(PORT_LOCAL, 8'd7, 1'b1);
-    idle(UNIT - DECIDE_CYCLES - 2);
+    idle(UNIT - SEND_CYCLES);
     wide_send(PORT_LOCAL, 8'd7, 1'b0);
-    idle(2 * UNIT - DECIDE_CYCLES - 2);
+    idle(2 * UNIT - SEND_CYCLES);
     wide_send(PORT_LOCAL, 8'd7, 1'b1);
-    idle(3 * UNIT - DECIDE_CYCLES - 2);
+    idle(3 * UNIT - SEND_CYCLES);
     wide_send(PORT_LINK, 8'd7, 1'b0);
-    idle(2 * UNIT - DECIDE_CYCLES - 2);
+    idle(2 * UNIT - SEND_CYCLES);
     wide_send(PORT_LINK, 8'd7, 1'b1);
     wide_send(PORT_LINK, 8'd7, 1'b0);
     wide_send(PORT_LOCAL, 8'd9, 1'b1);
@@ -1282,15 +1355,23 @@ module tb_bc;
     idle(8);
     expect_table_events("check bit", singles + 3, doubles);
 
-    // Uncorrectable entry, accepted as the first on its channel and rewritten
+    // Uncorrectable entry, rejected and rewritten from the rejected broadcast, which the
+    // entry then names for both limits
     prime(channel, PORT_LOCAL);
-    idle(2 * TIME_UNIT);
+    idle(12 * TIME_UNIT);
     upset_entry(channel, 2, 7);
-    send_link(channel, 1'b0, EXPECT_ACCEPT);
-    idle(8);
     send_local(channel, 1'b0, EXPECT_REJECT);
     idle(8);
     expect_table_events("double", singles + 3, doubles + 1);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(11 * TIME_UNIT);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    send_local(channel, 1'b1, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("after double", singles + 3, doubles + 1);
 
     // One upset met by broadcasts of both ports in adjacent cycles counts once
     prime(channel, PORT_LOCAL);
@@ -1302,11 +1383,27 @@ module tb_bc;
     prime(channel, PORT_LINK);
     idle(3 * TIME_UNIT);
     upset_entry(channel, 0, 9);
-    send_local(channel, 1'b0, EXPECT_ACCEPT);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(2);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("adjacent", singles + 4, doubles + 2);
+
+    // Zero minimum interval, the broadcast after the rejected one passes on the rewrite
+    configure(0, 50);
+    prime(channel, PORT_LINK);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 3, 8);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_local(channel, 1'b1, EXPECT_ACCEPT);
     idle(1);
     send_link(channel, 1'b0, EXPECT_REJECT);
     idle(8);
-    expect_table_events("adjacent", singles + 4, doubles + 2);
+    expect_table_events("zero interval", singles + 4, doubles + 3);
+    configure(10, 50);
 
     // Errors in entries that were never accepted are not counted
     channel = fresh_channel();
@@ -1315,7 +1412,7 @@ module tb_bc;
     send_link(channel, 1'b0, EXPECT_ACCEPT);
     send_local(next_channel, 1'b0, EXPECT_ACCEPT);
     idle(8);
-    expect_table_events("never accepted", singles + 4, doubles + 2);
+    expect_table_events("never accepted", singles + 4, doubles + 3);
     quiesce("table upset");
     report("table upset");
   endtask
@@ -1326,15 +1423,20 @@ module tb_bc;
     logic [7:0] cleared;
     int singles;
     int doubles;
-    $display("test sweep upset: the sweep corrects one entry and drops an uncorrectable one");
+    $display(
+        "test sweep upset: the sweep corrects one entry and rewrites an uncorrectable one from the unit before");
     configure(10, 200);
     singles = count_table_single;
     doubles = count_table_double;
-    prime(corrected, PORT_LOCAL);
-    idle(8);
-    prime(cleared, PORT_LINK);
-    idle(8);
+
+    // Accept both just before the sweep reaches them, so neither is near the time-out
+    corrected = fresh_channel();
+    cleared   = fresh_channel();
     while (dut.u_filter.sweep_channel_r != corrected - 8'd4) idle(1);
+    send_local(corrected, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    send_link(cleared, 1'b0, EXPECT_ACCEPT);
+    idle(8);
     upset_entry(corrected, 5, -1);
     upset_entry(cleared, 6, 12);
     while (dut.u_filter.sweep_channel_r != cleared + 8'd2) idle(1);
@@ -1342,6 +1444,10 @@ module tb_bc;
     expect_table_events("sweep", singles + 1, doubles + 1);
     send_link(corrected, 1'b0, EXPECT_REJECT);
     idle(4);
+    send_local(cleared, 1'b0, EXPECT_REJECT);
+    idle(4);
+    send_link(cleared, 1'b0, EXPECT_REJECT);
+    idle(8 * TIME_UNIT);
     send_local(cleared, 1'b0, EXPECT_ACCEPT);
     idle(8);
     expect_table_events("after sweep", singles + 1, doubles + 1);
@@ -1477,6 +1583,106 @@ module tb_bc;
     end
   endtask
 
+
+  // Hold the port and expired bits of one table entry at one, as a hard fault would
+  int stuck_channel;
+
+  always @(negedge clk) begin
+    if (stuck_channel >= 0) begin
+      if (stuck_channel < TILE_DEPTH) begin
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][PORT_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][EXPIRED_BIT] = 1'b1;
+      end else begin
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][PORT_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][EXPIRED_BIT] = 1'b1;
+      end
+    end
+  end
+
+  // Count the outcomes on one channel over a stretch of traffic
+  task automatic run_on_channel(logic [7:0] channel, int cycles, output int accepted,
+                                output int rejected);
+    int accepted_before;
+    int rejected_before;
+    accepted_before = count_accepted;
+    rejected_before = count_rejected;
+    channel_pool = '{channel};
+    idle(cycles);
+    local_auto = 1'b0;
+    link_auto  = 1'b0;
+    quiesce("stuck channel");
+    accepted = count_accepted - accepted_before;
+    rejected = count_rejected - rejected_before;
+  endtask
+
+  // A stuck entry reads back uncorrectable after every link write and corrected after every
+  // local write, so the same fault blocks one port and only slows the other
+  task automatic test_stuck_fault();
+    localparam int unsigned SWEEP_CYCLES = BC_CHANNELS * TIME_UNIT;
+    logic [7:0] channel;
+    int accepted;
+    int rejected;
+    int doubles;
+    int singles;
+    $display("test stuck fault: babbling and steady sources on an entry with two stuck bits");
+    configure(10, 40);
+    rate_check = 1'b1;
+    channel = fresh_channel();
+    stuck_channel = int'(channel);
+    table_model[channel].stuck = 1'b1;
+    idle(2);
+
+    // Link source babbling at least five cycles apart, sometimes past the forwarding window so
+    // that the sweep reads the RAM
+    doubles = count_table_double;
+    send_link(channel, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    link_rate = 50;
+    link_gap  = 4;
+    link_auto = 1'b1;
+    run_on_channel(channel, 3 * SWEEP_CYCLES, accepted, rejected);
+    $display("  babbling link source: %0d accepted, %0d rejected, %0d uncorrectable reads",
+             accepted, rejected, count_table_double - doubles);
+    if (rejected < 500) fail("babbling link source not held back");
+    if (accepted > 3 * SWEEP_CYCLES / (40 * TIME_UNIT) + 2) fail("babbling link source passed");
+
+    // Local source babbling, often within four cycles of its last lookup
+    singles = count_table_single;
+    doubles = count_table_double;
+    local_rate = 30;
+    local_auto = 1'b1;
+    run_on_channel(channel, SWEEP_CYCLES, accepted, rejected);
+    $display("  babbling local source: %0d accepted, %0d rejected, %0d corrected reads", accepted,
+             rejected, count_table_single - singles);
+    if (accepted > SWEEP_CYCLES / (10 * TIME_UNIT) + 2) fail("babbling local source passed");
+    if (count_table_single == singles) fail("local entries never read back corrected");
+
+    // Steady link source after the fault, one every 50 units
+    accepted = 0;
+    rejected = 0;
+    doubles  = count_table_double;
+    for (int index = 0; index < 12; index++) begin
+      int accepted_before;
+      accepted_before = count_accepted;
+      send_link(channel, 1'b0, EXPECT_ANY);
+      idle(50 * TIME_UNIT);
+      if (count_accepted != accepted_before) accepted++;
+      else rejected++;
+    end
+    quiesce("steady link source");
+    $display("  steady link source: %0d accepted, %0d rejected, %0d uncorrectable reads", accepted,
+             rejected, count_table_double - doubles);
+    if (count_table_double == doubles) fail("steady link source never met the fault");
+
+    stuck_channel = -1;
+    table_model[channel].stuck = 1'b0;
+    table_model[channel].upset =
+        (table_model[channel].port == PORT_LINK) ? UPSET_DOUBLE : UPSET_SINGLE;
+    rate_check = 1'b0;
+    report("stuck fault");
+  endtask
+
+
   initial begin
     rst_n              = 1'b0;
     cycle              = 0;
@@ -1486,6 +1692,7 @@ module tb_bc;
     restart_request    = 1'b0;
     tx_tvalid          = 1'b0;
     link_valid         = 1'b0;
+    link_sent          = 1'b0;
     grant              = 1'b0;
     fill_taken         = 1'b0;
     rx_tready          = 1'b0;
@@ -1509,6 +1716,8 @@ module tb_bc;
     wide_link_field    = '0;
     wide_grant         = 1'b0;
     wide_fill_taken    = 1'b0;
+    stuck_channel      = -1;
+    rate_check         = 1'b0;
     configure(0, 0);
     open_all();
 
@@ -1521,6 +1730,7 @@ module tb_bc;
     test_order();
     test_table_upset();
     test_sweep_upset();
+    test_stuck_fault();
     test_tx_full();
     test_rx_overflow();
     test_ecc();
