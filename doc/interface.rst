@@ -1500,7 +1500,10 @@ Both queues carry SECDED. A single-bit error is corrected and not counted. A
 double-bit error drops that one broadcast and counts it in BCAST_DROPPED,
 which also sets ``irq_bcast_loss``. It does not count in the ECC counters and
 does not set ``irq_ecc_double``, and the broadcasts around it are delivered as
-usual.
+usual. Both kinds of error are shown in ECC_CAPTURE (see `ECC error capture`_)
+with source 4 for the transmit queue or 5 for the receive queue, and with the
+queue entry as the address. Each queue fills its entries in turn from entry 0
+after block reset.
 
 The broadcast rate limit works per channel through the filter's minimum
 interval, and a minimum interval of zero sets no limit. A local source cannot
@@ -1930,7 +1933,8 @@ channel that was never accepted is not decoded, so whatever the RAM holds
 there is never counted. For a channel that was accepted, the table behaves as
 below. Each error is counted once, because every lookup that finds an error
 writes the entry and a lookup that follows within four cycles uses the entry
-being written.
+being written. Every counted error is also shown in ECC_CAPTURE with source 3
+and the channel as the address.
 
 .. list-table::
    :header-rows: 1

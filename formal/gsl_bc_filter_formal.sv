@@ -23,14 +23,15 @@ module gsl_bc_filter_formal
   localparam int unsigned ENTRY_W = PROOF_STAMP_W + 2;
   localparam int unsigned STORE_W = ENTRY_W + ECC_W;
 
-  logic [PROOF_STAMP_W-1:0] now;
-  logic                     sweep_slot;
-  logic                     done;
-  logic                     done_port;
-  logic                     accept;
-  logic                     tag;
-  logic                     ecc_single;
-  logic                     ecc_double;
+  logic [  PROOF_STAMP_W-1:0] now;
+  logic                       sweep_slot;
+  logic                       done;
+  logic                       done_port;
+  logic                       accept;
+  logic                       tag;
+  logic                       ecc_single;
+  logic                       ecc_double;
+  logic [PROOF_CHANNEL_W-1:0] ecc_channel;
 
   gsl_bc_filter #(
       .CHANNELS (PROOF_CHANNELS),
@@ -54,7 +55,8 @@ module gsl_bc_filter_formal
       .o_accept      (accept),
       .o_tag         (tag),
       .o_ecc_single  (ecc_single),
-      .o_ecc_double  (ecc_double)
+      .o_ecc_double  (ecc_double),
+      .o_ecc_channel (ecc_channel)
   );
 
   // Start in reset

@@ -45,7 +45,10 @@ module gsl_bc
     output logic              o_link_rejected,
     output logic [DROP_W-1:0] o_dropped,
     output logic              o_ecc_single,
-    output logic              o_ecc_double
+    output logic              o_ecc_double,
+
+    // ECC error capture
+    output gsl_ecc_report_t o_ecc_report
 );
 
   localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W;
@@ -58,6 +61,9 @@ module gsl_bc
   localparam logic PORT_LOCAL = 1'b1;
   localparam int unsigned TX_COUNT_W = $clog2(BC_TX_QUEUE_DEPTH + 1);
   localparam int unsigned RX_COUNT_W = $clog2(BC_RX_QUEUE_DEPTH + 1);
+  localparam int unsigned TX_ENTRY_W = $clog2(BC_TX_QUEUE_DEPTH);
+  localparam int unsigned RX_ENTRY_W = $clog2(BC_RX_QUEUE_DEPTH);
+  localparam int unsigned ECC_SOURCES = 3;
 
   // Ports
   logic                                    local_take;
@@ -105,6 +111,7 @@ module gsl_bc
   logic [      ENTRY_W-1:0]                done_data;
   logic                                    ecc_single;
   logic                                    ecc_double;
+  logic [    CHANNEL_W-1:0]                ecc_channel;
   logic                                    link_done;
   logic                                    link_accept;
   logic                                    local_done;
@@ -115,7 +122,9 @@ module gsl_bc
   logic                                    tx_push;
   logic                                    tx_valid;
   logic [      ENTRY_W-1:0]                tx_entry;
+  logic                                    tx_single;
   logic                                    tx_double;
+  logic [   TX_ENTRY_W-1:0]                tx_error_entry;
   // The transmit side keeps its own count, which includes the filter stages
   /* verilator lint_off UNUSEDSIGNAL */
   logic [   TX_COUNT_W-1:0]                tx_count;
@@ -126,7 +135,9 @@ module gsl_bc
   logic [   RX_COUNT_W-1:0]                rx_count;
   logic                                    rx_valid;
   logic [      ENTRY_W-1:0]                rx_entry;
+  logic                                    rx_single;
   logic                                    rx_double;
+  logic [   RX_ENTRY_W-1:0]                rx_error_entry;
 
   // Granted payloads
   logic [              1:0][BC_DATA_W-1:0] granted_data_r;
@@ -276,7 +287,8 @@ module gsl_bc
       .o_accept      (accept),
       .o_tag         (done_data),
       .o_ecc_single  (ecc_single),
-      .o_ecc_double  (ecc_double)
+      .o_ecc_double  (ecc_double),
+      .o_ecc_channel (ecc_channel)
   );
 
   assign link_done    = done && (done_port == PORT_LINK);
@@ -291,15 +303,17 @@ module gsl_bc
   gsl_bc_queue #(
       .DEPTH(BC_TX_QUEUE_DEPTH)
   ) u_tx_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (tx_push),
-      .i_push_data(done_data),
-      .o_count    (tx_count),
-      .o_valid    (tx_valid),
-      .o_data     (tx_entry),
-      .i_pop      (i_grant),
-      .o_double   (tx_double)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (tx_push),
+      .i_push_data  (done_data),
+      .o_count      (tx_count),
+      .o_valid      (tx_valid),
+      .o_data       (tx_entry),
+      .i_pop        (i_grant),
+      .o_single     (tx_single),
+      .o_double     (tx_double),
+      .o_error_entry(tx_error_entry)
   );
 
   assign o_tx_pending = tx_valid;
@@ -332,15 +346,17 @@ module gsl_bc
   gsl_bc_queue #(
       .DEPTH(BC_RX_QUEUE_DEPTH)
   ) u_rx_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (rx_push),
-      .i_push_data(done_data),
-      .o_count    (rx_count),
-      .o_valid    (rx_valid),
-      .o_data     (rx_entry),
-      .i_pop      (rx_valid && i_bc_rx_tready),
-      .o_double   (rx_double)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (rx_push),
+      .i_push_data  (done_data),
+      .o_count      (rx_count),
+      .o_valid      (rx_valid),
+      .o_data       (rx_entry),
+      .i_pop        (rx_valid && i_bc_rx_tready),
+      .o_single     (rx_single),
+      .o_double     (rx_double),
+      .o_error_entry(rx_error_entry)
   );
 
   assign o_bc_rx_tvalid = rx_valid;
@@ -366,6 +382,39 @@ module gsl_bc
                           DROP_W'(rx_double);
       o_ecc_single     <= ecc_single;
       o_ecc_double     <= ecc_double;
+    end
+  end
+
+  // ECC reports
+  logic            [ECC_SOURCES-1:0]      error_single;
+  logic            [ECC_SOURCES-1:0]      error_double;
+  logic            [ECC_SOURCES-1:0][9:0] error_address;
+  gsl_ecc_report_t                        report_nxt;
+
+  // Gather ECC errors in source order
+  assign error_single  = {rx_single, tx_single, ecc_single};
+  assign error_double  = {rx_double, tx_double, ecc_double};
+  assign error_address = {10'(rx_error_entry), 10'(tx_error_entry), 10'(ecc_channel)};
+
+  // Report one error per cycle, uncorrectable first, then the lower source
+  always_comb begin
+    report_nxt = '0;
+    for (int index = ECC_SOURCES - 1; index >= 0; index--) begin
+      if (error_double[index] || (error_single[index] && (error_double == '0))) begin
+        report_nxt.valid         = 1'b1;
+        report_nxt.uncorrectable = error_double[index];
+        report_nxt.source        = gsl_ecc_source_e'(3'(ECC_SRC_BC_TABLE) + 3'(index));
+        report_nxt.address       = error_address[index];
+      end
+    end
+    report_nxt.lost = ($countones(error_double) > 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_report <= '0;
+    end else begin
+      o_ecc_report <= report_nxt;
     end
   end
 
@@ -431,6 +480,14 @@ module gsl_bc
   ) && $stable(
       o_bc_rx_tuser
   ));
+
+  a_report_uncorrectable_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (error_double != '0) |=> o_ecc_report.valid && o_ecc_report.uncorrectable);
+
+  a_report_lost_needs_uncorrectable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ecc_report.lost |-> o_ecc_report.uncorrectable);
 
   a_rx_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bc_rx_tvalid |-> !$isunknown(

@@ -25,7 +25,8 @@ module gsl_bc_filter
     output logic                 o_accept,
     output logic [    TAG_W-1:0] o_tag,
     output logic                 o_ecc_single,
-    output logic                 o_ecc_double
+    output logic                 o_ecc_double,
+    output logic [CHANNEL_W-1:0] o_ecc_channel
 );
 
   localparam int unsigned UNIT_W = $clog2(TIME_UNIT);
@@ -381,6 +382,7 @@ module gsl_bc_filter
   assign o_tag        = tag_d;
   assign o_ecc_single = single;
   assign o_ecc_double = double;
+  assign o_ecc_channel = channel_d;
 
 `ifndef SYNTHESIS
   initial begin

@@ -5,7 +5,8 @@ module gsl_bc_queue
 #(
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned ENTRY_W = BC_USER_W + BC_DATA_W,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W   = $clog2(DEPTH)
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -15,10 +16,11 @@ module gsl_bc_queue
     output logic               o_valid,
     output logic [ENTRY_W-1:0] o_data,
     input  logic               i_pop,
-    output logic               o_double
+    output logic               o_single,
+    output logic               o_double,
+    output logic [  PTR_W-1:0] o_error_entry
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CODES = (ENTRY_W + WORD_W - 1) / WORD_W;
   localparam int unsigned TAIL_W = ENTRY_W - (CODES - 1) * WORD_W;
   localparam int unsigned TAIL_CODE_W = ECC_W + TAIL_W;
@@ -41,12 +43,12 @@ module gsl_bc_queue
   logic [  CODES-1:0][    WORD_W-1:0] decoded_words;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  CODES-1:0]                 decoded_double;
-  // Corrected errors in a broadcast queue are not counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [  CODES-1:0]                 decoded_single;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               decode_valid;
+  logic                               decode_single;
   logic                               decode_double;
+  logic [  PTR_W-1:0]                 read_entry_r;
+  logic [  PTR_W-1:0]                 decode_entry_r;
   logic                               valid_r;
   logic [ENTRY_W-1:0]                 data_r;
 
@@ -122,7 +124,14 @@ module gsl_bc_queue
   end
 
   assign decode_valid  = decoded[0];
+  assign decode_single = |decoded_single;
   assign decode_double = |decoded_double;
+
+  // Follow the entry address to the decoder output
+  always_ff @(posedge i_clk) begin
+    if (read) read_entry_r <= rd_ptr_r;
+    if (read_valid_r) decode_entry_r <= read_entry_r;
+  end
 
   // Hold the head
   always_ff @(posedge i_clk) begin
@@ -152,7 +161,9 @@ module gsl_bc_queue
   assign o_count  = count_r;
   assign o_valid  = valid_r;
   assign o_data   = data_r;
+  assign o_single = decode_valid && decode_single && !decode_double;
   assign o_double = decode_valid && decode_double;
+  assign o_error_entry = decode_entry_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :

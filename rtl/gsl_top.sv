@@ -246,6 +246,7 @@ module gsl_top
   logic            [             2:0]                  bc_dropped;
   logic                                                bc_ecc_single;
   logic                                                bc_ecc_double;
+  gsl_ecc_report_t                                     bc_ecc_report;
 
   // Register block
   gsl_regs u_regs (
@@ -705,7 +706,8 @@ module gsl_top
       .o_link_rejected  (bc_link_rejected),
       .o_dropped        (bc_dropped),
       .o_ecc_single     (bc_ecc_single),
-      .o_ecc_double     (bc_ecc_double)
+      .o_ecc_double     (bc_ecc_double),
+      .o_ecc_report     (bc_ecc_report)
   );
 
   // Status

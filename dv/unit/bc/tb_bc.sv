@@ -48,6 +48,8 @@ module tb_bc;
     logic [BC_USER_W-1:0] field;
     int                   expect_result;
     bit                   doomed;
+    int                   ecc_kind;
+    int                   ecc_address;
   } bcast_t;
 
   typedef struct {
@@ -59,6 +61,10 @@ module tb_bc;
     longint last_lookup;
   } channel_t;
 
+  typedef struct {
+    int kind;
+    int address;
+  } ecc_error_t;
 
   logic   clk;
   logic   rst_n;
@@ -94,6 +100,7 @@ module tb_bc;
   logic [2:0] dropped;
   logic ecc_single;
   logic ecc_double;
+  gsl_ecc_report_t ecc_report;
 
   gsl_bc #(
       .TIME_UNIT(TIME_UNIT),
@@ -126,7 +133,8 @@ module tb_bc;
       .o_link_rejected  (link_rejected),
       .o_dropped        (dropped),
       .o_ecc_single     (ecc_single),
-      .o_ecc_double     (ecc_double)
+      .o_ecc_double     (ecc_double),
+      .o_ecc_report     (ecc_report)
   );
 
   // Second unit at the default time unit and stamp width
@@ -152,6 +160,7 @@ module tb_bc;
   logic [BC_USER_W-1:0] wide_rx_tuser;
   logic [BC_USER_W-1:0] wide_field;
   logic [BC_DATA_W-1:0] wide_fill_data;
+  gsl_ecc_report_t wide_ecc_report;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gsl_bc dut_wide (
@@ -182,7 +191,8 @@ module tb_bc;
       .o_link_rejected  (wide_events[3]),
       .o_dropped        (wide_dropped),
       .o_ecc_single     (wide_ecc[0]),
-      .o_ecc_double     (wide_ecc[1])
+      .o_ecc_double     (wide_ecc[1]),
+      .o_ecc_report     (wide_ecc_report)
   );
 
   always @(posedge clk) begin
@@ -194,6 +204,7 @@ module tb_bc;
     if (wide_events[3]) wide_link_rejected++;
     if (rst_n && (wide_dropped != '0)) fail("drop on the default unit");
     if (rst_n && (wide_ecc != '0)) fail("table ECC event on the default unit");
+    if (rst_n && wide_ecc_report.valid) fail("ECC report on the default unit");
   end
 
   // Stimulus knobs
@@ -241,6 +252,10 @@ module tb_bc;
   bit expect_first_take;
   bit first_take_wanted;
   bit rx_hold_r;
+  int tx_single_reports[$];
+  int rx_single_reports[$];
+  ecc_error_t queue_doubles[$];
+  bit report_forced;
   bit rate_check;
   longint last_accept_unit[BC_CHANNELS][2];
   bit last_accept_known[BC_CHANNELS][2];
@@ -256,6 +271,7 @@ module tb_bc;
   int count_ecc;
   int count_table_single;
   int count_table_double;
+  int count_reports;
   int count_delivered;
   int count_granted;
   longint local_wait_longest;
@@ -275,6 +291,8 @@ module tb_bc;
     item.field         = {3'($urandom()), late, channel};
     item.expect_result = expect_result;
     item.doomed        = 1'b0;
+    item.ecc_kind      = UPSET_NONE;
+    item.ecc_address   = 0;
     return item;
   endfunction
 
@@ -385,6 +403,7 @@ module tb_bc;
   // Filter model
   int single_now;
   int double_now;
+  int table_error_channel;
 
   function automatic bit pass_at(bit same_port, longint age);
     return (same_port && (age >= longint'(min_interval))) || (age >= longint'(timeout));
@@ -406,6 +425,7 @@ module tb_bc;
   function automatic void note_error(int channel, int kind);
     if (kind == UPSET_SINGLE) single_now++;
     if (kind == UPSET_DOUBLE) double_now++;
+    if (kind != UPSET_NONE) table_error_channel = channel;
   endfunction
 
   function automatic void write_entry(int channel, int port, longint stamp);
@@ -438,6 +458,8 @@ module tb_bc;
     rx_delivered_lag2 = 0;
     rx_ecc_dropped    = 0;
     rx_hold_r         = 1'b0;
+    tx_single_reports.delete();
+    rx_single_reports.delete();
     foreach (last_accept_known[c]) last_accept_known[c] = '{1'b0, 1'b0};
   endfunction
 
@@ -529,6 +551,64 @@ module tb_bc;
     table_model[channel].last_lookup = slot;
   endfunction
 
+  // Check the ECC report against the errors of the cycle before, uncorrectable first, then the
+  // lower source
+  function automatic void check_report();
+    int doubles;
+    int source;
+    int address;
+    bit corrected;
+    doubles = double_now + queue_doubles.size();
+    corrected = 1'b0;
+    if (double_now != 0) begin
+      source  = int'(ECC_SRC_BC_TABLE);
+      address = table_error_channel;
+    end else if (doubles != 0) begin
+      source  = queue_doubles[0].kind;
+      address = queue_doubles[0].address;
+      foreach (queue_doubles[i]) begin
+        if (queue_doubles[i].kind < source) begin
+          source  = queue_doubles[i].kind;
+          address = queue_doubles[i].address;
+        end
+      end
+    end else if (single_now != 0) begin
+      source    = int'(ECC_SRC_BC_TABLE);
+      address   = table_error_channel;
+      corrected = 1'b1;
+    end else if (ecc_report.valid && !ecc_report.uncorrectable &&
+               (ecc_report.source == ECC_SRC_BC_TX_QUEUE) && (tx_single_reports.size() != 0)) begin
+      source    = int'(ECC_SRC_BC_TX_QUEUE);
+      address   = tx_single_reports.pop_front();
+      corrected = 1'b1;
+    end else if (ecc_report.valid && !ecc_report.uncorrectable &&
+               (ecc_report.source == ECC_SRC_BC_RX_QUEUE) && (rx_single_reports.size() != 0)) begin
+      source    = int'(ECC_SRC_BC_RX_QUEUE);
+      address   = rx_single_reports.pop_front();
+      corrected = 1'b1;
+    end else begin
+      source = -1;
+    end
+
+    if (source < 0) begin
+      if (ecc_report != '0) fail($sformatf("unexpected ECC report %h", ecc_report));
+      return;
+    end
+    if (!ecc_report.valid || (ecc_report.uncorrectable != !corrected) ||
+        (ecc_report.lost != (doubles > 1)) || (int'(ecc_report.source) != source) ||
+        (ecc_report.vc != '0) || (int'(ecc_report.address) != address)) begin
+      fail($sformatf(
+           "ECC report %h, expected source %0d address %0d, %0d uncorrectable, corrected %0d",
+           ecc_report,
+           source,
+           address,
+           doubles,
+           corrected
+           ));
+    end
+    count_reports++;
+  endfunction
+
   // Hand out the table slot of this cycle by the specification's rules
   function automatic int arbitrate(bit link_arrival, bcast_t link_item, bit local_arrival,
                                    bcast_t local_item);
@@ -596,7 +676,7 @@ module tb_bc;
         if (rx_tvalid) fail("receive TVALID high in reset");
         if (tx_pending) fail("transmit pending in reset");
         if (local_accepted || link_accepted || local_rejected || link_rejected || (dropped != '0) ||
-            ecc_single || ecc_double) begin
+            ecc_single || ecc_double || ecc_report.valid) begin
           fail("event in reset");
         end
       end
@@ -629,6 +709,8 @@ module tb_bc;
       overflow_now = 1'b0;
       single_now = 0;
       double_now = 0;
+      table_error_channel = -1;
+      queue_doubles.delete();
       if ((slot >= release_cycle) && sweep_at(slot)) process_sweep(slot);
       if ((lookups.size() != 0) && (lookups[0].slot == slot)) begin
         item = lookups.pop_front();
@@ -668,20 +750,27 @@ module tb_bc;
         end
       end else begin
         repeat (int'(dropped) - drops_expected) begin
+          ecc_error_t error;
           if (drop_kind == DROP_TX_ECC) begin
             if ((tx_expected.size() == 0) || !tx_expected[0].doomed)
               fail("unexpected transmit drop");
-            void'(tx_expected.pop_front());
+            item = tx_expected.pop_front();
+            error.kind = int'(ECC_SRC_BC_TX_QUEUE);
             tx_ecc_dropped++;
           end else begin
             if ((rx_expected.size() == 0) || !rx_expected[0].doomed)
               fail("unexpected receive drop");
-            void'(rx_expected.pop_front());
+            item = rx_expected.pop_front();
+            error.kind = int'(ECC_SRC_BC_RX_QUEUE);
             rx_ecc_dropped++;
           end
+          error.address = item.ecc_address;
+          queue_doubles.push_back(error);
           count_ecc++;
         end
       end
+
+      if (!report_forced) check_report();
 
       // Local TREADY from the broadcasts held
       held = tx_taken - tx_rejected - tx_granted - tx_ecc_dropped;
@@ -824,13 +913,21 @@ module tb_bc;
       end
     end
     idle(8);
+    if ((tx_single_reports.size() != 0) || (rx_single_reports.size() != 0)) begin
+      fail($sformatf(
+           "%s: %0d transmit and %0d receive queue errors never reported",
+           name,
+           tx_single_reports.size(),
+           rx_single_reports.size()
+           ));
+    end
   endtask
 
   function automatic void report(string name);
     $display(
-        "  %s: %0d accepted, %0d rejected, %0d overflow drops, %0d wait drops, %0d queue ECC drops, %0d table ECC events, %0d granted, %0d delivered, longest local wait %0d",
+        "  %s: %0d accepted, %0d rejected, %0d overflow drops, %0d wait drops, %0d queue ECC drops, %0d table ECC events, %0d ECC reports, %0d granted, %0d delivered, longest local wait %0d",
         name, count_accepted, count_rejected, count_overflow, count_wait_drops, count_ecc,
-        count_table_single + count_table_double, count_granted, count_delivered,
+        count_table_single + count_table_double, count_reports, count_granted, count_delivered,
         local_wait_longest);
   endfunction
 
@@ -1153,22 +1250,28 @@ module tb_bc;
   endtask
 
   // Flip bits of one stored entry
+  // A single flip is expected as a corrected report of its entry
   task automatic corrupt_tx(int slot, int first_bit, int second_bit);
     dut.u_tx_queue.u_ram.g_flops.mem[slot][first_bit] ^= 1'b1;
     if (second_bit >= 0) dut.u_tx_queue.u_ram.g_flops.mem[slot][second_bit] ^= 1'b1;
+    else tx_single_reports.push_back(slot);
   endtask
 
   task automatic corrupt_rx(int slot, int first_bit, int second_bit);
     dut.u_rx_queue.u_ram.g_flops.mem[slot][first_bit] ^= 1'b1;
     if (second_bit >= 0) dut.u_rx_queue.u_ram.g_flops.mem[slot][second_bit] ^= 1'b1;
+    else rx_single_reports.push_back(slot);
   endtask
 
   task automatic test_ecc();
     int slot;
     int start_count;
-    $display("test ECC: a double-bit error drops its broadcast, a single-bit error is corrected");
+    int reports;
+    $display(
+        "test ECC: a double-bit error drops its broadcast, a single-bit error is corrected, each is reported");
     configure(0, 0);
     start_count  = count_ecc;
+    reports      = count_reports;
 
     // Transmit queue, head held by the MAC
     grant_enable = 1'b0;
@@ -1179,7 +1282,8 @@ module tb_bc;
     corrupt_tx(slot, 3, 20);
     corrupt_tx((slot + 1) % TX_DEPTH, 90, -1);
     corrupt_tx((slot + 2) % TX_DEPTH, 44, -1);
-    tx_expected[1].doomed = 1'b1;
+    tx_expected[1].doomed      = 1'b1;
+    tx_expected[1].ecc_address = slot;
     drop_kind = DROP_TX_ECC;
     grant_enable = 1'b1;
     quiesce("transmit ECC");
@@ -1196,12 +1300,14 @@ module tb_bc;
     corrupt_rx((slot + 1) % RX_DEPTH, 95, 96);
     corrupt_rx(slot, 10, -1);
     corrupt_rx((slot + 2) % RX_DEPTH, 86, -1);
-    rx_expected[2].doomed = 1'b1;
+    rx_expected[2].doomed      = 1'b1;
+    rx_expected[2].ecc_address = (slot + 1) % RX_DEPTH;
     drop_kind = DROP_RX_ECC;
     sink_rate = 100;
     quiesce("receive ECC");
     drop_kind = DROP_OVERFLOW;
     if (count_ecc - start_count != 2) fail($sformatf("%0d ECC drops", count_ecc - start_count));
+    if (count_reports - reports != 6) fail($sformatf("%0d ECC reports", count_reports - reports));
     report("ECC");
   endtask
 
@@ -1682,6 +1788,70 @@ module tb_bc;
     report("stuck fault");
   endtask
 
+  // Force the error flags of the three sources through every combination and check the
+  // report of each cycle
+  task automatic test_report_order();
+    int kinds[3];
+    int doubles;
+    int source;
+    gsl_ecc_report_t expected;
+    $display("test report order: every combination of table and queue errors in one cycle");
+    report_forced = 1'b1;
+    for (int combination = 1; combination < 27; combination++) begin
+      logic [2:0] singles_forced;
+      logic [2:0] doubles_forced;
+      kinds[0] = combination % 3;
+      kinds[1] = (combination / 3) % 3;
+      kinds[2] = combination / 9;
+      for (int index = 0; index < 3; index++) begin
+        singles_forced[index] = (kinds[index] == UPSET_SINGLE);
+        doubles_forced[index] = (kinds[index] == UPSET_DOUBLE);
+      end
+      force dut.error_single = singles_forced;
+      force dut.error_double = doubles_forced;
+      force dut.error_address = {10'd517, 10'd258, 10'd129};
+
+      // Expect the first uncorrectable source, else the first corrected one
+      doubles  = 0;
+      source   = -1;
+      expected = '0;
+      for (int index = 2; index >= 0; index--) begin
+        if (kinds[index] == UPSET_DOUBLE) begin
+          doubles++;
+          source = index;
+        end
+      end
+      if (doubles == 0) begin
+        for (int index = 2; index >= 0; index--) begin
+          if (kinds[index] == UPSET_SINGLE) source = index;
+        end
+      end
+      expected.valid         = 1'b1;
+      expected.uncorrectable = (doubles != 0);
+      expected.lost          = (doubles > 1);
+      expected.source        = gsl_ecc_source_e'(int'(ECC_SRC_BC_TABLE) + source);
+      expected.address       = (source == 0) ? 10'd129 : (source == 1) ? 10'd258 : 10'd517;
+
+      idle(1);
+      if (ecc_report != expected) begin
+        fail($sformatf(
+             "errors %0d %0d %0d: report %h, expected %h",
+             kinds[0],
+             kinds[1],
+             kinds[2],
+             ecc_report,
+             expected
+             ));
+      end
+      release dut.error_single;
+      release dut.error_double;
+      release dut.error_address;
+      count_reports++;
+      idle(2);
+    end
+    report_forced = 1'b0;
+    report("report order");
+  endtask
 
   initial begin
     rst_n              = 1'b0;
@@ -1717,7 +1887,9 @@ module tb_bc;
     wide_grant         = 1'b0;
     wide_fill_taken    = 1'b0;
     stuck_channel      = -1;
+    report_forced      = 1'b0;
     rate_check         = 1'b0;
+    count_reports      = 0;
     configure(0, 0);
     open_all();
 
@@ -1731,6 +1903,7 @@ module tb_bc;
     test_table_upset();
     test_sweep_upset();
     test_stuck_fault();
+    test_report_order();
     test_tx_full();
     test_rx_overflow();
     test_ecc();
