@@ -1401,10 +1401,10 @@ point at which a channel can be marked.
 The port and time stamp of each channel are held in a RAM with SECDED, and
 whether the channel was ever accepted is held in flops tripled with majority
 voting. A broadcast whose channel entry is uncorrectable is rejected, and the
-entry is rewritten as though that broadcast had been accepted. A table error
-therefore never opens a channel, and no source gets more broadcasts through
-than the rate limit allows. `Memory errors and upsets`_ gives the outcome of
-every table error.
+entry is rewritten with that broadcast's arrival time and no port, so that a
+broadcast from either port then waits for ``bc_timeout``. A table error
+therefore never lets through a broadcast that the filter would reject without
+it. `Memory errors and upsets`_ gives the outcome of every table error.
 
 The LATE flag is carried from input to output and never filtered, so it is
 neither a cause of rejection nor of acceptance. A rejected broadcast is
@@ -1947,32 +1947,31 @@ and the channel as the address.
      - The broadcast is judged on the corrected entry, which is written back.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - A broadcast, uncorrectable
-     - The broadcast is rejected. Its entry is rewritten with the port and
-       arrival time of that broadcast, as though it had been accepted.
+     - The broadcast is rejected. Its entry is rewritten with the arrival
+       time of that broadcast and no port.
      - BCAST_ECC_DOUBLE, ``irq_ecc_double``, and the rejection
    * - The sweep, corrected
      - The corrected entry is written back, marked idle if its age calls for
        it.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - The sweep, uncorrectable
-     - The entry is rewritten with the local port and the time unit before
-       the one in which the sweep visits, as though a local broadcast had
-       been accepted then.
+     - The entry is rewritten with the time unit before the one in which the
+       sweep visits and no port.
      - BCAST_ECC_DOUBLE, ``irq_ecc_double``
 
-The rewritten entry is never older than the last broadcast accepted on its
-channel, because broadcasts are judged in the order they arrived and every
-broadcast judged after the sweep's visit arrived in the time unit before it or
-later. A source on either port therefore gets at most one broadcast per
-``bc_min_interval`` through on a channel, or one per ``bc_timeout`` when that
-is shorter, whatever errors the table takes.
+An entry with no port passes a broadcast from either port only once its age
+has reached ``bc_timeout``, and the sweep marks it idle like any other entry.
+Its time is never earlier than the last broadcast accepted on the channel,
+because broadcasts are judged in the order they arrived and every broadcast
+judged after the sweep's visit arrived in the time unit before it or later.
+Any broadcast that passes it would therefore also pass the entry that was
+lost. A table error can delay broadcasts but never lets through a broadcast
+that the filter would reject without it, so a babbling source gains nothing
+from it.
 
 The cost of an uncorrectable error is the broadcast that finds it, and the
-channel then waits as though a broadcast had been accepted from the port that
-the rewritten entry names. Broadcasts from the other port can be rejected for
-up to ``bc_timeout`` units. Note that the rewritten entry names one port, so a
-broadcast from that port can pass after ``bc_min_interval`` even where the
-entry that was lost named the other port.
+broadcasts from either port on that channel for up to ``bc_timeout`` units
+afterwards.
 
 A soft error is gone once its entry is rewritten. A hard fault of two bits in
 one entry can leave the rewritten entry uncorrectable, and whether it does
