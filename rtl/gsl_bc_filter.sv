@@ -35,11 +35,18 @@ module gsl_bc_filter
   localparam int unsigned ENTRY_W = STAMP_W + 2;
   localparam int unsigned STORE_W = ENTRY_W + ECC_W;
   localparam logic [1:0] LAST_QUARTER = 2'b11;
-  localparam logic PORT_LOCAL = 1'b1;
+
+  // Port of the last accepted broadcast. The two port codes keep the port bit in bit 0, and
+  // an entry rewritten after an uncorrectable error names no port.
+  typedef enum logic [1:0] {
+    LAST_LINK    = 2'b00,
+    LAST_LOCAL   = 2'b01,
+    LAST_IDLE    = 2'b10,
+    LAST_UNKNOWN = 2'b11
+  } last_e;
 
   typedef struct packed {
-    logic               expired;
-    logic               port;
+    last_e              last;
     logic [STAMP_W-1:0] stamp;
   } entry_t;
 
@@ -133,6 +140,8 @@ module gsl_bc_filter
   logic                     pass_min;
   logic                     pass_timeout;
   logic                     old;
+  logic                     idle;
+  logic                     same_port;
   logic                     pass;
   logic                     accept;
   result_t                  result;
@@ -321,7 +330,7 @@ module gsl_bc_filter
   assign double = ecc_counted && double_d;
 
   // Apply both limits
-  // An entry that has not expired is younger than three quarters of the stamp range and
+  // An entry that is not idle is younger than three quarters of the stamp range and
   // each limit is at most a quarter, so the age is short of a limit exactly when the
   // difference from the start of its passing range falls in the last quarter.
   assign age = now_d - entry.stamp;
@@ -331,33 +340,35 @@ module gsl_bc_filter
   assign pass_timeout = (past_timeout[STAMP_W-1-:2] != LAST_QUARTER);
   assign old = (2'(now_d[STAMP_W-1-:2] - entry.stamp[STAMP_W-1-:2]) >= 2'd2);
 
+  // Decide
+  assign idle = (entry.last == LAST_IDLE);
+  assign same_port = (entry.last == last_e'({1'b0, port_d}));
+  assign pass = !entry_valid || idle || (same_port && pass_min) || pass_timeout;
+
   // Reject on an uncorrectable entry, so a stuck entry can never let a babbling source through
-  assign pass = !entry_valid || entry.expired || ((entry.port == port_d) && pass_min) || pass_timeout;
   assign accept = pass && !double;
 
   // Build the table content after this lookup
   always_comb begin
     result.lookup  = lookup_d;
     result.channel = channel_d;
-    if (sweep_d && double) begin
-      // Restart the age from the unit before the sweep. Every broadcast judged after the
-      // sweep slot arrived in that unit or later, so no age goes negative.
-      result.valid         = 1'b1;
-      result.entry.expired = 1'b0;
-      result.entry.port    = PORT_LOCAL;
-      result.entry.stamp   = unit_before_d;
-      result.write         = 1'b1;
+    if (double) begin
+      // A sweep restarts the age from the unit before its slot. Every broadcast judged after
+      // the sweep slot arrived in that unit or later, so no age goes negative.
+      result.valid       = 1'b1;
+      result.entry.last  = LAST_UNKNOWN;
+      result.entry.stamp = sweep_d ? unit_before_d : now_d;
+      result.write       = 1'b1;
     end else if (sweep_d) begin
-      result.valid         = entry_valid;
-      result.entry         = entry;
-      result.entry.expired = entry.expired || old;
-      result.write         = lookup_d && entry_valid && ((old && !entry.expired) || single);
-    end else if (accept || double) begin
-      result.valid         = 1'b1;
-      result.entry.expired = 1'b0;
-      result.entry.port    = port_d;
-      result.entry.stamp   = now_d;
-      result.write         = lookup_d;
+      result.valid = entry_valid;
+      result.entry = entry;
+      if (old) result.entry.last = LAST_IDLE;
+      result.write = lookup_d && entry_valid && ((old && !idle) || single);
+    end else if (accept) begin
+      result.valid       = 1'b1;
+      result.entry.last  = last_e'({1'b0, port_d});
+      result.entry.stamp = now_d;
+      result.write       = lookup_d;
     end else begin
       result.valid = entry_valid;
       result.entry = entry;
@@ -396,7 +407,7 @@ module gsl_bc_filter
     else $error("gsl_bc_filter: STAMP_W too wide for one code word");
   end
 
-  // A limit above a quarter of the stamp range could meet an expired channel
+  // A limit above a quarter of the stamp range could meet an idle channel
   a_limits_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(i_min_interval) <= QUARTER) && (32'(i_timeout) <= QUARTER));
@@ -409,10 +420,10 @@ module gsl_bc_filter
   a_no_request_in_sweep_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stepped_r |-> !i_valid);
 
-  // An entry that has not expired is never within a quarter of wrapping
+  // An entry that is not idle is never within a quarter of wrapping
   a_stamp_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lookup_d && entry_valid && !double && !entry.expired |-> (32'(age) < 3 * QUARTER));
+    lookup_d && entry_valid && !double && !idle |-> (32'(age) < 3 * QUARTER));
 
   // A read skipped for a write of the same entry always finds that write in the history
   a_skipped_read_forwarded :
@@ -434,7 +445,7 @@ module gsl_bc_filter
 
   a_uncorrectable_rejected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    double |-> !accept && result.write && result.valid);
+    double |-> !accept && result.write && result.valid && (result.entry.last == LAST_UNKNOWN));
 
   a_no_count_without_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module tb_bc;
 
   localparam int PORT_LINK = 0;
   localparam int PORT_LOCAL = 1;
+  localparam int PORT_UNKNOWN = 2;
   localparam int EXPECT_ANY = 0;
   localparam int EXPECT_ACCEPT = 1;
   localparam int EXPECT_REJECT = 2;
@@ -37,8 +38,8 @@ module tb_bc;
   localparam int UPSET_DOUBLE = 2;
 
   // Stored bits of the table word with STAMP_W of 10
-  localparam int PORT_BIT = STAMP_W;
-  localparam int EXPIRED_BIT = STAMP_W + 1;
+  localparam int LAST_LOW_BIT = STAMP_W;
+  localparam int LAST_HIGH_BIT = STAMP_W + 1;
 
   typedef struct {
     int                   port;
@@ -257,8 +258,9 @@ module tb_bc;
   ecc_error_t queue_doubles[$];
   bit report_forced;
   bit rate_check;
-  longint last_accept_unit[BC_CHANNELS][2];
-  bit last_accept_known[BC_CHANNELS][2];
+  longint last_accept_unit[BC_CHANNELS];
+  int last_accept_port[BC_CHANNELS];
+  bit last_accept_known[BC_CHANNELS];
   logic [BC_DATA_W-1:0] rx_hold_data;
   logic [BC_USER_W-1:0] rx_hold_user;
 
@@ -409,15 +411,18 @@ module tb_bc;
     return (same_port && (age >= longint'(min_interval))) || (age >= longint'(timeout));
   endfunction
 
-  // A stuck channel reads back uncorrectable when the link port was written and corrected
-  // when the local port was, because its port and expired bits are held at one.
+  // A stuck channel holds both bits of its last port code at one, so it reads back
+  // uncorrectable after the link code, corrected after the local code and clean after a
+  // rewrite with no port.
   function automatic int table_error(int channel, longint slot);
     channel_t entry;
     entry = table_model[channel];
     if (!entry.seen) return UPSET_NONE;
     if (entry.stuck) begin
       if (slot - entry.last_lookup <= HISTORY) return UPSET_NONE;
-      return (entry.port == PORT_LINK) ? UPSET_DOUBLE : UPSET_SINGLE;
+      if (entry.port == PORT_LINK) return UPSET_DOUBLE;
+      if (entry.port == PORT_LOCAL) return UPSET_SINGLE;
+      return UPSET_NONE;
     end
     return entry.upset;
   endfunction
@@ -460,7 +465,7 @@ module tb_bc;
     rx_hold_r         = 1'b0;
     tx_single_reports.delete();
     rx_single_reports.delete();
-    foreach (last_accept_known[c]) last_accept_known[c] = '{1'b0, 1'b0};
+    foreach (last_accept_known[c]) last_accept_known[c] = 1'b0;
   endfunction
 
   // Check one decision against the model and queue the accepted broadcast
@@ -498,25 +503,28 @@ module tb_bc;
            "port %0d channel %0d accepted, test expects rejection", item.port, item.field[7:0]));
     end
 
-    // An uncorrectable entry is rewritten as though its broadcast had been accepted
-    if (accepted || (error == UPSET_DOUBLE)) write_entry(channel, item.port, units_at(item.cycle));
-    // Hold each port of each channel to its rate limit, whatever the table holds
-    if (accepted && rate_check && last_accept_known[channel][item.port] && (units_at(
-            item.cycle
-        ) - last_accept_unit[channel][item.port] <
-            longint'((min_interval < timeout) ? min_interval : timeout))) begin
+    // An uncorrectable entry is rewritten with no port
+    if (accepted) write_entry(channel, item.port, units_at(item.cycle));
+    else if (error == UPSET_DOUBLE) write_entry(channel, PORT_UNKNOWN, units_at(item.cycle));
+
+    // Judge every acceptance against the broadcast last accepted on its channel, so no table
+    // error lets through what the filter would reject without it
+    if (accepted && rate_check && last_accept_known[channel] && !pass_at(
+            last_accept_port[channel] == item.port, units_at(item.cycle) - last_accept_unit[channel]
+        )) begin
       fail($sformatf(
-           "port %0d channel %0d accepted %0d units after the last, past the rate limit",
+           "port %0d channel %0d accepted %0d units after the last accepted broadcast",
            item.port,
            channel,
            units_at(
                item.cycle
-           ) - last_accept_unit[channel][item.port]
+           ) - last_accept_unit[channel]
            ));
     end
     if (accepted) begin
-      last_accept_unit[channel][item.port]  = units_at(item.cycle);
-      last_accept_known[channel][item.port] = 1'b1;
+      last_accept_unit[channel]  = units_at(item.cycle);
+      last_accept_port[channel]  = item.port;
+      last_accept_known[channel] = 1'b1;
     end
 
     overflow = 1'b0;
@@ -538,15 +546,15 @@ module tb_bc;
     return overflow;
   endfunction
 
-  // A sweep visit repairs an upset entry, or rewrites an uncorrectable one from the local port
-  // and the unit before the visit
+  // A sweep visit repairs an upset entry, or rewrites an uncorrectable one with no port and the
+  // unit before the visit
   function automatic void process_sweep(longint slot);
     int channel;
     int error;
     channel = sweep_channel_at(slot);
     error = table_error(channel, slot);
     note_error(channel, error);
-    if (error == UPSET_DOUBLE) write_entry(channel, PORT_LOCAL, units_at(slot) - 1);
+    if (error == UPSET_DOUBLE) write_entry(channel, PORT_UNKNOWN, units_at(slot) - 1);
     table_model[channel].upset = UPSET_NONE;
     table_model[channel].last_lookup = slot;
   endfunction
@@ -1461,8 +1469,8 @@ module tb_bc;
     idle(8);
     expect_table_events("check bit", singles + 3, doubles);
 
-    // Uncorrectable entry, rejected and rewritten from the rejected broadcast, which the
-    // entry then names for both limits
+    // Uncorrectable entry, rejected and rewritten with no port, so both ports wait for the
+    // time-out from the rejected broadcast
     prime(channel, PORT_LOCAL);
     idle(12 * TIME_UNIT);
     upset_entry(channel, 2, 7);
@@ -1473,9 +1481,9 @@ module tb_bc;
     idle(8);
     send_link(channel, 1'b0, EXPECT_REJECT);
     idle(11 * TIME_UNIT);
-    send_link(channel, 1'b0, EXPECT_REJECT);
-    idle(8);
-    send_local(channel, 1'b1, EXPECT_ACCEPT);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(40 * TIME_UNIT);
+    send_link(channel, 1'b1, EXPECT_ACCEPT);
     idle(8);
     expect_table_events("after double", singles + 3, doubles + 1);
 
@@ -1497,18 +1505,27 @@ module tb_bc;
     idle(8);
     expect_table_events("adjacent", singles + 4, doubles + 2);
 
-    // Zero minimum interval, the broadcast after the rejected one passes on the rewrite
+    // A zero minimum interval does not pass the rewrite, a zero time-out does
     configure(0, 50);
     prime(channel, PORT_LINK);
     idle(3 * TIME_UNIT);
     upset_entry(channel, 3, 8);
     send_local(channel, 1'b0, EXPECT_REJECT);
     idle(1);
-    send_local(channel, 1'b1, EXPECT_ACCEPT);
+    send_local(channel, 1'b1, EXPECT_REJECT);
     idle(1);
     send_link(channel, 1'b0, EXPECT_REJECT);
     idle(8);
     expect_table_events("zero interval", singles + 4, doubles + 3);
+    configure(10, 0);
+    prime(channel, PORT_LINK);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 4, 9);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_local(channel, 1'b1, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("zero time-out", singles + 4, doubles + 4);
     configure(10, 50);
 
     // Errors in entries that were never accepted are not counted
@@ -1518,7 +1535,7 @@ module tb_bc;
     send_link(channel, 1'b0, EXPECT_ACCEPT);
     send_local(next_channel, 1'b0, EXPECT_ACCEPT);
     idle(8);
-    expect_table_events("never accepted", singles + 4, doubles + 3);
+    expect_table_events("never accepted", singles + 4, doubles + 4);
     quiesce("table upset");
     report("table upset");
   endtask
@@ -1530,8 +1547,8 @@ module tb_bc;
     int singles;
     int doubles;
     $display(
-        "test sweep upset: the sweep corrects one entry and rewrites an uncorrectable one from the unit before");
-    configure(10, 200);
+        "test sweep upset: the sweep corrects one entry and rewrites an uncorrectable one with no port");
+    configure(10, 30);
     singles = count_table_single;
     doubles = count_table_double;
 
@@ -1554,6 +1571,8 @@ module tb_bc;
     idle(4);
     send_link(cleared, 1'b0, EXPECT_REJECT);
     idle(8 * TIME_UNIT);
+    send_local(cleared, 1'b0, EXPECT_REJECT);
+    idle(24 * TIME_UNIT);
     send_local(cleared, 1'b0, EXPECT_ACCEPT);
     idle(8);
     expect_table_events("after sweep", singles + 1, doubles + 1);
@@ -1690,17 +1709,17 @@ module tb_bc;
   endtask
 
 
-  // Hold the port and expired bits of one table entry at one, as a hard fault would
+  // Hold both bits of the last port code of one table entry at one, as a hard fault would
   int stuck_channel;
 
   always @(negedge clk) begin
     if (stuck_channel >= 0) begin
       if (stuck_channel < TILE_DEPTH) begin
-        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][PORT_BIT] = 1'b1;
-        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][EXPIRED_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][LAST_LOW_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][LAST_HIGH_BIT] = 1'b1;
       end else begin
-        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][PORT_BIT] = 1'b1;
-        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][EXPIRED_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][LAST_LOW_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][LAST_HIGH_BIT] = 1'b1;
       end
     end
   end
@@ -1721,8 +1740,8 @@ module tb_bc;
     rejected = count_rejected - rejected_before;
   endtask
 
-  // A stuck entry reads back uncorrectable after every link write and corrected after every
-  // local write, so the same fault blocks one port and only slows the other
+  // A stuck entry reads back uncorrectable after every link write, corrected after every local
+  // write and clean after a rewrite with no port
   task automatic test_stuck_fault();
     localparam int unsigned SWEEP_CYCLES = BC_CHANNELS * TIME_UNIT;
     logic [7:0] channel;
@@ -1780,10 +1799,10 @@ module tb_bc;
              rejected, count_table_double - doubles);
     if (count_table_double == doubles) fail("steady link source never met the fault");
 
+    // Leave the stuck bits as an upset for the sweep to find
     stuck_channel = -1;
+    table_model[channel].upset = table_error(int'(channel), cycle + HISTORY + 1);
     table_model[channel].stuck = 1'b0;
-    table_model[channel].upset =
-        (table_model[channel].port == PORT_LINK) ? UPSET_DOUBLE : UPSET_SINGLE;
     rate_check = 1'b0;
     report("stuck fault");
   endtask
