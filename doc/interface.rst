@@ -1381,12 +1381,13 @@ accepted one and its time. A broadcast is accepted when any of these holds:
 * its channel's age is at least ``bc_timeout``.
 
 A local broadcast arrives in the cycle it is taken from ``i_bc_tx_tdata``, and
-a broadcast from the link arrives in the cycle the retry receiver accepts its
-frame. Broadcasts are judged one at a time in the order they arrived, as
-described in `Table lookups`_. Every broadcast is judged against all broadcasts
-accepted before it on its channel, however close they are, so two broadcasts in
-adjacent cycles see each other. When a link and a local broadcast arrive in the
-same cycle, the link broadcast is judged first (see `Requests that meet`_).
+a broadcast from the link arrives in the cycle after the retry receiver accepts
+its frame, because the broadcast unit registers it first. Broadcasts are judged
+one at a time in the order they arrived, as described in `Table lookups`_.
+Every broadcast is judged against all broadcasts accepted before it on its
+channel, however close they are, so two broadcasts in adjacent cycles see each
+other. When a link and a local broadcast arrive in the same cycle, the link
+broadcast is judged first (see `Requests that meet`_).
 
 The age of a channel is counted in broadcast time units. A time unit counter
 steps once every 256 cycles from block reset, and the age is the number of
@@ -1405,7 +1406,11 @@ point at which a channel can be marked.
 
 The port and time stamp of each channel are held in a RAM with SECDED, and
 whether the channel was ever accepted is held in flops tripled with majority
-voting. `Memory errors and upsets`_ gives the outcome of a table error.
+voting. A broadcast whose channel entry is uncorrectable is rejected, and the
+entry is rewritten with that broadcast's arrival time and no port, so that a
+broadcast from either port then waits for ``bc_timeout``. A table error
+therefore never lets through a broadcast that the filter would reject without
+it. `Memory errors and upsets`_ gives the outcome of every table error.
 
 The LATE flag is carried from input to output and never filtered, so it is
 neither a cause of rejection nor of acceptance. A rejected broadcast is
@@ -1427,7 +1432,8 @@ below a quarter of the stamp range.
      - Function
    * - ``BC_TIME_UNIT``
      - 256
-     - Cycles per broadcast time unit, at least 4.
+     - Cycles per broadcast time unit, at least 8, so that a broadcast is
+       judged in the time unit it arrived in or the next.
    * - ``BC_STAMP_W``
      - 18
      - Width of the time stamp in bits, at least 10. Both limits must be at
@@ -1453,9 +1459,10 @@ judged in the cycle in which it gets the slot, and its outcome takes effect at
 the end of the third cycle after that one, as the queue rules below state. Its
 age is still taken from the arrival times.
 
-A broadcast is judged no later than 8 cycles after it arrives. With four lanes
-a broadcast frame is at least four words, so broadcasts from the link arrive at
-least four cycles apart and never more than two wait.
+A broadcast is judged no later than 8 cycles after it arrives, which for a
+broadcast from the link is 9 cycles after the retry receiver accepts its frame.
+With four lanes a broadcast frame is at least four words, so broadcasts from
+the link arrive at least four cycles apart and never more than two wait.
 
 A broadcast from the link that does not get the slot in its arrival cycle is
 dropped without being judged when two broadcasts from the link are still
@@ -1499,7 +1506,10 @@ Both queues carry SECDED. A single-bit error is corrected and not counted. A
 double-bit error drops that one broadcast and counts it in BCAST_DROPPED,
 which also sets ``irq_bcast_loss``. It does not count in the ECC counters and
 does not set ``irq_ecc_double``, and the broadcasts around it are delivered as
-usual.
+usual. Both kinds of error are shown in ECC_CAPTURE (see `ECC error capture`_)
+with source 4 for the transmit queue or 5 for the receive queue, and with the
+queue entry as the address. Each queue fills its entries in turn from entry 0
+after block reset.
 
 The broadcast rate limit works per channel through the filter's minimum
 interval, and a minimum interval of zero sets no limit. A local source cannot
@@ -1945,9 +1955,10 @@ The broadcast filter table is read once per lookup, and the entry's outcome
 depends on whether the channel was accepted since block reset. An entry of a
 channel that was never accepted is not decoded, so whatever the RAM holds
 there is never counted. For a channel that was accepted, the table behaves as
-below. Each error is counted once, because every lookup that finds a corrected
-error writes the entry back and a lookup that follows within four cycles uses
-the entry being written.
+below. Each error is counted once, because every lookup that finds an error
+writes the entry and a lookup that follows within four cycles uses the entry
+being written. Every counted error is also shown in ECC_CAPTURE with source 3
+and the channel as the address.
 
 .. list-table::
    :header-rows: 1
@@ -1960,26 +1971,43 @@ the entry being written.
      - The broadcast is judged on the corrected entry, which is written back.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - A broadcast, uncorrectable
-     - The broadcast is accepted as though it were the first on its channel,
-       and its entry is written.
-     - BCAST_ECC_DOUBLE, ``irq_ecc_double``
+     - The broadcast is rejected. Its entry is rewritten with the arrival
+       time of that broadcast and no port.
+     - BCAST_ECC_DOUBLE, ``irq_ecc_double``, and the rejection
    * - The sweep, corrected
      - The corrected entry is written back, marked idle if its age calls for
        it.
      - BCAST_ECC_SINGLE, ``irq_ecc_single``
    * - The sweep, uncorrectable
-     - The channel is treated as never accepted, so its next broadcast is
-       accepted as the first.
+     - The entry is rewritten with the time unit before the one in which the
+       sweep visits and no port.
      - BCAST_ECC_DOUBLE, ``irq_ecc_double``
 
-No broadcast is lost to a table error. The cost is that an uncorrectable error
-can let through one broadcast that the filter would have rejected. A hard fault
-of two bits in one entry stays uncorrectable when the entry is rewritten, so a
-broadcast on that channel is then accepted whenever the channel had no lookup
-in the four cycles before it, and BCAST_ECC_DOUBLE keeps rising. An upset in one
-copy of the tripled bits is repaired at the next clock edge. Broadcasts waiting
-for the table slot and being judged are held for a few cycles in flops without
-ECC.
+An entry with no port passes a broadcast from either port only once its age
+has reached ``bc_timeout``, and the sweep marks it idle like any other entry.
+Its time is never earlier than the last broadcast accepted on the channel,
+because broadcasts are judged in the order they arrived and every broadcast
+judged after the sweep's visit arrived in the time unit before it or later.
+Any broadcast that passes it would therefore also pass the entry that was
+lost. A table error can delay broadcasts but never lets through a broadcast
+that the filter would reject without it, so a babbling source gains nothing
+from it.
+
+The cost of an uncorrectable error is the broadcast that finds it, and the
+broadcasts from either port on that channel for up to ``bc_timeout`` units
+afterwards.
+
+A soft error is gone once its entry is rewritten. A hard fault of two bits in
+one entry can leave the rewritten entry uncorrectable, and whether it does
+depends on the bits written. While it does, every broadcast on that channel
+that reads the entry from the RAM is rejected and counted in
+BCAST_ECC_DOUBLE. ECC_CAPTURE names the channel (see `ECC error capture`_), so
+you can move its traffic to another channel. A lookup within four cycles of a
+rewrite is judged on the rewritten entry as usual.
+
+An upset in one copy of the tripled bits is repaired at the next clock edge.
+Broadcasts waiting for the table slot and being judged are held for a few
+cycles in flops without ECC.
 
 An upset in any other control register is repaired by the protocol. Retry
 repairs the data, the FCT refresh and the credit resynchronization repair the

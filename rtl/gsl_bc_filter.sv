@@ -25,7 +25,8 @@ module gsl_bc_filter
     output logic                 o_accept,
     output logic [    TAG_W-1:0] o_tag,
     output logic                 o_ecc_single,
-    output logic                 o_ecc_double
+    output logic                 o_ecc_double,
+    output logic [CHANNEL_W-1:0] o_ecc_channel
 );
 
   localparam int unsigned UNIT_W = $clog2(TIME_UNIT);
@@ -35,9 +36,17 @@ module gsl_bc_filter
   localparam int unsigned STORE_W = ENTRY_W + ECC_W;
   localparam logic [1:0] LAST_QUARTER = 2'b11;
 
+  // Port of the last accepted broadcast. The two port codes keep the port bit in bit 0, and
+  // an entry rewritten after an uncorrectable error names no port.
+  typedef enum logic [1:0] {
+    LAST_LINK    = 2'b00,
+    LAST_LOCAL   = 2'b01,
+    LAST_IDLE    = 2'b10,
+    LAST_UNKNOWN = 2'b11
+  } last_e;
+
   typedef struct packed {
-    logic               expired;
-    logic               port;
+    last_e              last;
     logic [STAMP_W-1:0] stamp;
   } entry_t;
 
@@ -108,6 +117,7 @@ module gsl_bc_filter
   logic    [ CHANNEL_W-1:0] channel_d;
   logic                     valid_d;
   logic    [   STAMP_W-1:0] now_d;
+  logic    [   STAMP_W-1:0] unit_before_d;
   logic    [   STAMP_W-1:0] min_start_d;
   logic    [   STAMP_W-1:0] timeout_start_d;
   logic    [     TAG_W-1:0] tag_d;
@@ -121,7 +131,6 @@ module gsl_bc_filter
   logic                     ecc_counted;
   logic                     single;
   logic                     double;
-  logic                     seen;
   logic    [   STAMP_W-1:0] age;
   // Only the top quarter bits of the differences are tested
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,6 +140,9 @@ module gsl_bc_filter
   logic                     pass_min;
   logic                     pass_timeout;
   logic                     old;
+  logic                     idle;
+  logic                     same_port;
+  logic                     pass;
   logic                     accept;
   result_t                  result;
 
@@ -287,8 +299,9 @@ module gsl_bc_filter
     sweep_d         <= sweep_c;
     port_d          <= port_c;
     channel_d       <= channel_c;
-    valid_d       <= valid_c;
+    valid_d         <= valid_c;
     now_d           <= now_c;
+    unit_before_d   <= now_c - 1'b1;
     min_start_d     <= min_start_c;
     timeout_start_d <= timeout_start_c;
     tag_d           <= tag_c;
@@ -315,10 +328,9 @@ module gsl_bc_filter
   assign ecc_counted = lookup_d && !forwarded && valid_d;
   assign single = ecc_counted && single_d;
   assign double = ecc_counted && double_d;
-  assign seen = entry_valid && !double;
 
   // Apply both limits
-  // An entry that has not expired is younger than three quarters of the stamp range and
+  // An entry that is not idle is younger than three quarters of the stamp range and
   // each limit is at most a quarter, so the age is short of a limit exactly when the
   // difference from the start of its passing range falls in the last quarter.
   assign age = now_d - entry.stamp;
@@ -328,23 +340,35 @@ module gsl_bc_filter
   assign pass_timeout = (past_timeout[STAMP_W-1-:2] != LAST_QUARTER);
   assign old = (2'(now_d[STAMP_W-1-:2] - entry.stamp[STAMP_W-1-:2]) >= 2'd2);
 
-  assign accept = !seen || entry.expired || ((entry.port == port_d) && pass_min) || pass_timeout;
+  // Decide
+  assign idle = (entry.last == LAST_IDLE);
+  assign same_port = (entry.last == last_e'({1'b0, port_d}));
+  assign pass = !entry_valid || idle || (same_port && pass_min) || pass_timeout;
+
+  // Reject on an uncorrectable entry, so a stuck entry can never let a babbling source through
+  assign accept = pass && !double;
 
   // Build the table content after this lookup
   always_comb begin
     result.lookup  = lookup_d;
     result.channel = channel_d;
-    if (sweep_d) begin
-      result.valid         = seen;
-      result.entry         = entry;
-      result.entry.expired = entry.expired || old;
-      result.write         = lookup_d && seen && ((old && !entry.expired) || single);
+    if (double) begin
+      // A sweep restarts the age from the unit before its slot. Every broadcast judged after
+      // the sweep slot arrived in that unit or later, so no age goes negative.
+      result.valid       = 1'b1;
+      result.entry.last  = LAST_UNKNOWN;
+      result.entry.stamp = sweep_d ? unit_before_d : now_d;
+      result.write       = 1'b1;
+    end else if (sweep_d) begin
+      result.valid = entry_valid;
+      result.entry = entry;
+      if (old) result.entry.last = LAST_IDLE;
+      result.write = lookup_d && entry_valid && ((old && !idle) || single);
     end else if (accept) begin
-      result.valid         = 1'b1;
-      result.entry.expired = 1'b0;
-      result.entry.port    = port_d;
-      result.entry.stamp   = now_d;
-      result.write         = lookup_d;
+      result.valid       = 1'b1;
+      result.entry.last  = last_e'({1'b0, port_d});
+      result.entry.stamp = now_d;
+      result.write       = lookup_d;
     end else begin
       result.valid = entry_valid;
       result.entry = entry;
@@ -369,11 +393,12 @@ module gsl_bc_filter
   assign o_tag        = tag_d;
   assign o_ecc_single = single;
   assign o_ecc_double = double;
+  assign o_ecc_channel = channel_d;
 
 `ifndef SYNTHESIS
   initial begin
-    assert (TIME_UNIT >= 4)
-    else $error("gsl_bc_filter: TIME_UNIT must be at least 4");
+    assert (TIME_UNIT >= 8)
+    else $error("gsl_bc_filter: TIME_UNIT must be at least 8");
     assert (CHANNELS >= 2)
     else $error("gsl_bc_filter: CHANNELS must be at least 2");
     assert (QUARTER >= CHANNELS)
@@ -382,18 +407,23 @@ module gsl_bc_filter
     else $error("gsl_bc_filter: STAMP_W too wide for one code word");
   end
 
-  // A limit above a quarter of the stamp range could meet an expired channel
+  // A limit above a quarter of the stamp range could meet an idle channel
   a_limits_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(i_min_interval) <= QUARTER) && (32'(i_timeout) <= QUARTER));
 
+  // A broadcast waits less than one time unit for its slot
+  a_stamp_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_stamp == now_r) || (i_stamp == now_r - 1'b1));
+
   a_no_request_in_sweep_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stepped_r |-> !i_valid);
 
-  // An entry that has not expired is never within a quarter of wrapping
+  // An entry that is not idle is never within a quarter of wrapping
   a_stamp_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lookup_d && seen && !entry.expired |-> (32'(age) < 3 * QUARTER));
+    lookup_d && entry_valid && !double && !idle |-> (32'(age) < 3 * QUARTER));
 
   // A read skipped for a write of the same entry always finds that write in the history
   a_skipped_read_forwarded :
@@ -412,6 +442,10 @@ module gsl_bc_filter
   a_first_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lookup_d && !sweep_d && !entry_valid |-> accept);
+
+  a_uncorrectable_rejected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    double |-> !accept && result.write && result.valid && (result.entry.last == LAST_UNKNOWN));
 
   a_no_count_without_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -248,6 +248,8 @@ module gsl_top
   logic            [             2:0]                  bc_dropped;
   logic                                                bc_ecc_single;
   logic                                                bc_ecc_double;
+  gsl_ecc_report_t                                     bc_ecc_report;
+  gsl_ecc_report_t                                     retry_ecc_report;
   logic            [             4:0]                  bc_restart_drops;
 
   // ECC reports
@@ -276,7 +278,12 @@ module gsl_top
   );
 
   // Not yet driven by their units
-  assign ecc_report       = '0;
+  // ECC reports in the capture's order
+  assign ecc_report[0]    = vc_tx_ecc_report;
+  assign ecc_report[1]    = vc_rx_ecc_report;
+  assign ecc_report[2]    = retry_ecc_report;
+  assign ecc_report[3]    = bc_ecc_report;
+  assign retry_ecc_report = '0;
   assign bc_restart_drops = '0;
 
   // Lane units
@@ -719,7 +726,8 @@ module gsl_top
       .o_link_rejected  (bc_link_rejected),
       .o_dropped        (bc_dropped),
       .o_ecc_single     (bc_ecc_single),
-      .o_ecc_double     (bc_ecc_double)
+      .o_ecc_double     (bc_ecc_double),
+      .o_ecc_report     (bc_ecc_report)
   );
 
   // Status

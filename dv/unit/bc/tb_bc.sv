@@ -3,7 +3,7 @@
 module tb_bc;
   import gsl_pkg::*;
 
-  localparam int unsigned TIME_UNIT = 4;
+  localparam int unsigned TIME_UNIT = 8;
   localparam int unsigned STAMP_W = 10;
   localparam int unsigned STAMP_UNITS = 2 ** STAMP_W;
   localparam int unsigned LIMIT_MAX = STAMP_UNITS / 4;
@@ -14,6 +14,8 @@ module tb_bc;
   localparam int unsigned EVENT_CYCLES = 4;
   localparam int unsigned WAIT_MAX = 8;
   localparam int unsigned DECIDE_CYCLES = 5;
+  localparam int unsigned SEND_CYCLES = DECIDE_CYCLES + 3;
+  localparam int unsigned HISTORY = 4;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned DRAIN_CYCLES = 4000;
   localparam int unsigned TILE_DEPTH = 128;
@@ -22,6 +24,7 @@ module tb_bc;
 
   localparam int PORT_LINK = 0;
   localparam int PORT_LOCAL = 1;
+  localparam int PORT_UNKNOWN = 2;
   localparam int EXPECT_ANY = 0;
   localparam int EXPECT_ACCEPT = 1;
   localparam int EXPECT_REJECT = 2;
@@ -34,6 +37,10 @@ module tb_bc;
   localparam int UPSET_SINGLE = 1;
   localparam int UPSET_DOUBLE = 2;
 
+  // Stored bits of the table word with STAMP_W of 10
+  localparam int LAST_LOW_BIT = STAMP_W;
+  localparam int LAST_HIGH_BIT = STAMP_W + 1;
+
   typedef struct {
     int                   port;
     longint               cycle;
@@ -42,6 +49,8 @@ module tb_bc;
     logic [BC_USER_W-1:0] field;
     int                   expect_result;
     bit                   doomed;
+    int                   ecc_kind;
+    int                   ecc_address;
   } bcast_t;
 
   typedef struct {
@@ -49,7 +58,14 @@ module tb_bc;
     int     port;
     longint stamp;
     int     upset;
+    bit     stuck;
+    longint last_lookup;
   } channel_t;
+
+  typedef struct {
+    int kind;
+    int address;
+  } ecc_error_t;
 
   logic   clk;
   logic   rst_n;
@@ -85,6 +101,7 @@ module tb_bc;
   logic [2:0] dropped;
   logic ecc_single;
   logic ecc_double;
+  gsl_ecc_report_t ecc_report;
 
   gsl_bc #(
       .TIME_UNIT(TIME_UNIT),
@@ -117,7 +134,8 @@ module tb_bc;
       .o_link_rejected  (link_rejected),
       .o_dropped        (dropped),
       .o_ecc_single     (ecc_single),
-      .o_ecc_double     (ecc_double)
+      .o_ecc_double     (ecc_double),
+      .o_ecc_report     (ecc_report)
   );
 
   // Second unit at the default time unit and stamp width
@@ -143,6 +161,7 @@ module tb_bc;
   logic [BC_USER_W-1:0] wide_rx_tuser;
   logic [BC_USER_W-1:0] wide_field;
   logic [BC_DATA_W-1:0] wide_fill_data;
+  gsl_ecc_report_t wide_ecc_report;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gsl_bc dut_wide (
@@ -173,7 +192,8 @@ module tb_bc;
       .o_link_rejected  (wide_events[3]),
       .o_dropped        (wide_dropped),
       .o_ecc_single     (wide_ecc[0]),
-      .o_ecc_double     (wide_ecc[1])
+      .o_ecc_double     (wide_ecc[1]),
+      .o_ecc_report     (wide_ecc_report)
   );
 
   always @(posedge clk) begin
@@ -185,6 +205,7 @@ module tb_bc;
     if (wide_events[3]) wide_link_rejected++;
     if (rst_n && (wide_dropped != '0)) fail("drop on the default unit");
     if (rst_n && (wide_ecc != '0)) fail("table ECC event on the default unit");
+    if (rst_n && wide_ecc_report.valid) fail("ECC report on the default unit");
   end
 
   // Stimulus knobs
@@ -200,7 +221,7 @@ module tb_bc;
   bit restart_request;
   logic [7:0] channel_pool[$];
   bcast_t local_plan[$];
-  bcast_t link_plan[$];
+  bit link_sent;
   int local_expect_r;
   int link_expect_r;
   int drop_kind;
@@ -232,6 +253,14 @@ module tb_bc;
   bit expect_first_take;
   bit first_take_wanted;
   bit rx_hold_r;
+  int tx_single_reports[$];
+  int rx_single_reports[$];
+  ecc_error_t queue_doubles[$];
+  bit report_forced;
+  bit rate_check;
+  longint last_accept_unit[BC_CHANNELS];
+  int last_accept_port[BC_CHANNELS];
+  bit last_accept_known[BC_CHANNELS];
   logic [BC_DATA_W-1:0] rx_hold_data;
   logic [BC_USER_W-1:0] rx_hold_user;
 
@@ -244,6 +273,7 @@ module tb_bc;
   int count_ecc;
   int count_table_single;
   int count_table_double;
+  int count_reports;
   int count_delivered;
   int count_granted;
   longint local_wait_longest;
@@ -263,6 +293,8 @@ module tb_bc;
     item.field         = {3'($urandom()), late, channel};
     item.expect_result = expect_result;
     item.doomed        = 1'b0;
+    item.ecc_kind      = UPSET_NONE;
+    item.ecc_address   = 0;
     return item;
   endfunction
 
@@ -296,23 +328,19 @@ module tb_bc;
     end
   end
 
-  // Drive broadcasts from the link
+  // Drive random broadcasts from the link. A directed one is driven half a cycle earlier by
+  // send_link and replaces any random one, so it reaches the filter with a local broadcast
+  // planned in the same cycle.
   int unsigned link_idle;
 
   always @(posedge clk) begin
     link_valid <= 1'b0;
     link_data  <= {$urandom(), $urandom()};
     link_field <= 12'($urandom());
-    link_idle  <= link_idle + 1;
-    if (link_plan.size() != 0) begin
-      bcast_t item;
-      item = link_plan.pop_front();
-      link_valid    <= 1'b1;
-      link_data     <= item.data;
-      link_field    <= item.field;
-      link_expect_r <= item.expect_result;
-      link_idle     <= 0;
-    end else if (link_auto && (link_idle >= link_gap) && ($urandom_range(99) < link_rate)) begin
+    link_idle  <= link_sent ? 0 : link_idle + 1;
+    if (link_auto && !link_sent && (link_idle >= link_gap) && ($urandom_range(
+            99
+        ) < link_rate)) begin
       bcast_t item;
       item = random_bcast(PORT_LINK);
       link_valid    <= 1'b1;
@@ -321,6 +349,7 @@ module tb_bc;
       link_expect_r <= EXPECT_ANY;
       link_idle     <= 0;
     end
+    link_sent = 1'b0;
   end
 
   // Drive the MAC, the fill side and the sink
@@ -347,6 +376,19 @@ module tb_bc;
     if (restart) restart_request = 1'b0;
   end
 
+  // Follow the unit's link request register
+  logic link_seen_valid;
+  logic [BC_DATA_W-1:0] link_seen_data;
+  logic [BC_USER_W-1:0] link_seen_field;
+  int link_seen_expect;
+
+  always @(posedge clk) begin
+    link_seen_valid  <= rst_n && link_valid;
+    link_seen_data   <= link_data;
+    link_seen_field  <= link_field;
+    link_seen_expect <= link_expect_r;
+  end
+
   // Time base of the specification, counted from the first cycle after reset
   function automatic longint units_at(longint at_cycle);
     return (at_cycle - release_cycle) / TIME_UNIT;
@@ -363,21 +405,45 @@ module tb_bc;
   // Filter model
   int single_now;
   int double_now;
+  int table_error_channel;
 
   function automatic bit pass_at(bit same_port, longint age);
     return (same_port && (age >= longint'(min_interval))) || (age >= longint'(timeout));
   endfunction
 
-  function automatic bit model_decide(bcast_t item, channel_t entry);
-    if (!entry.seen) return 1'b1;
-    if (entry.upset == UPSET_DOUBLE) return 1'b1;
-    return pass_at(entry.port == item.port, units_at(item.cycle) - entry.stamp);
+  // A stuck channel holds both bits of its last port code at one, so it reads back
+  // uncorrectable after the link code, corrected after the local code and clean after a
+  // rewrite with no port.
+  function automatic int table_error(int channel, longint slot);
+    channel_t entry;
+    entry = table_model[channel];
+    if (!entry.seen) return UPSET_NONE;
+    if (entry.stuck) begin
+      if (slot - entry.last_lookup <= HISTORY) return UPSET_NONE;
+      if (entry.port == PORT_LINK) return UPSET_DOUBLE;
+      if (entry.port == PORT_LOCAL) return UPSET_SINGLE;
+      return UPSET_NONE;
+    end
+    return entry.upset;
+  endfunction
+
+  function automatic void note_error(int channel, int kind);
+    if (kind == UPSET_SINGLE) single_now++;
+    if (kind == UPSET_DOUBLE) double_now++;
+    if (kind != UPSET_NONE) table_error_channel = channel;
+  endfunction
+
+  function automatic void write_entry(int channel, int port, longint stamp);
+    table_model[channel].seen  = 1'b1;
+    table_model[channel].port  = port;
+    table_model[channel].stamp = stamp;
   endfunction
 
   function automatic void model_reset();
     foreach (table_model[c]) begin
-      table_model[c].seen  = 1'b0;
-      table_model[c].upset = UPSET_NONE;
+      table_model[c].seen        = 1'b0;
+      table_model[c].upset       = UPSET_NONE;
+      table_model[c].last_lookup = -1000;
     end
     link_waiting.delete();
     local_waiting.delete();
@@ -397,18 +463,27 @@ module tb_bc;
     rx_delivered_lag2 = 0;
     rx_ecc_dropped    = 0;
     rx_hold_r         = 1'b0;
+    tx_single_reports.delete();
+    rx_single_reports.delete();
+    foreach (last_accept_known[c]) last_accept_known[c] = 1'b0;
   endfunction
 
   // Check one decision against the model and queue the accepted broadcast
   function automatic bit process_decision(bcast_t item, bit accepted);
     channel_t entry;
+    int channel;
+    int error;
     bit expected;
     bit overflow;
-    entry = table_model[item.field[7:0]];
-    expected = model_decide(item, entry);
-    if (entry.seen && (entry.upset == UPSET_SINGLE)) single_now++;
-    if (entry.seen && (entry.upset == UPSET_DOUBLE)) double_now++;
-    table_model[item.field[7:0]].upset = UPSET_NONE;
+    channel = int'(item.field[7:0]);
+    entry = table_model[channel];
+    error = table_error(channel, item.slot);
+    note_error(channel, error);
+    table_model[channel].upset = UPSET_NONE;
+    table_model[channel].last_lookup = item.slot;
+    if (!entry.seen) expected = 1'b1;
+    else if (error == UPSET_DOUBLE) expected = 1'b0;
+    else expected = pass_at(entry.port == item.port, units_at(item.cycle) - entry.stamp);
     if (accepted != expected) begin
       fail($sformatf(
            "port %0d channel %0d judged at cycle %0d: accepted %0d, model says %0d",
@@ -427,12 +502,34 @@ module tb_bc;
       fail($sformatf(
            "port %0d channel %0d accepted, test expects rejection", item.port, item.field[7:0]));
     end
+
+    // An uncorrectable entry is rewritten with no port
+    if (accepted) write_entry(channel, item.port, units_at(item.cycle));
+    else if (error == UPSET_DOUBLE) write_entry(channel, PORT_UNKNOWN, units_at(item.cycle));
+
+    // Judge every acceptance against the broadcast last accepted on its channel, so no table
+    // error lets through what the filter would reject without it
+    if (accepted && rate_check && last_accept_known[channel] && !pass_at(
+            last_accept_port[channel] == item.port, units_at(item.cycle) - last_accept_unit[channel]
+        )) begin
+      fail($sformatf(
+           "port %0d channel %0d accepted %0d units after the last accepted broadcast",
+           item.port,
+           channel,
+           units_at(
+               item.cycle
+           ) - last_accept_unit[channel]
+           ));
+    end
+    if (accepted) begin
+      last_accept_unit[channel]  = units_at(item.cycle);
+      last_accept_port[channel]  = item.port;
+      last_accept_known[channel] = 1'b1;
+    end
+
     overflow = 1'b0;
     if (accepted) begin
       count_accepted++;
-      table_model[item.field[7:0]].seen  = 1'b1;
-      table_model[item.field[7:0]].port  = item.port;
-      table_model[item.field[7:0]].stamp = units_at(item.cycle);
       if (item.port == PORT_LOCAL) begin
         tx_expected.push_back(item);
       end else if (rx_kept - rx_delivered_lag2 - rx_ecc_dropped >= RX_DEPTH) begin
@@ -449,18 +546,75 @@ module tb_bc;
     return overflow;
   endfunction
 
-  // A sweep visit repairs or clears an upset entry
+  // A sweep visit repairs an upset entry, or rewrites an uncorrectable one with no port and the
+  // unit before the visit
   function automatic void process_sweep(longint slot);
     int channel;
+    int error;
     channel = sweep_channel_at(slot);
-    if (table_model[channel].seen && (table_model[channel].upset == UPSET_SINGLE)) begin
-      single_now++;
-    end
-    if (table_model[channel].seen && (table_model[channel].upset == UPSET_DOUBLE)) begin
-      double_now++;
-      table_model[channel].seen = 1'b0;
-    end
+    error = table_error(channel, slot);
+    note_error(channel, error);
+    if (error == UPSET_DOUBLE) write_entry(channel, PORT_UNKNOWN, units_at(slot) - 1);
     table_model[channel].upset = UPSET_NONE;
+    table_model[channel].last_lookup = slot;
+  endfunction
+
+  // Check the ECC report against the errors of the cycle before, uncorrectable first, then the
+  // lower source
+  function automatic void check_report();
+    int doubles;
+    int source;
+    int address;
+    bit corrected;
+    doubles = double_now + queue_doubles.size();
+    corrected = 1'b0;
+    if (double_now != 0) begin
+      source  = int'(ECC_SRC_BC_TABLE);
+      address = table_error_channel;
+    end else if (doubles != 0) begin
+      source  = queue_doubles[0].kind;
+      address = queue_doubles[0].address;
+      foreach (queue_doubles[i]) begin
+        if (queue_doubles[i].kind < source) begin
+          source  = queue_doubles[i].kind;
+          address = queue_doubles[i].address;
+        end
+      end
+    end else if (single_now != 0) begin
+      source    = int'(ECC_SRC_BC_TABLE);
+      address   = table_error_channel;
+      corrected = 1'b1;
+    end else if (ecc_report.valid && !ecc_report.uncorrectable &&
+               (ecc_report.source == ECC_SRC_BC_TX_QUEUE) && (tx_single_reports.size() != 0)) begin
+      source    = int'(ECC_SRC_BC_TX_QUEUE);
+      address   = tx_single_reports.pop_front();
+      corrected = 1'b1;
+    end else if (ecc_report.valid && !ecc_report.uncorrectable &&
+               (ecc_report.source == ECC_SRC_BC_RX_QUEUE) && (rx_single_reports.size() != 0)) begin
+      source    = int'(ECC_SRC_BC_RX_QUEUE);
+      address   = rx_single_reports.pop_front();
+      corrected = 1'b1;
+    end else begin
+      source = -1;
+    end
+
+    if (source < 0) begin
+      if (ecc_report != '0) fail($sformatf("unexpected ECC report %h", ecc_report));
+      return;
+    end
+    if (!ecc_report.valid || (ecc_report.uncorrectable != !corrected) ||
+        (ecc_report.lost != (doubles > 1)) || (int'(ecc_report.source) != source) ||
+        (ecc_report.vc != '0) || (int'(ecc_report.address) != address)) begin
+      fail($sformatf(
+           "ECC report %h, expected source %0d address %0d, %0d uncorrectable, corrected %0d",
+           ecc_report,
+           source,
+           address,
+           doubles,
+           corrected
+           ));
+    end
+    count_reports++;
   endfunction
 
   // Hand out the table slot of this cycle by the specification's rules
@@ -530,7 +684,7 @@ module tb_bc;
         if (rx_tvalid) fail("receive TVALID high in reset");
         if (tx_pending) fail("transmit pending in reset");
         if (local_accepted || link_accepted || local_rejected || link_rejected || (dropped != '0) ||
-            ecc_single || ecc_double) begin
+            ecc_single || ecc_double || ecc_report.valid) begin
           fail("event in reset");
         end
       end
@@ -563,6 +717,8 @@ module tb_bc;
       overflow_now = 1'b0;
       single_now = 0;
       double_now = 0;
+      table_error_channel = -1;
+      queue_doubles.delete();
       if ((slot >= release_cycle) && sweep_at(slot)) process_sweep(slot);
       if ((lookups.size() != 0) && (lookups[0].slot == slot)) begin
         item = lookups.pop_front();
@@ -602,20 +758,27 @@ module tb_bc;
         end
       end else begin
         repeat (int'(dropped) - drops_expected) begin
+          ecc_error_t error;
           if (drop_kind == DROP_TX_ECC) begin
             if ((tx_expected.size() == 0) || !tx_expected[0].doomed)
               fail("unexpected transmit drop");
-            void'(tx_expected.pop_front());
+            item = tx_expected.pop_front();
+            error.kind = int'(ECC_SRC_BC_TX_QUEUE);
             tx_ecc_dropped++;
           end else begin
             if ((rx_expected.size() == 0) || !rx_expected[0].doomed)
               fail("unexpected receive drop");
-            void'(rx_expected.pop_front());
+            item = rx_expected.pop_front();
+            error.kind = int'(ECC_SRC_BC_RX_QUEUE);
             rx_ecc_dropped++;
           end
+          error.address = item.ecc_address;
+          queue_doubles.push_back(error);
           count_ecc++;
         end
       end
+
+      if (!report_forced) check_report();
 
       // Local TREADY from the broadcasts held
       held = tx_taken - tx_rejected - tx_granted - tx_ecc_dropped;
@@ -626,12 +789,12 @@ module tb_bc;
       ready_after_reset = 1'b1;
 
       // Arrivals of this cycle and the table slot
-      link_arrival  = link_valid;
+      link_arrival  = link_seen_valid;
       local_arrival = tx_tvalid && tx_tready;
       if (link_arrival) begin
-        link_item       = make_bcast(PORT_LINK, link_field[7:0], 1'b0, link_expect_r);
-        link_item.data  = link_data;
-        link_item.field = link_field;
+        link_item       = make_bcast(PORT_LINK, link_seen_field[7:0], 1'b0, link_seen_expect);
+        link_item.data  = link_seen_data;
+        link_item.field = link_seen_field;
         link_item.cycle = cycle;
       end
       if (local_arrival) begin
@@ -713,7 +876,14 @@ module tb_bc;
   endtask
 
   task automatic send_link(logic [7:0] channel, bit late, int expect_result);
-    link_plan.push_back(make_bcast(PORT_LINK, channel, late, expect_result));
+    bcast_t item;
+    if (link_sent) fail("two link broadcasts planned for one cycle");
+    item          = make_bcast(PORT_LINK, channel, late, expect_result);
+    link_sent     = 1'b1;
+    link_valid    = 1'b1;
+    link_data     = item.data;
+    link_field    = item.field;
+    link_expect_r = item.expect_result;
   endtask
 
   task automatic configure(int unsigned min_units, int unsigned timeout_units);
@@ -735,7 +905,7 @@ module tb_bc;
     link_auto  = 1'b0;
     open_all();
     waited = 0;
-    while ((local_plan.size() != 0) || (link_plan.size() != 0) || tx_tvalid ||
+    while ((local_plan.size() != 0) || link_sent || tx_tvalid || link_valid || link_seen_valid ||
            (link_waiting.size() != 0) || (local_waiting.size() != 0) || (lookups.size() != 0) ||
            (tx_expected.size() != 0) || (granted.size() != 0) || (rx_expected.size() != 0)) begin
       @(negedge clk);
@@ -751,13 +921,21 @@ module tb_bc;
       end
     end
     idle(8);
+    if ((tx_single_reports.size() != 0) || (rx_single_reports.size() != 0)) begin
+      fail($sformatf(
+           "%s: %0d transmit and %0d receive queue errors never reported",
+           name,
+           tx_single_reports.size(),
+           rx_single_reports.size()
+           ));
+    end
   endtask
 
   function automatic void report(string name);
     $display(
-        "  %s: %0d accepted, %0d rejected, %0d overflow drops, %0d wait drops, %0d queue ECC drops, %0d table ECC events, %0d granted, %0d delivered, longest local wait %0d",
+        "  %s: %0d accepted, %0d rejected, %0d overflow drops, %0d wait drops, %0d queue ECC drops, %0d table ECC events, %0d ECC reports, %0d granted, %0d delivered, longest local wait %0d",
         name, count_accepted, count_rejected, count_overflow, count_wait_drops, count_ecc,
-        count_table_single + count_table_double, count_granted, count_delivered,
+        count_table_single + count_table_double, count_reports, count_granted, count_delivered,
         local_wait_longest);
   endfunction
 
@@ -1080,22 +1258,28 @@ module tb_bc;
   endtask
 
   // Flip bits of one stored entry
+  // A single flip is expected as a corrected report of its entry
   task automatic corrupt_tx(int slot, int first_bit, int second_bit);
     dut.u_tx_queue.u_ram.g_flops.mem[slot][first_bit] ^= 1'b1;
     if (second_bit >= 0) dut.u_tx_queue.u_ram.g_flops.mem[slot][second_bit] ^= 1'b1;
+    else tx_single_reports.push_back(slot);
   endtask
 
   task automatic corrupt_rx(int slot, int first_bit, int second_bit);
     dut.u_rx_queue.u_ram.g_flops.mem[slot][first_bit] ^= 1'b1;
     if (second_bit >= 0) dut.u_rx_queue.u_ram.g_flops.mem[slot][second_bit] ^= 1'b1;
+    else rx_single_reports.push_back(slot);
   endtask
 
   task automatic test_ecc();
     int slot;
     int start_count;
-    $display("test ECC: a double-bit error drops its broadcast, a single-bit error is corrected");
+    int reports;
+    $display(
+        "test ECC: a double-bit error drops its broadcast, a single-bit error is corrected, each is reported");
     configure(0, 0);
     start_count  = count_ecc;
+    reports      = count_reports;
 
     // Transmit queue, head held by the MAC
     grant_enable = 1'b0;
@@ -1106,7 +1290,8 @@ module tb_bc;
     corrupt_tx(slot, 3, 20);
     corrupt_tx((slot + 1) % TX_DEPTH, 90, -1);
     corrupt_tx((slot + 2) % TX_DEPTH, 44, -1);
-    tx_expected[1].doomed = 1'b1;
+    tx_expected[1].doomed      = 1'b1;
+    tx_expected[1].ecc_address = slot;
     drop_kind = DROP_TX_ECC;
     grant_enable = 1'b1;
     quiesce("transmit ECC");
@@ -1123,12 +1308,14 @@ module tb_bc;
     corrupt_rx((slot + 1) % RX_DEPTH, 95, 96);
     corrupt_rx(slot, 10, -1);
     corrupt_rx((slot + 2) % RX_DEPTH, 86, -1);
-    rx_expected[2].doomed = 1'b1;
+    rx_expected[2].doomed      = 1'b1;
+    rx_expected[2].ecc_address = (slot + 1) % RX_DEPTH;
     drop_kind = DROP_RX_ECC;
     sink_rate = 100;
     quiesce("receive ECC");
     drop_kind = DROP_OVERFLOW;
     if (count_ecc - start_count != 2) fail($sformatf("%0d ECC drops", count_ecc - start_count));
+    if (count_reports - reports != 6) fail($sformatf("%0d ECC reports", count_reports - reports));
     report("ECC");
   endtask
 
@@ -1176,7 +1363,7 @@ module tb_bc;
     idle(1);
     wide_tx_tvalid  = 1'b0;
     wide_link_valid = 1'b0;
-    idle(DECIDE_CYCLES + 1);
+    idle(SEND_CYCLES - 1);
     if (port == PORT_LOCAL) begin
       if ((wide_local_accepted - accepted_before != int'(accept)) ||
           (wide_local_rejected - rejected_before != int'(!accept))) begin
@@ -1192,13 +1379,13 @@ module tb_bc;
     localparam int unsigned UNIT = BC_TIME_UNIT_DEFAULT;
     $display("test default unit: limits of 2 and 4 units of %0d cycles with an 18-bit stamp", UNIT);
     wide_send(PORT_LOCAL, 8'd7, 1'b1);
-    idle(UNIT - DECIDE_CYCLES - 2);
+    idle(UNIT - SEND_CYCLES);
     wide_send(PORT_LOCAL, 8'd7, 1'b0);
-    idle(2 * UNIT - DECIDE_CYCLES - 2);
+    idle(2 * UNIT - SEND_CYCLES);
     wide_send(PORT_LOCAL, 8'd7, 1'b1);
-    idle(3 * UNIT - DECIDE_CYCLES - 2);
+    idle(3 * UNIT - SEND_CYCLES);
     wide_send(PORT_LINK, 8'd7, 1'b0);
-    idle(2 * UNIT - DECIDE_CYCLES - 2);
+    idle(2 * UNIT - SEND_CYCLES);
     wide_send(PORT_LINK, 8'd7, 1'b1);
     wide_send(PORT_LINK, 8'd7, 1'b0);
     wide_send(PORT_LOCAL, 8'd9, 1'b1);
@@ -1282,15 +1469,23 @@ module tb_bc;
     idle(8);
     expect_table_events("check bit", singles + 3, doubles);
 
-    // Uncorrectable entry, accepted as the first on its channel and rewritten
+    // Uncorrectable entry, rejected and rewritten with no port, so both ports wait for the
+    // time-out from the rejected broadcast
     prime(channel, PORT_LOCAL);
-    idle(2 * TIME_UNIT);
+    idle(12 * TIME_UNIT);
     upset_entry(channel, 2, 7);
-    send_link(channel, 1'b0, EXPECT_ACCEPT);
-    idle(8);
     send_local(channel, 1'b0, EXPECT_REJECT);
     idle(8);
     expect_table_events("double", singles + 3, doubles + 1);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(11 * TIME_UNIT);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(40 * TIME_UNIT);
+    send_link(channel, 1'b1, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("after double", singles + 3, doubles + 1);
 
     // One upset met by broadcasts of both ports in adjacent cycles counts once
     prime(channel, PORT_LOCAL);
@@ -1302,11 +1497,36 @@ module tb_bc;
     prime(channel, PORT_LINK);
     idle(3 * TIME_UNIT);
     upset_entry(channel, 0, 9);
-    send_local(channel, 1'b0, EXPECT_ACCEPT);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(2);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(8);
+    expect_table_events("adjacent", singles + 4, doubles + 2);
+
+    // A zero minimum interval does not pass the rewrite, a zero time-out does
+    configure(0, 50);
+    prime(channel, PORT_LINK);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 3, 8);
+    send_local(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_local(channel, 1'b1, EXPECT_REJECT);
     idle(1);
     send_link(channel, 1'b0, EXPECT_REJECT);
     idle(8);
-    expect_table_events("adjacent", singles + 4, doubles + 2);
+    expect_table_events("zero interval", singles + 4, doubles + 3);
+    configure(10, 0);
+    prime(channel, PORT_LINK);
+    idle(3 * TIME_UNIT);
+    upset_entry(channel, 4, 9);
+    send_link(channel, 1'b0, EXPECT_REJECT);
+    idle(1);
+    send_local(channel, 1'b1, EXPECT_ACCEPT);
+    idle(8);
+    expect_table_events("zero time-out", singles + 4, doubles + 4);
+    configure(10, 50);
 
     // Errors in entries that were never accepted are not counted
     channel = fresh_channel();
@@ -1315,7 +1535,7 @@ module tb_bc;
     send_link(channel, 1'b0, EXPECT_ACCEPT);
     send_local(next_channel, 1'b0, EXPECT_ACCEPT);
     idle(8);
-    expect_table_events("never accepted", singles + 4, doubles + 2);
+    expect_table_events("never accepted", singles + 4, doubles + 4);
     quiesce("table upset");
     report("table upset");
   endtask
@@ -1326,15 +1546,20 @@ module tb_bc;
     logic [7:0] cleared;
     int singles;
     int doubles;
-    $display("test sweep upset: the sweep corrects one entry and drops an uncorrectable one");
-    configure(10, 200);
+    $display(
+        "test sweep upset: the sweep corrects one entry and rewrites an uncorrectable one with no port");
+    configure(10, 30);
     singles = count_table_single;
     doubles = count_table_double;
-    prime(corrected, PORT_LOCAL);
-    idle(8);
-    prime(cleared, PORT_LINK);
-    idle(8);
+
+    // Accept both just before the sweep reaches them, so neither is near the time-out
+    corrected = fresh_channel();
+    cleared   = fresh_channel();
     while (dut.u_filter.sweep_channel_r != corrected - 8'd4) idle(1);
+    send_local(corrected, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    send_link(cleared, 1'b0, EXPECT_ACCEPT);
+    idle(8);
     upset_entry(corrected, 5, -1);
     upset_entry(cleared, 6, 12);
     while (dut.u_filter.sweep_channel_r != cleared + 8'd2) idle(1);
@@ -1342,6 +1567,12 @@ module tb_bc;
     expect_table_events("sweep", singles + 1, doubles + 1);
     send_link(corrected, 1'b0, EXPECT_REJECT);
     idle(4);
+    send_local(cleared, 1'b0, EXPECT_REJECT);
+    idle(4);
+    send_link(cleared, 1'b0, EXPECT_REJECT);
+    idle(8 * TIME_UNIT);
+    send_local(cleared, 1'b0, EXPECT_REJECT);
+    idle(24 * TIME_UNIT);
     send_local(cleared, 1'b0, EXPECT_ACCEPT);
     idle(8);
     expect_table_events("after sweep", singles + 1, doubles + 1);
@@ -1477,6 +1708,170 @@ module tb_bc;
     end
   endtask
 
+
+  // Hold both bits of the last port code of one table entry at one, as a hard fault would
+  int stuck_channel;
+
+  always @(negedge clk) begin
+    if (stuck_channel >= 0) begin
+      if (stuck_channel < TILE_DEPTH) begin
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][LAST_LOW_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[0].g_col[0].u_macro.mem[stuck_channel][LAST_HIGH_BIT] = 1'b1;
+      end else begin
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][LAST_LOW_BIT] = 1'b1;
+        dut.u_filter.u_table.g_macro.g_row[1].g_col[0].u_macro.mem[stuck_channel % TILE_DEPTH][LAST_HIGH_BIT] = 1'b1;
+      end
+    end
+  end
+
+  // Count the outcomes on one channel over a stretch of traffic
+  task automatic run_on_channel(logic [7:0] channel, int cycles, output int accepted,
+                                output int rejected);
+    int accepted_before;
+    int rejected_before;
+    accepted_before = count_accepted;
+    rejected_before = count_rejected;
+    channel_pool = '{channel};
+    idle(cycles);
+    local_auto = 1'b0;
+    link_auto  = 1'b0;
+    quiesce("stuck channel");
+    accepted = count_accepted - accepted_before;
+    rejected = count_rejected - rejected_before;
+  endtask
+
+  // A stuck entry reads back uncorrectable after every link write, corrected after every local
+  // write and clean after a rewrite with no port
+  task automatic test_stuck_fault();
+    localparam int unsigned SWEEP_CYCLES = BC_CHANNELS * TIME_UNIT;
+    logic [7:0] channel;
+    int accepted;
+    int rejected;
+    int doubles;
+    int singles;
+    $display("test stuck fault: babbling and steady sources on an entry with two stuck bits");
+    configure(10, 40);
+    rate_check = 1'b1;
+    channel = fresh_channel();
+    stuck_channel = int'(channel);
+    table_model[channel].stuck = 1'b1;
+    idle(2);
+
+    // Link source babbling at least five cycles apart, sometimes past the forwarding window so
+    // that the sweep reads the RAM
+    doubles = count_table_double;
+    send_link(channel, 1'b0, EXPECT_ACCEPT);
+    idle(8);
+    link_rate = 50;
+    link_gap  = 4;
+    link_auto = 1'b1;
+    run_on_channel(channel, 3 * SWEEP_CYCLES, accepted, rejected);
+    $display("  babbling link source: %0d accepted, %0d rejected, %0d uncorrectable reads",
+             accepted, rejected, count_table_double - doubles);
+    if (rejected < 500) fail("babbling link source not held back");
+    if (accepted > 3 * SWEEP_CYCLES / (40 * TIME_UNIT) + 2) fail("babbling link source passed");
+
+    // Local source babbling, often within four cycles of its last lookup
+    singles = count_table_single;
+    doubles = count_table_double;
+    local_rate = 30;
+    local_auto = 1'b1;
+    run_on_channel(channel, SWEEP_CYCLES, accepted, rejected);
+    $display("  babbling local source: %0d accepted, %0d rejected, %0d corrected reads", accepted,
+             rejected, count_table_single - singles);
+    if (accepted > SWEEP_CYCLES / (10 * TIME_UNIT) + 2) fail("babbling local source passed");
+    if (count_table_single == singles) fail("local entries never read back corrected");
+
+    // Steady link source after the fault, one every 50 units
+    accepted = 0;
+    rejected = 0;
+    doubles  = count_table_double;
+    for (int index = 0; index < 12; index++) begin
+      int accepted_before;
+      accepted_before = count_accepted;
+      send_link(channel, 1'b0, EXPECT_ANY);
+      idle(50 * TIME_UNIT);
+      if (count_accepted != accepted_before) accepted++;
+      else rejected++;
+    end
+    quiesce("steady link source");
+    $display("  steady link source: %0d accepted, %0d rejected, %0d uncorrectable reads", accepted,
+             rejected, count_table_double - doubles);
+    if (count_table_double == doubles) fail("steady link source never met the fault");
+
+    // Leave the stuck bits as an upset for the sweep to find
+    stuck_channel = -1;
+    table_model[channel].upset = table_error(int'(channel), cycle + HISTORY + 1);
+    table_model[channel].stuck = 1'b0;
+    rate_check = 1'b0;
+    report("stuck fault");
+  endtask
+
+  // Force the error flags of the three sources through every combination and check the
+  // report of each cycle
+  task automatic test_report_order();
+    int kinds[3];
+    int doubles;
+    int source;
+    gsl_ecc_report_t expected;
+    $display("test report order: every combination of table and queue errors in one cycle");
+    report_forced = 1'b1;
+    for (int combination = 1; combination < 27; combination++) begin
+      logic [2:0] singles_forced;
+      logic [2:0] doubles_forced;
+      kinds[0] = combination % 3;
+      kinds[1] = (combination / 3) % 3;
+      kinds[2] = combination / 9;
+      for (int index = 0; index < 3; index++) begin
+        singles_forced[index] = (kinds[index] == UPSET_SINGLE);
+        doubles_forced[index] = (kinds[index] == UPSET_DOUBLE);
+      end
+      force dut.error_single = singles_forced;
+      force dut.error_double = doubles_forced;
+      force dut.error_address = {10'd517, 10'd258, 10'd129};
+
+      // Expect the first uncorrectable source, else the first corrected one
+      doubles  = 0;
+      source   = -1;
+      expected = '0;
+      for (int index = 2; index >= 0; index--) begin
+        if (kinds[index] == UPSET_DOUBLE) begin
+          doubles++;
+          source = index;
+        end
+      end
+      if (doubles == 0) begin
+        for (int index = 2; index >= 0; index--) begin
+          if (kinds[index] == UPSET_SINGLE) source = index;
+        end
+      end
+      expected.valid         = 1'b1;
+      expected.uncorrectable = (doubles != 0);
+      expected.lost          = (doubles > 1);
+      expected.source        = gsl_ecc_source_e'(int'(ECC_SRC_BC_TABLE) + source);
+      expected.address       = (source == 0) ? 10'd129 : (source == 1) ? 10'd258 : 10'd517;
+
+      idle(1);
+      if (ecc_report != expected) begin
+        fail($sformatf(
+             "errors %0d %0d %0d: report %h, expected %h",
+             kinds[0],
+             kinds[1],
+             kinds[2],
+             ecc_report,
+             expected
+             ));
+      end
+      release dut.error_single;
+      release dut.error_double;
+      release dut.error_address;
+      count_reports++;
+      idle(2);
+    end
+    report_forced = 1'b0;
+    report("report order");
+  endtask
+
   initial begin
     rst_n              = 1'b0;
     cycle              = 0;
@@ -1486,6 +1881,7 @@ module tb_bc;
     restart_request    = 1'b0;
     tx_tvalid          = 1'b0;
     link_valid         = 1'b0;
+    link_sent          = 1'b0;
     grant              = 1'b0;
     fill_taken         = 1'b0;
     rx_tready          = 1'b0;
@@ -1509,6 +1905,10 @@ module tb_bc;
     wide_link_field    = '0;
     wide_grant         = 1'b0;
     wide_fill_taken    = 1'b0;
+    stuck_channel      = -1;
+    report_forced      = 1'b0;
+    rate_check         = 1'b0;
+    count_reports      = 0;
     configure(0, 0);
     open_all();
 
@@ -1521,6 +1921,8 @@ module tb_bc;
     test_order();
     test_table_upset();
     test_sweep_upset();
+    test_stuck_fault();
+    test_report_order();
     test_tx_full();
     test_rx_overflow();
     test_ecc();
