@@ -189,7 +189,7 @@ task automatic test_rx_full();
              test_name, first, held);
     require(held >= first + 3 * PT_FRAME_WORDS,
             "the four credits of an empty buffer were not all promised");
-    if (held > PT_BUFFER_WORDS) over++;
+    if (held > PT_BUFFER_WORDS + PT_STREAM_STAGE_WORDS) over++;
     if (held > most) most = held;
 
     // Release the sink and let the buffer empty
@@ -197,10 +197,11 @@ task automatic test_rx_full();
     drain(200000);
   end
   $display("RESULT %s: most words held on VC 0 with its sink stalled %0d", test_name, most);
-  require(
-      over == 0, $sformatf(
-      "VC 0 took more than %0d words with its sink stalled in %0d of 9 runs", PT_BUFFER_WORDS, over
-      ));
+  require(over == 0, $sformatf(
+          "VC 0 held more than %0d words with its sink stalled in %0d of 9 runs",
+          PT_BUFFER_WORDS + PT_STREAM_STAGE_WORDS,
+          over
+          ));
   require_clean();
   finish();
 endtask

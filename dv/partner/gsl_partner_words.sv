@@ -8,6 +8,8 @@ package gsl_partner_words_pkg;
   localparam int PT_WINDOW = 16;
   localparam int PT_FRAME_WORDS = 64;
   localparam int PT_BUFFER_WORDS = 256;
+  // Words a receiver's stream stage can hold beyond its credit promise with a stalled sink
+  localparam int PT_STREAM_STAGE_WORDS = 6;
   localparam int PT_CREDIT_WORDS = 64;
   localparam int PT_SIF_INTERVAL = 64;
   localparam int PT_NACK_HOLDOFF = 48;

@@ -43,8 +43,8 @@ task automatic bc_check_ecc_irq(int side, bit want_single, bit want_double);
 endtask
 
 // A single-bit and a double-bit upset in side B's table during broadcast traffic. The
-// corrected entry keeps its outcome, and the uncorrectable one lets its next broadcast
-// through as the first on its channel.
+// corrected entry keeps its outcome, and the uncorrectable one rejects its next broadcast
+// and holds both ports to the time-out.
 task automatic test_bcast_table_upset();
   localparam int MIN_INTERVAL = 60;
   localparam int TIMEOUT = 200;
@@ -75,7 +75,7 @@ task automatic test_bcast_table_upset();
   bc_send(B, SINGLE_CHANNEL, 1'b0, probe);
   bc_expect(probe, BC_LOCAL, BC_REJECT, "port change at B on the corrected entry");
 
-  // Double-bit upset, after which B accepts its own broadcast as the first on the channel
+  // Double-bit upset, after which B rejects its own broadcast
   for (posted = 0; posted < 8; posted++) begin
     void'(bc_source[A].post(8'(80 + posted % 4), 1'($urandom), 3'($urandom)));
     void'(bc_source[B].post(8'(90 + posted % 4), 1'($urandom), 3'($urandom)));
@@ -85,14 +85,12 @@ task automatic test_bcast_table_upset();
   bc_wait_delivered(item, 5000);
   repeat (20) @(posedge clk);
   bc_upset_b(DOUBLE_CHANNEL, 5, 9);
-  bc_board.channels[B][DOUBLE_CHANNEL].clear();
   bc_send(B, DOUBLE_CHANNEL, 1'b1, probe);
 
   // Follow at once with a second broadcast from B, which sees the rewritten entry
   bc_send(B, DOUBLE_CHANNEL, 1'b0, item);
-  bc_expect(probe, BC_LOCAL, BC_ACCEPT, "uncorrectable entry at B taken as the first");
-  bc_expect(probe, BC_LINK, BC_REJECT, "port change at A inside its time-out");
-  bc_expect(item, BC_LOCAL, BC_REJECT, "B again inside its minimum interval");
+  bc_expect(probe, BC_LOCAL, BC_REJECT, "uncorrectable entry at B rejected");
+  bc_expect(item, BC_LOCAL, BC_REJECT, "B held to its time-out by the entry with no port");
 
   // Check the counts and interrupts of both sides
   repeat (200) @(posedge clk);

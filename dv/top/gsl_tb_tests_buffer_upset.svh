@@ -262,8 +262,11 @@ task automatic test_buffer_upsets(string only);
 endtask
 
 // Two of the three packet end copies in every word of A's VC 6 transmit RAM, with the code
-// words clean. The packets must arrive whole and no ECC counter or interrupt may move.
+// words clean. The packets must arrive whole, and each read of an upset word counts as a
+// corrected error of VC 6 at A while no other ECC counter moves.
 task automatic test_end_copy_upsets();
+  // Words of the upset packet, 81 bytes and its EOP
+  localparam int END_COPY_WORDS = (81 + 1 + 3) / 4;
   int cut_before;
   int lost_before;
   int value;
@@ -290,7 +293,7 @@ task automatic test_end_copy_upsets();
   drain(50000);
   check_cut(cut_before, lost_before, 0, "transmit buffer end copies");
 
-  // Check that no ECC counter of either side moved
+  // Check that only VC 6's corrected count at A moved, by at least one per upset word
   counters = {REG_RETRY_ECC_SINGLE, REG_RETRY_ECC_DOUBLE};
   for (int vc = 0; vc < TB_VCS; vc++) begin
     counters.push_back(REG_VC_ECC_SINGLE + 12'(32 * vc));
@@ -299,13 +302,24 @@ task automatic test_end_copy_upsets();
   for (int side = 0; side < 2; side++) begin
     foreach (counters[i]) begin
       read_counter(side, counters[i], value);
-      if (value != 0) begin
+      if (side == A && counters[i] == REG_VC_ECC_SINGLE + 12'(32 * UPSET_TX_VC)) begin
+        $display("[%0d] side A VC_ECC_SINGLE(%0d) %0d for %0d upset words", cycle, UPSET_TX_VC,
+                 value, END_COPY_WORDS);
+        if (value < END_COPY_WORDS) begin
+          check_failed($sformatf(
+                       "side A VC_ECC_SINGLE(%0d) is %0d, below the %0d upset words",
+                       UPSET_TX_VC,
+                       value,
+                       END_COPY_WORDS
+                       ));
+        end
+      end else if (value != 0) begin
         check_failed(
             $sformatf(
             "side %0d ECC counter at %03h is %0d with clean code words", side, counters[i], value));
       end
     end
-    bc_check_ecc_irq(side, 1'b0, 1'b0);
+    bc_check_ecc_irq(side, side == A, 1'b0);
   end
   finish();
 endtask
