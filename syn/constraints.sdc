@@ -72,3 +72,54 @@ foreach port $unit_outputs {
   set_output_delay -max $delay -clock $clk_name -reference_pin $reference_pin $port
   set_output_delay -min [expr {-$unit_hold_time}] -clock $clk_name -reference_pin $reference_pin $port
 }
+
+# Paths through a unit
+# These ports are joined inside their unit without a flop, so one path runs from the unit that
+# drives the input to the units that load the output. The times (ps, input arrival and output
+# time) are those make synth derived for the port budgets and move with the RTL. The unit keeps
+# their difference for its own logic. A path from one unit through a second to a third needs a
+# flop in the RTL, and those are named below.
+#
+# gsl_framer chooses the word for the pull of the multi-lane transmitter and answers the chosen
+# source in the same cycle, so every source can offer its next word at once.
+#   inputs: i_link_up 406, i_init_req 433, i_ack_req 434, i_pull 487, i_nack_req 491,
+#   i_fct_req 495, i_retry_req 502, i_frame_valid 524
+#   outputs: o_busy 760, o_retry_sent 853, o_frame_ready 893, o_ack_sent 936, o_init_sent 939,
+#   o_nack_sent 977, o_fct_sent 997
+#   Nearly every input reaches every output. A pair needs a flop unless its output goes back
+#   to the unit that drives its input, as a request does to its own o_*_sent and i_pull does
+#   to o_busy.
+#
+# gsl_mac withdraws a grant that meets a tick at the port and reports the credit without it, so
+# no grant ever meets a tick. The tick comes from a pin of the block.
+#   i_tick 500 to o_grant_valid 691 and to o_tx_credit 1006
+#
+# gsl_ml_rx passes the wake intent of an ALIGN word on any lane straight to the lane receivers,
+# ahead of the deskew, to keep the wake within its 64 cycles. The intent comes from
+# one lane and wakes another, so this path needs a flop.
+#   i_lane_align 607, i_lane_valid 632, i_lane_active 637, i_lane_word 736 to o_lane_rx_wake 820
+#
+# gsl_retry_rx accepts a frame in the cycle its end word arrives, so the receive buffer commits
+# or rewinds and the broadcast unit takes the frame at once. This path needs a flop.
+#   i_link_up 242, i_frame_end 264, i_frame_ok 264, i_frame_seq 294, i_frame_violation 383 to
+#   o_frame_accept 777
+#
+# gsl_retry_tx takes a NACK from a lane or from the deframer in the cycle it arrives, so the
+# framer aborts its frame at once and the response stays within 24 cycles. It opens the grant
+# window only while the link is up. Both paths need a flop.
+#   i_link_up 401, i_nack_valid 452, i_fast_nack_valid 463, i_fast_nack_field 481,
+#   i_nack_field 499, i_restart 579, i_resume_valid 579 to o_nack_taken 946
+#   i_link_up 401 to o_grant_open 776
+#
+# gsl_vc_rx_bank flags a credit violation from the start word of the frame and asks for an FCT
+# only while the link is up. Both paths need a flop.
+#   i_frame_vc 197, i_frame_bcast 217, i_frame_start 224 to o_frame_violation 383
+#   i_link_up 413 to o_fct_req 495
+#
+# gsl_vc_rx, gsl_vc_tx and their banks count a packet for the statistics in the cycle its last
+# word crosses the AXI4-Stream port.
+#   gsl_vc_rx i_tready 500 to o_packet 778
+#   gsl_vc_tx i_tvalid 500 and i_tlast 500 to o_packet 795
+#
+# gsl_stats decodes the APB address into its read data, which gsl_regs registers.
+#   i_addr 500 to o_hit 1277 and o_read_data 1209
