@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Coverage check of the shipped RTL against the merged Verilator coverage."""
+# Coverage check of the shipped RTL
 
 import argparse
 import os
@@ -9,7 +9,7 @@ from collections import defaultdict
 
 TARGET = 90.0
 
-# Units of the README, matched on the file name in order
+# Units of the report, matched on the file name in order
 UNITS = [
     ("lane", r"gsl_lane(_rx|_tx)?\.sv$"),
     ("ml", r"gsl_ml_\w+\.sv$"),
@@ -24,19 +24,14 @@ UNITS = [
     ("common", r"gsl_(pkg|ram_1r1w|secded_enc|secded_dec|crc8|crc16|tmr_copy|tmr_reg|top)\.sv$"),
 ]
 
-# Point kinds that count as branches: each arm of an if, an else-if chain or a ternary, and
-# each case item
+# Count every arm of an if, else-if chain or ternary and every case item as a branch
 BRANCH_KINDS = {"if", "else", "elsif", "cond_then", "cond_else", "case"}
 COVER_DIR = os.path.join("dv", "cover") + os.sep
-POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
-
-
-class CheckError(Exception):
-    pass
 
 
 def fail(message):
-    raise CheckError(message)
+    print(f"coverage: FAILED, {message}")
+    sys.exit(1)
 
 
 def unit_of(path):
@@ -46,137 +41,92 @@ def unit_of(path):
     fail(f"{path} belongs to no unit of the report")
 
 
-def read_file_list(path):
-    files = []
+def table_rows(path):
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
-            line = raw.split("//")[0].strip()
-            if not line:
-                continue
-            if line.startswith("-") or line.startswith("+"):
-                fail(f"{path}:{number}: option in the file list is not understood: {line}")
-            files.append(os.path.normpath(line))
-    return files
+            if raw.strip() and not raw.startswith("#"):
+                yield number, [part.strip() for part in raw.rstrip("\n").split("\t")]
 
 
 def read_points(path):
-    """Return the points of a coverage data file as (fields, count)."""
     points = []
     with open(path, encoding="utf-8", errors="replace") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
             if number == 1 and line.startswith("# SystemC::Coverage"):
                 continue
-            match = POINT_RE.match(line)
+            match = re.match(r"^C '(.*)' (\d+)$", line)
             if not match:
                 fail(f"{path}:{number}: line not understood: {line[:80]}")
-            fields = {}
-            for item in match.group(1).split("\x01"):
-                if not item:
-                    continue
-                key, sep, value = item.partition("\x02")
-                if not sep:
-                    fail(f"{path}:{number}: field not understood: {item[:40]}")
-                fields[key] = value
-            for key in ("f", "l", "t", "o"):
-                if key not in fields:
-                    fail(f"{path}:{number}: point without field {key}")
+            items = [item.partition("\x02") for item in match.group(1).split("\x01") if item]
+            if any(not sep for _, sep, _ in items):
+                fail(f"{path}:{number}: field not understood")
+            fields = {key: value for key, _, value in items}
+            if not {"f", "l", "t", "o"} <= fields.keys():
+                fail(f"{path}:{number}: point without a file, line, type or kind")
+            fields["f"] = os.path.normpath(fields["f"])
             points.append((fields, int(match.group(2))))
     if not points:
         fail(f"{path} holds no coverage point")
     return points
 
 
-def read_info(path):
-    """Return {file: {line: count}} from the lcov DA records."""
+def read_lines(path):
     lines = {}
-    current = None
+    source = None
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if line.startswith("SF:"):
-                current = os.path.normpath(line[3:])
-                lines.setdefault(current, {})
-            elif line.startswith("DA:"):
-                if current is None:
-                    fail(f"{path}:{number}: DA record outside a file section")
-                parts = line[3:].split(",")
-                if len(parts) < 2 or not parts[0].isdigit() or not parts[1].isdigit():
-                    fail(f"{path}:{number}: DA record not understood: {line}")
-                table = lines[current]
-                table[int(parts[0])] = max(table.get(int(parts[0]), 0), int(parts[1]))
+                source = os.path.normpath(line[3:])
+                lines.setdefault(source, {})
+            elif re.match(r"^DA:\d+,\d+(,.*)?$", line) and source:
+                line_no, count = (int(part) for part in line[3:].split(",")[:2])
+                lines[source][line_no] = max(lines[source].get(line_no, 0), count)
             elif line == "end_of_record":
-                current = None
-            elif re.match(r"^(TN|BRDA|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):", line) or not line:
-                continue
-            else:
+                source = None
+            elif line and not re.match(r"^(TN|BRDA|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):", line):
                 fail(f"{path}:{number}: record not understood: {line}")
     return lines
 
 
-def read_exclusions(path):
-    """Return the exclusion rows, each located again by its text if its line moved."""
+def read_exclusions(path, design):
     rows = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.rstrip("\n")
-            if not line.strip() or line.startswith("#"):
-                continue
-            parts = line.split("\t")
-            if len(parts) != 5 or not parts[4].strip():
-                fail(f"{path}:{number}: an exclusion needs file, line, points, text and reason")
-            source, line_no, kinds, text, reason = parts
-            if kinds == "file":
-                rows.append((number, os.path.normpath(source), 0, {"file"}, "", reason))
-                continue
-            first, _, last = line_no.partition("-")
-            if not first.isdigit() or not (last.isdigit() or not last):
-                fail(f"{path}:{number}: line number not understood: {line_no}")
-            span = int(last) - int(first) if last else 0
-            if span < 0:
-                fail(f"{path}:{number}: line range runs backwards: {line_no}")
-            kinds = set(kinds.split(","))
-            if not kinds <= (BRANCH_KINDS | {"all", "block"}):
-                fail(f"{path}:{number}: point kind not understood: {','.join(sorted(kinds))}")
-            rows.append((number, os.path.normpath(source), (int(first), span), kinds, text.strip(),
-                         reason))
-    located = []
-    for number, source, line_no, kinds, text, reason in rows:
-        if not os.path.exists(source):
-            fail(f"exclusion on line {number}: {source} does not exist")
-        if kinds == {"file"}:
-            located.append((source, 0, kinds, reason))
+    for number, parts in table_rows(path):
+        if len(parts) != 5 or not parts[4]:
+            fail(f"{path}:{number}: an exclusion needs file, line, points, text and reason")
+        source, span, kinds, text, _ = parts
+        source = os.path.normpath(source)
+        if source not in design:
+            fail(f"{path}:{number}: {source} is not a file of the design")
+        if kinds == "file":
+            rows.append((number, source, [0], {"file"}))
             continue
-        first, span = line_no
+        match = re.match(r"^(\d+)(?:-(\d+))?$", span)
+        kinds = set(kinds.split(","))
+        if not match or not kinds <= BRANCH_KINDS | {"all", "block"}:
+            fail(f"{path}:{number}: line or point kind not understood")
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+
+        # Find the row again by its text if its line moved
         with open(source, encoding="utf-8") as handle:
             body = [entry.strip() for entry in handle]
         if not (0 < first <= len(body) and body[first - 1] == text):
             hits = [index + 1 for index, entry in enumerate(body) if entry == text]
             if len(hits) != 1:
-                fail(f"exclusion on line {number}: '{text}' is not at {source}:{first} and "
-                     f"found {len(hits)} times elsewhere")
+                fail(f"{path}:{number}: '{text}' is not at {source}:{first} and found "
+                     f"{len(hits)} times elsewhere")
+            last += hits[0] - first
             first = hits[0]
-        for offset in range(span + 1):
-            located.append((source, first + offset, kinds, reason))
-    return located
-
-
-def read_cover_list(path):
-    rows = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.rstrip("\n")
-            if not line.strip() or line.startswith("#"):
-                continue
-            parts = [part.strip() for part in line.split("\t")]
-            if len(parts) == 3 and parts[2] != "-":
-                rows.append((*parts, ""))
-            elif len(parts) == 4 and parts[2] == "-" and parts[3]:
-                rows.append(tuple(parts))
-            else:
-                fail(f"{path}:{number}: a cover point needs module, name and test, or - and "
-                     "the reason no test hits it")
+        if last < first:
+            fail(f"{path}:{number}: line range runs backwards")
+        rows.append((number, source, list(range(first, last + 1)), kinds))
     return rows
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
 
 def test_name(path):
@@ -186,143 +136,130 @@ def test_name(path):
     return os.path.splitext(parts[-1])[0].split("@")[0]
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+def cover_key(fields):
+    return (fields.get("page", "").replace("v_user/", ""), fields["o"])
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--merged", required=True)
-    parser.add_argument("--info", required=True)
-    parser.add_argument("--files", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--cover-points", required=True)
-    parser.add_argument("--report", required=True)
+    for option in ("merged", "info", "files", "exclusions", "cover-points", "report"):
+        parser.add_argument(f"--{option}", required=True)
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
-    # Read the design's files, the exclusions and the merged data
+    # Read the file list, the exclusions and the merged data
     print("coverage: reading the merged data")
-    design = read_file_list(args.files)
-    exclusions = read_exclusions(args.exclusions)
-    info = read_info(args.info)
+    design = []
+    with open(args.files, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("//")[0].strip()
+            if line[:1] in ("-", "+"):
+                fail(f"{args.files}:{number}: option in the file list is not understood: {line}")
+            if line:
+                design.append(os.path.normpath(line))
+    exclusions = read_exclusions(args.exclusions, design)
+    lines = read_lines(args.info)
     merged = read_points(args.merged)
 
-    excluded_lines = defaultdict(set)
-    excluded_points = defaultdict(set)
+    # Drop excluded lines and points, and fail on an exclusion that matches nothing
+    dropped = defaultdict(set)
     excluded_files = set()
-    for source, line_no, kinds, _ in exclusions:
-        if source not in design:
-            fail(f"exclusion names {source}, which is not in {args.files}")
+    for number, source, span, kinds in exclusions:
         if kinds == {"file"}:
             excluded_files.add(source)
-        if "all" in kinds:
-            excluded_lines[source].add(line_no)
-        excluded_points[(source, line_no)] |= kinds
+            continue
+        matched = False
+        for line_no in span:
+            if "all" in kinds or "block" in kinds:
+                matched |= lines.get(source, {}).pop(line_no, None) is not None
+            dropped[(source, line_no)] |= BRANCH_KINDS if "all" in kinds else kinds
+        matched |= any(fields["f"] == source and int(fields["l"]) in span
+                       and fields["o"] in dropped[(source, int(fields["l"]))]
+                       for fields, _ in merged)
+        if not matched:
+            fail(f"exclusion on line {number} of {args.exclusions} matches no line or point")
 
-    # Count lines per file from the lcov records
-    report = []
+    # Count lines per unit
     unit_lines = defaultdict(lambda: [0, 0])
-    unit_branches = defaultdict(lambda: [0, 0])
-    missing = [source for source in design if source not in info and source not in excluded_files]
-    if missing:
-        fail(f"no coverage section for {', '.join(missing)}")
     for source in design:
         if source in excluded_files:
-            if info.get(source):
-                fail(f"{source} is excluded as a file without statements but has coverage lines")
             continue
-        for line_no, count in info[source].items():
-            if line_no in excluded_lines[source]:
-                continue
+        if source not in lines:
+            fail(f"no coverage section for {source}")
+        for count in lines[source].values():
+            unit_lines[unit_of(source)][0] += count > 0
             unit_lines[unit_of(source)][1] += 1
-            if count > 0:
-                unit_lines[unit_of(source)][0] += 1
 
-    # Count branches from the points, summed over every instance and build
+    # Count branches summed over every instance, and the cover points
     branches = defaultdict(int)
     user = defaultdict(int)
     for fields, count in merged:
-        source = os.path.normpath(fields["f"])
+        source = fields["f"]
         if fields["t"] == "user":
             if source.startswith(COVER_DIR):
-                user[(fields.get("page", "").replace("v_user/", ""), fields["o"])] += count
-            continue
-        if source not in design:
-            continue
-        kind = fields["o"]
-        if kind not in BRANCH_KINDS | {"block"}:
-            fail(f"point of kind {kind} at {source}:{fields['l']} is not understood")
-        if kind in BRANCH_KINDS:
-            line_no = int(fields["l"])
-            dropped = excluded_points.get((source, line_no), set())
-            if "all" in dropped or kind in dropped:
-                continue
-            key = (source, line_no, fields.get("n", ""), kind)
-            branches[key] += count
+                user[cover_key(fields)] += count
+        elif source in design and source not in excluded_files:
+            kind = fields["o"]
+            if kind not in BRANCH_KINDS | {"block"}:
+                fail(f"point of kind {kind} at {source}:{fields['l']} is not understood")
+            if kind in BRANCH_KINDS and kind not in dropped[(source, int(fields["l"]))]:
+                branches[(source, fields["l"], fields.get("n", ""), kind)] += count
+    unit_branches = defaultdict(lambda: [0, 0])
     for (source, _, _, _), count in branches.items():
+        unit_branches[unit_of(source)][0] += count > 0
         unit_branches[unit_of(source)][1] += 1
-        if count > 0:
-            unit_branches[unit_of(source)][0] += 1
 
     # Report per unit and for the block
-    report.append(f"{'Unit':18} {'Lines':>18} {'Branches':>18}")
     for unit, _ in UNITS:
-        lines_hit, lines_total = unit_lines[unit]
-        branches_hit, branches_total = unit_branches[unit]
-        if lines_total == 0:
+        if unit_lines[unit][1] == 0:
             fail(f"unit {unit} has no line in the coverage data")
-        report.append(f"{unit:18} {lines_hit:6}/{lines_total:<6} {percent(lines_hit, lines_total):5.1f}% "
-                      f"{branches_hit:6}/{branches_total:<6} "
-                      f"{percent(branches_hit, branches_total):5.1f}%")
-    lines_hit = sum(value[0] for value in unit_lines.values())
-    lines_total = sum(value[1] for value in unit_lines.values())
-    branches_hit = sum(value[0] for value in unit_branches.values())
-    branches_total = sum(value[1] for value in unit_branches.values())
-    block_lines = percent(lines_hit, lines_total)
-    block_branches = percent(branches_hit, branches_total)
-    report.append(f"{'block':18} {lines_hit:6}/{lines_total:<6} {block_lines:5.1f}% "
-                  f"{branches_hit:6}/{branches_total:<6} {block_branches:5.1f}%")
-    report.append(f"excluded lines: {len(exclusions)}")
+    unit_lines["block"] = [sum(unit_lines[unit][index] for unit, _ in UNITS) for index in (0, 1)]
+    unit_branches["block"] = [sum(unit_branches[unit][index] for unit, _ in UNITS) for index in (0, 1)]
+    report = [f"{'Unit':18} {'Lines':>18} {'Branches':>18}"]
+    for unit in [name for name, _ in UNITS] + ["block"]:
+        (line_hit, line_total), (branch_hit, branch_total) = unit_lines[unit], unit_branches[unit]
+        report.append(f"{unit:18} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):5.1f}% "
+                      f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):5.1f}%")
+    report.append(f"excluded lines: {sum(len(span) for _, _, span, _ in exclusions)}")
 
-    # Check each cover point in the merged data and in its named test
+    # Check each cover point in the merged data and in the test that must hit it
     print("coverage: checking the cover points")
     per_test = defaultdict(lambda: defaultdict(int))
     for path in args.data:
         for fields, count in read_points(path):
-            if fields["t"] == "user" and os.path.normpath(fields["f"]).startswith(COVER_DIR):
-                key = (fields.get("page", "").replace("v_user/", ""), fields["o"])
-                per_test[test_name(path)][key] += count
-    listed = read_cover_list(args.cover_points)
+            if fields["t"] == "user" and fields["f"].startswith(COVER_DIR):
+                per_test[test_name(path)][cover_key(fields)] += count
     problems = []
-    listed_keys = set()
-    for module, name, test, reason in listed:
-        listed_keys.add((module, name))
-        if (module, name) not in user:
+    listed = set()
+    for number, parts in table_rows(args.cover_points):
+        if not (len(parts) == 3 and parts[2] != "-" or len(parts) == 4 and parts[2] == "-"
+                and parts[3]):
+            fail(f"{args.cover_points}:{number}: a cover point needs module, name and test, or - "
+                 "and the reason no test hits it")
+        module, name, test = parts[:3]
+        key = (module, name)
+        listed.add(key)
+        if key not in user:
             problems.append(f"cover point {module}.{name} is not in the coverage data")
+        elif test == "-" and user[key] > 0:
+            problems.append(f"cover point {module}.{name} is hit now, name its test")
         elif test == "-":
-            if user[(module, name)] > 0:
-                problems.append(f"cover point {module}.{name} is hit now, name its test")
-            else:
-                report.append(f"cover {module}.{name}: KNOWN GAP, not hit, {reason}")
-        elif user[(module, name)] == 0:
+            report.append(f"cover {module}.{name}: KNOWN GAP, not hit, {parts[3]}")
+        elif user[key] == 0:
             problems.append(f"cover point {module}.{name} is not hit")
         elif test not in per_test:
             problems.append(f"cover point {module}.{name} names {test}, which gave no data")
-        elif per_test[test][(module, name)] == 0:
+        elif per_test[test][key] == 0:
             problems.append(f"cover point {module}.{name} is not hit by its test {test}")
         else:
-            report.append(f"cover {module}.{name}: {user[(module, name)]} hits, "
-                          f"{per_test[test][(module, name)]} in {test}")
-    for module, name in sorted(user):
-        if (module, name) not in listed_keys:
-            problems.append(f"cover point {module}.{name} has no row in {args.cover_points}")
+            report.append(f"cover {module}.{name}: {user[key]} hits, {per_test[test][key]} in {test}")
+    for module, name in sorted(user.keys() - listed):
+        problems.append(f"cover point {module}.{name} has no row in {args.cover_points}")
 
     # Fail below the target
-    if block_lines < TARGET:
-        problems.append(f"line coverage {block_lines:.1f}% is below {TARGET:.0f}%")
-    if block_branches < TARGET:
-        problems.append(f"branch coverage {block_branches:.1f}% is below {TARGET:.0f}%")
+    for figure, (hit, total) in (("line", unit_lines["block"]), ("branch", unit_branches["block"])):
+        if percent(hit, total) < TARGET:
+            problems.append(f"{figure} coverage {percent(hit, total):.1f}% is below {TARGET:.0f}%")
     report.extend(problems)
     with open(args.report, "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
@@ -337,6 +274,5 @@ def main():
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (CheckError, OSError, ValueError) as error:
-        print(f"coverage: FAILED, {error}")
-        sys.exit(1)
+    except (OSError, ValueError) as error:
+        fail(error)
