@@ -783,6 +783,7 @@ module tb_b2b #(
   `include "gsl_tb_tests_mac.svh"
   `include "gsl_tb_tests_buffer_upset.svh"
   `include "gsl_tb_tests_features.svh"
+  `include "gsl_tb_tests_ecc_capture.svh"
 
   // Pick the test
   initial begin
@@ -809,7 +810,7 @@ module tb_b2b #(
     $display("[%0d] test %s", cycle, test_name);
     if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
       if (!known_buffer_upset(test_name) && !known_feature_test(test_name)) begin
-        $fatal(1, "FAIL %s: unknown test", test_name);
+        if (!known_capture_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
       end
     end
     armed_test = test_name;
