@@ -233,6 +233,11 @@ module tb_b2b #(
   bit                       cut_pending        [2];
   bit                       reset_seen         [2];
 
+  // Link-ups on each transmitter's wire, a request INIT followed by a word sent only in UP
+  bit                       init_request_seen  [2];
+  int                       link_ups_seen      [2];
+  bit                       link_up_trace;
+
   // NACKs with a good CRC-8 at each side's PHY receive port
   longint                   nack_rx_cycle      [2] [       $];
 
@@ -284,6 +289,8 @@ module tb_b2b #(
       share[side] = new();
       bc_reset_seen[side] = 0;
       tick_reset_seen[side] = 0;
+      init_request_seen[side] = 0;
+      link_ups_seen[side] = 0;
       schedule_check[side] = 0;
       schedule_violations[side] = 0;
       schedule_frames[side] = 0;
@@ -292,6 +299,7 @@ module tb_b2b #(
     tick_period = 1000;
     tick_count = 0;
     tick_after_reset = 0;
+    link_up_trace = 0;
   endfunction
 
   // Step the PHYs, taps, streams and checks on every edge, both sides on clk or each side
@@ -371,6 +379,7 @@ module tb_b2b #(
       if (!stepped[side]) continue;
       if (!rst_n[side]) begin
         tx_tap[side].reset();
+        init_request_seen[side] = 0;
         continue;
       end
       tx_tap[side].clock(~(phy_tx_standby_req[side] | phy_tx_standby_ack[side]),
@@ -379,6 +388,7 @@ module tb_b2b #(
         word = tx_tap[side].out_words.pop_front();
         first = tx_tap[side].out_first.pop_front();
         gap = tx_tap[side].out_gap.pop_front();
+        count_link_up(side, word);
         if (tb_classify(word) == WK_INIT && cut_pending[side]) begin
           cut_pending[side] = 0;
           model.restart(side, link[side].sent_words, risky, kept);
@@ -543,6 +553,28 @@ module tb_b2b #(
       $fatal(1, "FAIL %s: watchdog at cycle %0d, %0d packets still expected", test_name, cycle,
              scoreboard.firm_left());
     end
+  endfunction
+
+  // Count a link-up at the first word after a request INIT that only goes out in UP
+  function automatic void count_link_up(int side, tb_word_t word);
+    logic       [11:0] field;
+    word_kind_e        kind;
+    field = tb_ctrl_field(word);
+    kind  = tb_classify(word);
+    case (kind)
+      WK_INIT: if (!field[INIT_ACK]) init_request_seen[side] = 1;
+      WK_SIF, WK_SDF, WK_SBF, WK_ACK, WK_NACK, WK_FCT, WK_RETRY: begin
+        if (init_request_seen[side]) begin
+          init_request_seen[side] = 0;
+          link_ups_seen[side]++;
+          if (link_up_trace) begin
+            $display("[%0d] side %0d is up on the wire, link-up %0d", cycle, side,
+                     link_ups_seen[side]);
+          end
+        end
+      end
+      default: ;
+    endcase
   endfunction
 
   // Invariants on the wire
@@ -784,6 +816,7 @@ module tb_b2b #(
   `include "gsl_tb_tests_buffer_upset.svh"
   `include "gsl_tb_tests_features.svh"
   `include "gsl_tb_tests_ecc_capture.svh"
+  `include "gsl_tb_tests_restart.svh"
 
   // Pick the test
   initial begin
@@ -810,7 +843,9 @@ module tb_b2b #(
     $display("[%0d] test %s", cycle, test_name);
     if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
       if (!known_buffer_upset(test_name) && !known_feature_test(test_name)) begin
-        if (!known_capture_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
+        if (!known_capture_test(test_name) && !known_restart_test(test_name)) begin
+          $fatal(1, "FAIL %s: unknown test", test_name);
+        end
       end
     end
     armed_test = test_name;
