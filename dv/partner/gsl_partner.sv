@@ -400,6 +400,12 @@ package gsl_partner_pkg;
     int                  bcasts_accepted;
     int                  reject_broadcasts;
 
+    // The block's broadcasts as received, stamped with the partner cycle of the first ACK or
+    // NACK that covers them, and the cycles in which the partner left UP
+    pt_broadcast         bcast_log             [     $];
+    pt_broadcast         bcast_unacked         [     $];
+    longint              left_up_cycles        [     $];
+
     // Misbehaviour
     pt_damage_e          damage_mode;
     pt_kind_e            damage_kind;
@@ -507,6 +513,7 @@ package gsl_partner_pkg;
       rx_added = '0;
       bcast_queue.delete();
       bcast_received.delete();
+      bcast_unacked.delete();
       retry_polarities.delete();
       start_retry_counts.delete();
       reject_broadcasts = 0;
@@ -590,6 +597,7 @@ package gsl_partner_pkg;
       frames_since_ack = 0;
       acked_sent = 127;
       highest_seen = 127;
+      bcast_unacked.delete();
     endfunction
 
     function void credits_restart();
@@ -710,6 +718,7 @@ package gsl_partner_pkg;
     endfunction
 
     function void enter_init();
+      if (link_state == LINK_UP) left_up_cycles.push_back(cycle);
       if (!lanes_up()) begin
         link_state = LINK_DOWN;
         return;
@@ -831,6 +840,7 @@ package gsl_partner_pkg;
 
     // Lanes lost: keep fresh, and set it if the exchange given up saw a fresh partner
     function void link_down();
+      if (link_state == LINK_UP) left_up_cycles.push_back(cycle);
       if (link_state == LINK_INIT) init_abandoned++;
       if (link_state == LINK_INIT && partner_fresh) begin
         fresh = 1;
@@ -991,6 +1001,15 @@ package gsl_partner_pkg;
       if (sequence_number == highest) return;
       foreach (sent_frames[i]) resend_queue.push_back(sent_frames[i]);
       resending = 1;
+    endfunction
+
+    // An ACK or NACK leaving with a last good frame covers the broadcasts received up to it
+    function void stamp_acknowledged(int sequence_number);
+      while (bcast_unacked.size() > 0) begin
+        if (pt_distance(bcast_unacked[0].sequence_number, sequence_number) > PT_WINDOW) break;
+        bcast_unacked[0].ack_cycle = cycle;
+        void'(bcast_unacked.pop_front());
+      end
     endfunction
 
     function void take_nack(bit nack_polarity, int sequence_number);
@@ -1246,6 +1265,7 @@ package gsl_partner_pkg;
             ack_after_nack = -1;
           end
           word = pt_control(PT_TYPE_NACK, {4'h0, nack_field});
+          stamp_acknowledged(int'(nack_field[6:0]));
 
           // Start a second episode at once when a test asks for it. Its NACK carries the
           // flipped polarity and breaks the hold-off, which no correct receiver does.
@@ -1262,6 +1282,7 @@ package gsl_partner_pkg;
           frames_since_ack = 0;
           acked_sent = last_good;
           ack_words_sent++;
+          stamp_acknowledged(last_good);
           return pt_control(PT_TYPE_ACK, 12'(last_good));
         end
         for (int vc = 0; vc < PT_VCS; vc++) begin
@@ -1369,6 +1390,9 @@ package gsl_partner_pkg;
                     rx_bcast_field[11:9]);
         bcast.data = {rx_words[1].d, rx_words[0].d};
         bcast.filter_cycle = cycle;
+        bcast.sequence_number = sequence_number;
+        bcast_log.push_back(bcast);
+        bcast_unacked.push_back(bcast);
         if (rx_words[0].k != 4'h0 || rx_words[1].k != 4'h0) begin
           fault($sformatf("broadcast frame %0d carries K flags in its data words", sequence_number
                 ));

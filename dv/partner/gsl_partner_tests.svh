@@ -2104,6 +2104,7 @@ task automatic run_test(string name);
     "partner_bcast_seq_wrap": test_bcast_seq_wrap();
     "partner_bcast_flood": test_bcast_flood();
     "partner_bcast_flood_reset": test_bcast_flood_reset();
+    "partner_bcast_restart_drops": test_bcast_restart_drops();
     "partner_lane_fail": test_lane_fail();
     "partner_promotion": test_promotion();
     "partner_spare_fail_promotion": test_spare_fail_promotion();

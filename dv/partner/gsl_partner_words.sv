@@ -294,6 +294,8 @@ package gsl_partner_words_pkg;
     int            outcome;
     int            arrivals;
     longint        arrival_cycle;
+    int            sequence_number;
+    longint        ack_cycle;
 
     function new(int id, int port, logic [7:0] channel, bit late, logic [2:0] kind);
       this.id = id;
@@ -309,6 +311,8 @@ package gsl_partner_words_pkg;
       outcome = 0;
       arrivals = 0;
       arrival_cycle = 0;
+      sequence_number = -1;
+      ack_cycle = 0;
     endfunction
 
     function logic [11:0] field();

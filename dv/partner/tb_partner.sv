@@ -99,6 +99,8 @@ module tb_partner;
   logic [31:0]       apb_prdata;
   logic              apb_pslverr;
   bit                apb_busy;
+  bit                apb_error_allowed;
+  logic              apb_error;
   logic              irq;
 
   gsl_top u_top (
@@ -483,7 +485,8 @@ module tb_partner;
     apb_penable <= 1'b1;
     do @(posedge clk); while (!apb_pready);
     rdata = apb_prdata;
-    if (apb_pslverr) begin
+    apb_error = apb_pslverr;
+    if (apb_pslverr && !apb_error_allowed) begin
       $fatal(1, "FAIL %s: APB access to %03h answered PSLVERR", test_name, address);
     end
     apb_busy = 1'b0;
@@ -511,6 +514,7 @@ module tb_partner;
   `include "gsl_partner_tests_bcast.svh"
   `include "gsl_partner_tests_lanes.svh"
   `include "gsl_partner_tests_cover.svh"
+  `include "gsl_partner_tests_restart_drops.svh"
 
   // Pick the test
   initial begin
@@ -523,6 +527,7 @@ module tb_partner;
     apb_pwrite = 1'b0;
     apb_paddr = '0;
     apb_pwdata = '0;
+    apb_error_allowed = 0;
     tick = 1'b0;
     bc_tx_tvalid = 1'b0;
     bc_tx_tdata = '0;
