@@ -492,6 +492,7 @@ package gsl_partner_streams_pkg;
     pt_kind_e last_kinds        [2];
     int       silent_sleeps;
     int       sbf_words;
+    bit       word_done;
 
     function new(int lane);
       this.lane = lane;
@@ -505,11 +506,13 @@ package gsl_partner_streams_pkg;
       last_kinds = '{PT_IDLE, PT_IDLE};
       silent_sleeps = 0;
       sbf_words = 0;
+      word_done = 0;
     endfunction
 
     function void clock(longint cycle, logic [7:0] symbol, logic k, logic tx_request, logic tx_ack,
                         logic rx_ack, logic in_reset);
       pt_kind_e kind;
+      word_done = 0;
       if (tx_ack) tx_standby_cycles++;
       if (rx_ack) rx_standby_cycles++;
 
@@ -555,6 +558,7 @@ package gsl_partner_streams_pkg;
       position = (position + 1) % 4;
       if (position != 0) return;
       kind = pt_classify(word);
+      word_done = 1;
       if (kind != PT_SKIP) begin
         last_kinds[1] = last_kinds[0];
         last_kinds[0] = kind;

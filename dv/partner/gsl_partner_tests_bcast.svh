@@ -42,6 +42,10 @@ int flood_ready_faults;
 longint flood_slow_from[$];
 longint flood_slow_to[$];
 
+// Cycles in which the partner went up with a restart
+int flood_restarts_seen;
+longint flood_restart_cycles[$];
+
 // Cycle records of the local port for the TREADY rule
 longint flood_record_cycle[$];
 bit flood_record_ready[$];
@@ -158,6 +162,12 @@ task automatic flood_watch();
     @(posedge clk);
     reset_at_edge = !rst_n;
     @(negedge clk);
+
+    // Note each restart of the partner's link
+    if (partner.restarts != flood_restarts_seen) begin
+      flood_restarts_seen = partner.restarts;
+      flood_restart_cycles.push_back(cycle);
+    end
 
     // No transfer on either broadcast port while the block is in reset
     if (reset_at_edge && (bc_tx_tready || bc_rx_tvalid)) begin
@@ -508,9 +518,79 @@ task automatic flood_partner_reset(output pt_broadcast first_link, output pt_bro
   wait_link_up(40000);
 endtask
 
-// Each side's reset in mid-flood, with a broadcast offered in the first cycle after it
-task automatic test_bcast_flood_reset();
+// Accepted broadcasts on channels that only their own port uses which never arrived, by the
+// cycle they entered the block (local) or left the partner (link)
+function automatic int flood_missing(int port, longint from_cycle, longint to_cycle);
+  pt_broadcast bcast;
+  longint      offset;
+  longint      entered;
+  int          count;
+  offset = cycle - partner.cycle;
+  count  = 0;
+  foreach (bcast_check.events[i]) begin
+    bcast = bcast_check.events[i];
+    if (bcast.port != port || bcast.arrivals != 0) continue;
+    if (port == PT_PORT_LOCAL) begin
+      if (bcast.channel >= FLOOD_LINK_OWN) continue;
+      entered = bcast.filter_cycle;
+    end else begin
+      if (bcast.channel < FLOOD_LINK_OWN || bcast.channel >= FLOOD_LINK_CLAIM) continue;
+      if (bcast.end_cycle == 0) continue;
+      entered = bcast.end_cycle + offset;
+    end
+    if (entered < from_cycle || entered >= to_cycle) continue;
+    count++;
+    if (count <= 4) begin
+      $display("[%0d] %s entered in cycle %0d and never arrived", cycle, bcast.describe(), entered);
+    end
+  end
+  return count;
+endfunction
+
+// Report the link-ups at both ends since a reset, which the strict form requires to be one
+task automatic flood_link_ups(string reset_name, bit strict, int partner_restarts, int block_ups,
+                              inout int faults);
+  int partner_ups;
+  int block_ups_now;
+  partner_ups = partner.restarts - partner_restarts;
+  block_ups_now = block_link_ups - block_ups;
+  $display(
+      "RESULT %s: after the %s the partner restarted %0d times and the block went up %0d times",
+      test_name, reset_name, partner_ups, block_ups_now);
+  if (strict && (partner_ups != 1 || block_ups_now != 1)) begin
+    faults++;
+    $display("[%0d] FAILED CHECK %0d partner restarts and %0d block link-ups after the %s", cycle,
+             partner_ups, block_ups_now, reset_name);
+  end
+endtask
+
+// First restart of the partner's link after a cycle, or -1
+function automatic longint flood_restart_after(longint after);
+  foreach (flood_restart_cycles[i]) begin
+    if (flood_restart_cycles[i] > after) return flood_restart_cycles[i];
+  end
+  return -1;
+endfunction
+
+// Each side's reset in mid-flood, with a broadcast offered in the first cycle after it. The
+// strict form requires one restart per reset and no broadcast lost beyond those the
+// specification drops.
+task automatic test_bcast_flood_reset(bit strict);
   localparam int FLOOD_CYCLES = 5000;
+  // Broadcasts that enter this soon after a restart's link-up, or this soon before the next
+  // reset, may still be lost to it
+  localparam int UP_MARGIN = 200;
+  localparam int RESET_MARGIN = 2000;
+  longint      flood_start;
+  longint      block_reset_cycle;
+  longint      partner_reset_cycle;
+  longint      block_up;
+  longint      partner_up;
+  longint      stop_cycle;
+  int          partner_restarts;
+  int          block_ups;
+  int          missing;
+  int          strict_faults;
   pt_broadcast first_block;
   pt_broadcast first_link;
   pt_broadcast first_local;
@@ -522,6 +602,7 @@ task automatic test_bcast_flood_reset();
   int          broken_partner;
   int          value;
   errors_expected = 1;
+  strict_faults = 0;
   lane_count = 4;
   max_skew = int'($urandom % 17);
   start_link();
@@ -535,6 +616,9 @@ task automatic test_bcast_flood_reset();
   flood_running = 1;
   flood_watching = 1;
   flood_ready_rule = 0;
+  flood_restarts_seen = partner.restarts;
+  flood_restart_cycles.delete();
+  flood_start = cycle;
   fork
     flood_drive();
     flood_watch();
@@ -543,7 +627,10 @@ task automatic test_bcast_flood_reset();
 
   // Block reset, then claim the channels again on the cleared filter
   broken_from = partner.init_abandoned;
+  partner_restarts = partner.restarts;
+  block_ups = block_link_ups;
   flood_block_reset(first_block);
+  block_reset_cycle = reset_end_cycle - 11;
   flood_claim();
   flood_cross = 1;
   repeat (FLOOD_CYCLES) @(posedge clk);
@@ -552,17 +639,68 @@ task automatic test_bcast_flood_reset();
   report_counter("link restarts after the block reset", REG_RESTARTS, restarts);
   broken_block = partner.init_abandoned - broken_from;
   broken_from = partner.init_abandoned;
+  flood_link_ups("block reset", strict, partner_restarts, block_ups, strict_faults);
+  partner_restarts = partner.restarts;
+  block_ups = block_link_ups;
+  partner_reset_cycle = cycle;
   flood_partner_reset(first_link, first_local, ready_then);
   repeat (FLOOD_CYCLES) @(posedge clk);
   flood_stop(40000);
+  stop_cycle = cycle;
   flood_watching = 0;
   @(posedge clk);
   report_counter("link restarts at the end", REG_RESTARTS, restarts_end);
   restarts_end -= restarts;
   broken_partner = partner.init_abandoned - broken_from;
+  flood_link_ups("partner reset", strict, partner_restarts, block_ups, strict_faults);
   $display(
       "RESULT %s: INIT exchanges broken by a lane loss, %0d after the block reset, %0d after the partner reset",
       test_name, broken_block, broken_partner);
+  $display(
+      "RESULT %s: restarts per reset, %0d after the block reset and %0d after the partner reset",
+      test_name, restarts, restarts_end);
+
+  // Require one restart per reset and no loss outside the drops of that restart
+  if (strict) begin
+    if (restarts != 1 || restarts_end != 1) begin
+      strict_faults++;
+      $display(
+          "[%0d] FAILED CHECK the block counted %0d restarts after its reset and %0d after the partner reset",
+          cycle, restarts, restarts_end);
+    end
+    block_up = flood_restart_after(block_reset_cycle);
+    partner_up = flood_restart_after(partner_reset_cycle);
+    $display("[%0d] restarts went up in cycles %0d (block reset) and %0d (partner reset)", cycle,
+             block_up, partner_up);
+    require(block_up > 0 && partner_up > 0, "no restart seen after a reset");
+    missing =
+        flood_missing(PT_PORT_LOCAL, flood_start + UP_MARGIN, block_reset_cycle - RESET_MARGIN);
+    missing += flood_missing(
+        PT_PORT_LINK, flood_start + UP_MARGIN, block_reset_cycle - RESET_MARGIN
+    );
+    missing += flood_missing(PT_PORT_LOCAL, reset_end_cycle, partner_reset_cycle - RESET_MARGIN);
+    missing += flood_missing(
+        PT_PORT_LINK, block_up + UP_MARGIN, partner_reset_cycle - RESET_MARGIN
+    );
+    missing += flood_missing(PT_PORT_LOCAL, partner_up + UP_MARGIN, stop_cycle);
+    missing += flood_missing(PT_PORT_LINK, partner_up + UP_MARGIN, stop_cycle);
+    $display("RESULT %s: %0d broadcasts lost away from the resets", test_name, missing);
+    if (missing != 0) begin
+      strict_faults++;
+      $display("[%0d] FAILED CHECK %0d broadcasts lost away from the resets", cycle, missing);
+    end
+
+    // Allow the restart after the partner reset to drop only broadcasts that hold retry slots
+    missing =
+        flood_missing(PT_PORT_LOCAL, partner_reset_cycle - RESET_MARGIN, partner_up + UP_MARGIN);
+    $display("RESULT %s: %0d local broadcasts lost at the partner reset, at most %0d may be",
+             test_name, missing, PT_WINDOW);
+    if (missing > PT_WINDOW) begin
+      strict_faults++;
+      $display("[%0d] FAILED CHECK %0d local broadcasts lost at the partner reset", cycle, missing);
+    end
+    require(strict_faults == 0, $sformatf("%0d strict checks failed", strict_faults));
+  end
 
   // The broadcasts offered in the first cycles after the resets
   $display("RESULT %s: first after the block reset %s arrived %0d times", test_name,

@@ -192,6 +192,10 @@ module tb_partner;
   bit                       offsets_known        [  PT_VCS];
   longint                   offset_base          [  PT_VCS];
 
+  // Link-ups of the block at its transmit port, a request INIT and then a word sent only in UP
+  bit                       block_request_seen;
+  int                       block_link_ups;
+
   // Port trace
   bit                       port_trace;
   logic          [4:0]      last_block_tx_req;
@@ -228,6 +232,8 @@ module tb_partner;
     partner_tx_ack = '1;
     partner_rx_ack = '1;
     partner_notices_seen = 0;
+    block_request_seen = 0;
+    block_link_ups = 0;
     tick_period = 1000;
     tick_count = 0;
     bc_offer = 0;
@@ -323,7 +329,9 @@ module tb_partner;
     foreach (tap[l]) begin
       tap[l].clock(cycle, phy_tx_symbol[l], phy_tx_k[l], phy_tx_standby_req[l],
                    phy_tx_standby_ack[l], phy_rx_standby_ack[l], !rst_n);
+      if (tap[l].word_done) count_block_link_up(tap[l].word);
     end
+    if (!rst_n) block_request_seen = 0;
 
     // Standby handshakes of both ends
     if (port_trace && (phy_tx_standby_req != last_block_tx_req || phy_rx_standby_req != last_block_rx_req ||
@@ -419,6 +427,21 @@ module tb_partner;
              scoreboard.firm_left());
     end
   end
+
+  function automatic void count_block_link_up(pt_word_t word);
+    pt_kind_e    kind;
+    logic [11:0] field;
+    kind  = pt_classify(word);
+    field = pt_field(word);
+    if (kind == PT_INIT && !field[PT_INIT_ACK]) begin
+      block_request_seen = 1;
+    end else if (block_request_seen && kind inside {PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK,
+                                                    PT_FCT, PT_RETRY}) begin
+      block_request_seen = 0;
+      block_link_ups++;
+      $display("[%0d] the block is up on the wire, link-up %0d", cycle, block_link_ups);
+    end
+  endfunction
 
   // Invariants
   a_partner_protocol :
