@@ -1647,13 +1647,35 @@ Bit k of a side's receive health bitmap is set while lane k is active, aligned,
 below the error threshold and locked by deskew. Each side sends it in every
 ALIGN word on every active lane. A transmitter treats lane k as usable only
 while lane k is enabled and active, its transmitter is awake and not waiting
-for its join (see `Sleep and wake`_), and the partner's latest bitmap marks k healthy or the lane
-is within its join grace. A break in one direction is therefore seen by the
-sender even while the other direction works, which covers the one-way break of
-a hot redundant lane raised in Review of the SpaceFibre standard draft,
-multilane. Until the first good ALIGN word
-from the partner arrives, the partner's bitmap is taken as the set of active
-lanes.
+for its join (see `Sleep and wake`_), and the partner's latest bitmap marks k
+healthy or the lane is within its join grace. A break in one direction is
+therefore seen by the sender even while the other direction works, which covers
+the one-way break of a hot redundant lane raised in Review of the SpaceFibre
+standard draft, multilane. Until the first good ALIGN word from the partner
+arrives, the partner's bitmap is taken as the set of active lanes.
+
+The partner can mark a lane healthy only after it has locked the lane on ALIGN
+words sent once the lane was ACTIVE, so its first bitmaps after a lane starts
+name the lane unhealthy. The transmitter therefore gives every lane a start
+guard. It begins in the cycle in which the lane enters ACTIVE and ends at the
+first bitmap from the partner that marks the lane healthy, or ``join_guard``
+rows after it began if no bitmap has done so. While a lane is in its start
+guard, the transmitter takes the lane's bit in the partner's bitmap as set,
+both for the usable lanes and for the wake intent. After the guard the
+partner's latest bitmap decides, so a lane that the partner has marked healthy
+is taken out of use by the first bitmap that marks it unhealthy. A lane that
+leaves ACTIVE and enters it again gets a new start guard. A ``join_guard`` of 0
+gives no start guard.
+
+The start guard keeps the transmit map from emptying while the partner's first
+bitmaps arrive. An empty map would take the lanes down in the middle of the
+first INIT exchange, and INIT words of the abandoned exchange still on the link
+could then complete a second one, which restarts the link a second time and
+drops the broadcasts granted after the first restart. With the guard, a reset
+of either end gives exactly one restart unless lanes are really lost during
+the exchange. A lane that never locks at the partner is used for at most
+``join_guard`` rows after it enters ACTIVE. If that lane is mapped, its words
+are lost until the guard ends and the spare or a smaller map takes its place.
 
 Deskew
 ~~~~~~
@@ -1771,8 +1793,9 @@ without joining the map.
 
 While the count is 4, the wake intent also holds every awake, enabled lane
 outside the map that the partner's bitmap marks unhealthy, outside its join
-grace. A receiver that was left asleep, for example because a sleep was given
-up after its STANDBY word had gone, is then woken by the next ALIGN row.
+grace and its start guard. A receiver that was left asleep, for example because
+a sleep was given up after its STANDBY word had gone, is then woken by the next
+ALIGN row.
 
 ALIGN and data words on the lane see the same PHY latency and skew, so the lead
 covers only the partner's wake, alignment and deskew lock. The default lead is
@@ -1822,8 +1845,9 @@ being stranded when its last lane breaks.
   partner reports healthy.
 
 An ALIGN row with an empty map means that no lane carries data from the next
-row. The transmitter sends one whenever it has no usable lane, which also
-happens at start-up while the partner's first health reports name no lane yet.
+row. The transmitter sends one whenever it has no usable lane, for example when
+the start guards of all its lanes have ended and the partner has marked none of
+them healthy.
 
 While the transmitter has no usable lane or an empty map, or before the first
 good ALIGN word from the partner has arrived, it puts no lane to sleep. Once
