@@ -83,6 +83,45 @@ module gsl_ml_tx
       .o_lane_count      (policy_count)
   );
 
+  // Take a lane that has just entered ACTIVE as healthy until a report names it or the join guard
+  // has run, because the partner's first reports were sent before it could lock the lane
+  lane_mask_t       active_before_r;
+  lane_mask_t       start_r;
+  logic       [7:0] start_rows_r    [NUM_LANES];
+  lane_mask_t       start_now;
+  lane_mask_t       named;
+  lane_mask_t       health;
+
+  assign start_now = i_lane_enable & i_lane_active & ~active_before_r &
+                     {NUM_LANES{i_join_guard != '0}};
+  assign named     = {NUM_LANES{i_partner_known}} & i_partner_health;
+  assign health    = i_partner_health | start_r | start_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_before_r <= '0;
+      start_r         <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) start_rows_r[lane] <= '0;
+    end else begin
+      active_before_r <= i_lane_active;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!i_lane_enable[lane] || !i_lane_active[lane]) begin
+          start_r[lane] <= 1'b0;
+        end else if (start_now[lane]) begin
+          start_r[lane]      <= !named[lane];
+          start_rows_r[lane] <= '0;
+        end else if (start_r[lane]) begin
+          if (named[lane]) begin
+            start_r[lane] <= 1'b0;
+          end else if (last_phase) begin
+            if ((9'(start_rows_r[lane]) + 9'd1) >= 9'(i_join_guard)) start_r[lane] <= 1'b0;
+            start_rows_r[lane] <= start_rows_r[lane] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Sleep and wake of the lane transmitters
   lane_mask_t usable;
   lane_mask_t intent;
@@ -107,7 +146,7 @@ module gsl_ml_tx
       .i_lane_active        (i_lane_active),
       .i_lane_tx_awake      (i_lane_tx_awake),
       .i_lane_partner_active(i_lane_partner_active),
-      .i_partner_health     (i_partner_health),
+      .i_partner_health     (health),
       .i_partner_known      (i_partner_known),
       .o_usable             (usable),
       .o_intent             (intent),
@@ -313,6 +352,17 @@ module gsl_ml_tx
   end
 
 `ifndef SYNTHESIS
+  // A lane in its start guard is usable once enabled, active, awake and not waking
+  a_start_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((start_r | start_now) & i_lane_enable & i_lane_active & i_lane_tx_awake & ~o_lane_tx_sleep &
+     ~waking & ~usable) == '0);
+  // A report that names a lane ends its start guard
+  a_start_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start_r & named) != '0 |=> (start_r & $past(
+      named
+  )) == '0);
+
   // The ALIGN row behind a SKIP row starts no wake
   a_no_wake_behind_skip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

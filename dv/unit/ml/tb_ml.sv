@@ -183,10 +183,41 @@ module tb_ml;
     end
   end
 
+  // A test can hide lanes from a side's view of the partner's reports
+  lane_mask_t health_hide[SIDES];
+
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
-      partner_health[side] = (health_delay == 0) ? health_raw[side] :
-        health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS];
+      partner_health[side] = ((health_delay == 0) ? health_raw[side] :
+        health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS]) & ~health_hide[side];
+    end
+  end
+
+  // Count falls of the transmit map to empty while a test watches, and keep the first report
+  // each side took from the partner and the cycle each lane last became active
+  logic            up_watch;
+  int unsigned     up_drops      [    SIDES];
+  logic            up_before     [    SIDES];
+  logic            known_before  [    SIDES];
+  lane_mask_t      first_report  [    SIDES];
+  lane_mask_t      active_before;
+  longint unsigned active_cycle  [NUM_LANES];
+
+  always @(posedge clk) begin
+    active_before <= lane_active;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_active[lane] && !active_before[lane]) active_cycle[lane] <= cycle;
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      up_before[side]    <= tx_up[side];
+      known_before[side] <= partner_known[side];
+      if (rst_n && partner_known[side] && !known_before[side])
+        first_report[side] <= health_raw[side];
+      if (rst_n && up_watch && up_before[side] && !tx_up[side]) begin
+        up_drops[side] <= up_drops[side] + 1;
+        $display("  side %0d map emptied at cycle %0d, partner reports %b", side, cycle,
+                 partner_health[side]);
+      end
     end
   end
 
@@ -726,10 +757,17 @@ module tb_ml;
     start_case(name, count);
     print_skews();
     lanes = spare ? 5'b11111 : 5'b01111;
+    up_drops = '{0, 0};
+    up_watch = 1'b1;
     activate_random(lanes);
     wait_settled(lanes, took);
+    up_watch = 1'b0;
     $display("  settled %0d cycles after the last lane came up, lock order on B: %s", took,
              lock_order);
+    $display("  first partner reports %b and %b, map emptied %0d and %0d times", first_report[0],
+             first_report[1], up_drops[0], up_drops[1]);
+    if (up_drops[0] != 0 || up_drops[1] != 0)
+      $fatal(1, "FAIL: a transmit map emptied during start-up with no lane lost");
     go_strict();
     pull_latency_min = '1;
     pull_latency_max = 0;
@@ -859,10 +897,12 @@ module tb_ml;
     lane_enable    = '1;
     lane_active    = '0;
     max_fill       = 0;
+    up_watch       = 1'b0;
     for (int side = 0; side < SIDES; side++) begin
       stop[side]        = '0;
       flag[side]        = '0;
       damage_skip[side] = '0;
+      health_hide[side] = '0;
       lane_count[side]  = 3'd4;
       count_fixed[side] = 1'b1;
       offered[side]     = 1.0;
@@ -979,6 +1019,44 @@ module tb_ml;
     go_strict();
     repeat (2000) @(negedge clk);
     strict = 1'b0;
+
+    // Start guard. Side A never sees lane 2 named in B's reports, so lane 2 leaves A's map once
+    // the guard has run and the map never empties. A lane already named leaves at once.
+    random_skews();
+    start_case("start guard, lane 2 never named", 3'd4);
+    print_skews();
+    health_hide[0] = 5'b00100;
+    up_drops       = '{0, 0};
+    up_watch       = 1'b1;
+    activate_random(5'b11111);
+    took = 0;
+    while (tx_map[0] != 5'b11011) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane 2 still in map %b", tx_map[0]);
+    end
+    begin
+      longint unsigned held;
+      held = cycle - active_cycle[2];
+      $display("  first reports %b, lane 2 left the map %0d cycles after it became active",
+               first_report[0], held);
+      if (held < 4 * (longint'(join_guard) - 1) || held > 4 * longint'(join_guard) + 48)
+        $fatal(1, "FAIL: lane 2 held %0d cycles, guard %0d rows", held, join_guard);
+    end
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    health_hide[0] = 5'b00010;
+    took           = 0;
+    while (tx_map[0][1]) begin
+      @(negedge clk);
+      took++;
+      if (took > 64) $fatal(1, "FAIL: lane 1 named and then hidden still mapped");
+    end
+    $display("  lane 1 hidden after it was named, out of map %b after %0d cycles", tx_map[0], took);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    up_watch = 1'b0;
+    if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
 
     // Lane-count policy up and down with the default window and dwell, then fixed mode, data
     // checked throughout
