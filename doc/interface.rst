@@ -1574,7 +1574,7 @@ A sleeping receiver is woken, that is its receive standby request falls, in
 three cases:
 
 * A good ALIGN word on any active lane names the lane in its wake intent. The
-  request falls by the fourth cycle after that word's last symbol, or once the
+  request falls by the fifth cycle after that word's last symbol, or once the
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
@@ -1799,9 +1799,11 @@ ALIGN row.
 
 ALIGN and data words on the lane see the same PHY latency and skew, so the lead
 covers only the partner's wake, alignment and deskew lock. The default lead is
-13 rows (52 cycles): 4 cycles for the intent to be read and the receiver wake
+13 rows (52 cycles): 5 cycles for the intent to be read and the receiver wake
 to be asked, 32 cycles of skew in case the lane that carried the intent is the
-late one, 8 cycles to align on two ALIGN words and 8 cycles for deskew lock.
+late one, and 15 cycles from the fall of the receive acknowledge to alignment
+on two ALIGN words and deskew lock. The lane receiver takes symbols from the
+first cycle in which its acknowledge is low.
 
 The controller's part of a wake of lane l is measured at the transmitter's PHY
 ports. It starts in the first cycle in which ``i_phy_tx_standby_ack[l]`` is low

@@ -80,7 +80,7 @@ module gsl_lane
   logic            tx_ack_r;
   logic            rx_ack_r;
   logic            tx_awake_r;
-  logic            rx_awake_r;
+  logic            rx_awake;
   logic            tx_want;
   logic            rx_want;
   logic            standby_pending_r;
@@ -102,12 +102,10 @@ module gsl_lane
       tx_ack_r   <= 1'b1;
       rx_ack_r   <= 1'b1;
       tx_awake_r <= 1'b0;
-      rx_awake_r <= 1'b0;
     end else begin
       tx_ack_r   <= i_phy_tx_standby_ack;
       rx_ack_r   <= i_phy_rx_standby_ack;
       tx_awake_r <= !tx_req_r && !tx_ack_r;
-      rx_awake_r <= !rx_req_r && !rx_ack_r;
       if (tx_ack_r == tx_req_r) tx_req_r <= tx_want;
       if (rx_ack_r == rx_req_r) rx_req_r <= rx_want;
     end
@@ -118,6 +116,8 @@ module gsl_lane
   assign o_tx_awake           = tx_awake_r;
   assign o_tx_asleep          = tx_ack_r;
   assign o_rx_asleep          = rx_ack_r;
+  // Receive from the first cycle with the acknowledge low, which the wake lead's budget needs
+  assign rx_awake             = !rx_req_r && !rx_ack_r;
 
   // Send STANDBY as the last word before the transmitter sleeps
   logic standby_finish;
@@ -182,7 +182,7 @@ module gsl_lane
       .i_phy_rx_code_error(i_phy_rx_code_error),
       .i_phy_rx_valid     (i_phy_rx_valid),
       .i_phy_signal_detect(i_phy_signal_detect),
-      .i_rx_awake         (rx_awake_r && !rx_asleep),
+      .i_rx_awake         (rx_awake && !rx_asleep),
       .i_realign          (realign_r),
       .i_pass             (pass),
       .o_aligned          (aligned),

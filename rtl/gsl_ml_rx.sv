@@ -339,7 +339,11 @@ module gsl_ml_rx
     end
   end
 
-  assign o_lane_rx_wake = intent_seen | {NUM_LANES{stranded_r}};
+  // Register the wake so no path runs from the lane words through this unit into the lane
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_lane_rx_wake <= '0;
+    else o_lane_rx_wake <= intent_seen | {NUM_LANES{stranded_r}};
+  end
 
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
