@@ -1657,9 +1657,9 @@ arrives, the partner's bitmap is taken as the set of active lanes.
 The partner can mark a lane healthy only after it has locked the lane on ALIGN
 words sent once the lane was ACTIVE, so its first bitmaps after a lane starts
 name the lane unhealthy. The transmitter therefore gives every lane a start
-guard. It begins in the cycle in which the lane enters ACTIVE and ends at the
-first bitmap from the partner that marks the lane healthy, or ``join_guard``
-rows after it began if no bitmap has done so. While a lane is in its start
+guard. It begins in the cycle in which the lane enters ACTIVE. It ends at the
+first bitmap received from the partner after that which marks the lane healthy,
+or ``join_guard`` rows after it began if no bitmap has done so. While a lane is in its start
 guard, the transmitter takes the lane's bit in the partner's bitmap as set,
 both for the usable lanes and for the wake intent. After the guard the
 partner's latest bitmap decides, so a lane that the partner has marked healthy

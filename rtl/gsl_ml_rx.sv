@@ -28,6 +28,7 @@ module gsl_ml_rx
     output logic [NUM_LANES-1:0] o_lane_locked,
     output logic [NUM_LANES-1:0] o_lane_rx_wake,
     output logic                 o_partner_known,
+    output logic                 o_partner_report,
     output logic                 o_rx_up
 );
 
@@ -281,6 +282,7 @@ module gsl_ml_rx
   // Partner announcements
   lane_mask_t partner_health_r;
   logic       partner_valid_r;
+  logic       partner_new_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,6 +299,11 @@ module gsl_ml_rx
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) partner_new_r <= 1'b0;
+    else partner_new_r <= (i_lane_active != '0) && read_ok && agree;
+  end
+
   // Status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,12 +312,14 @@ module gsl_ml_rx
       o_lane_locked    <= '0;
       o_rx_up          <= 1'b0;
       o_partner_known  <= 1'b0;
+      o_partner_report <= 1'b0;
     end else begin
       o_rx_map         <= rx_map_r;
       o_partner_health <= partner_valid_r ? partner_health_r : i_lane_active;
       o_lane_locked    <= locked_r & i_lane_healthy;
       o_rx_up          <= ((rx_map_r & locked_r) != '0);
       o_partner_known  <= partner_valid_r;
+      o_partner_report <= partner_new_r;
     end
   end
 

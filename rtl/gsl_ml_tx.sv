@@ -23,6 +23,7 @@ module gsl_ml_tx
     input logic [NUM_LANES-1:0] i_lane_partner_active,
     input logic [NUM_LANES-1:0] i_partner_health,
     input logic                 i_partner_known,
+    input logic                 i_partner_report,
     input logic [NUM_LANES-1:0] i_rx_health,
 
     // Lanes
@@ -83,8 +84,8 @@ module gsl_ml_tx
       .o_lane_count      (policy_count)
   );
 
-  // Take a lane that has just entered ACTIVE as healthy until a report names it or the join guard
-  // has run, because the partner's first reports were sent before it could lock the lane
+  // Take a lane that has just entered ACTIVE as healthy until a new report names it or the join
+  // guard has run, because the partner's first reports were sent before it could lock the lane
   lane_mask_t       active_before_r;
   lane_mask_t       start_r;
   logic       [7:0] start_rows_r    [NUM_LANES];
@@ -94,7 +95,7 @@ module gsl_ml_tx
 
   assign start_now = i_lane_enable & i_lane_active & ~active_before_r &
                      {NUM_LANES{i_join_guard != '0}};
-  assign named     = {NUM_LANES{i_partner_known}} & i_partner_health;
+  assign named     = {NUM_LANES{i_partner_report}} & i_partner_health;
   assign health    = i_partner_health | start_r | start_now;
 
   always_ff @(posedge i_clk) begin

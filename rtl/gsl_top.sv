@@ -81,6 +81,7 @@ module gsl_top
   logic            [   NUM_LANES-1:0]                  lane_tx_awake;
   logic            [   NUM_LANES-1:0]                  lane_partner_active;
   logic                                                partner_known;
+  logic                                                partner_report;
   logic            [   NUM_LANES-1:0]                  lane_tx_asleep;
   logic            [   NUM_LANES-1:0]                  lane_rx_asleep;
   logic            [   NUM_LANES-1:0]                  lane_unhealthy;
@@ -333,6 +334,7 @@ module gsl_top
       .i_lane_tx_awake      (lane_tx_awake),
       .i_lane_partner_active(lane_partner_active),
       .i_partner_known      (partner_known),
+      .i_partner_report     (partner_report),
       .i_partner_health     (partner_health),
       .i_rx_health          (rx_lane_locked),
       .o_row_strobe         (row_strobe),
@@ -366,6 +368,7 @@ module gsl_top
       .o_lane_locked   (rx_lane_locked),
       .o_lane_rx_wake  (lane_rx_wake),
       .o_partner_known (partner_known),
+      .o_partner_report(partner_report),
       .o_rx_up         (rx_up)
   );
 

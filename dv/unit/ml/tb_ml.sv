@@ -51,6 +51,8 @@ module tb_ml;
   lane_mask_t                 lane_locked   [SIDES];
   lane_mask_t                 rx_wake       [SIDES];
   logic                       partner_known [SIDES];
+  logic                       partner_report[SIDES];
+  logic                       report_raw    [SIDES];
   logic                       rx_up         [SIDES];
 
   // Lane power and policy
@@ -83,6 +85,7 @@ module tb_ml;
         .i_lane_tx_awake      (tx_awake[side]),
         .i_lane_partner_active(lane_active),
         .i_partner_known      (partner_known[side]),
+        .i_partner_report     (partner_report[side]),
         .i_partner_health     (partner_health[side]),
         .i_rx_health          (lane_locked[side]),
         .o_row_strobe         (strobe[side]),
@@ -115,6 +118,7 @@ module tb_ml;
         .o_lane_locked   (lane_locked[side]),
         .o_lane_rx_wake  (rx_wake[side]),
         .o_partner_known (partner_known[side]),
+        .o_partner_report(report_raw[side]),
         .o_rx_up         (rx_up[side])
     );
   end
@@ -176,10 +180,12 @@ module tb_ml;
   localparam int unsigned HEALTH_SLOTS = 1024;
   int unsigned health_delay;
   lane_mask_t  health_line  [SIDES][HEALTH_SLOTS];
+  logic        report_line  [SIDES][HEALTH_SLOTS];
 
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
       health_line[side][cycle%HEALTH_SLOTS] <= health_raw[side];
+      report_line[side][cycle%HEALTH_SLOTS] <= report_raw[side];
     end
   end
 
@@ -190,6 +196,8 @@ module tb_ml;
     for (int side = 0; side < SIDES; side++) begin
       partner_health[side] = ((health_delay == 0) ? health_raw[side] :
         health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS]) & ~health_hide[side];
+      partner_report[side] = (health_delay == 0) ? report_raw[side] :
+        report_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS];
     end
   end
 
