@@ -131,6 +131,11 @@ module gsl_ml_tx
   lane_mask_t sent_intent_r;
   lane_mask_t wanted_map;
   logic       align_row;
+  logic       sleep_allowed;
+
+  // Put no lane to sleep while a mapped lane is in its start guard, so a lane that the partner
+  // never names can hand over to an awake lane without emptying the map
+  assign sleep_allowed = i_partner_known && (((start_r | start_now) & map_r) == '0);
 
   gsl_ml_wake u_wake (
       .i_clk                (i_clk),
@@ -148,7 +153,7 @@ module gsl_ml_tx
       .i_lane_tx_awake      (i_lane_tx_awake),
       .i_lane_partner_active(i_lane_partner_active),
       .i_partner_health     (health),
-      .i_partner_known      (i_partner_known),
+      .i_partner_known      (sleep_allowed),
       .o_usable             (usable),
       .o_intent             (intent),
       .o_waking             (waking),

@@ -1066,6 +1066,30 @@ module tb_ml;
     up_watch = 1'b0;
     if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
 
+    // With one lane and lane 0 never named, no lane sleeps while lane 0 is in its start guard,
+    // so the map moves to lane 1 without emptying
+    random_skews();
+    start_case("start guard, one lane, lane 0 never named", 3'd1);
+    print_skews();
+    health_hide[0] = 5'b00001;
+    up_drops       = '{0, 0};
+    up_watch       = 1'b1;
+    lane_active    = 5'b11111;
+    took           = 0;
+    while (tx_map[0] != 5'b00010) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: map %b, lane 1 never took over", tx_map[0]);
+    end
+    $display("  lane 1 took over %0d cycles after the lanes became active, sleeping %b", took,
+             tx_sleep[0]);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    up_watch = 1'b0;
+    $display("  settled on map %b, sleeping %b, map emptied %0d and %0d times", tx_map[0],
+             tx_sleep[0], up_drops[0], up_drops[1]);
+    if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
+
     // Lane-count policy up and down with the default window and dwell, then fixed mode, data
     // checked throughout
     random_skews();
