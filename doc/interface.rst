@@ -1659,23 +1659,30 @@ words sent once the lane was ACTIVE, so its first bitmaps after a lane starts
 name the lane unhealthy. The transmitter therefore gives every lane a start
 guard. It begins in the cycle in which the lane enters ACTIVE. It ends at the
 first bitmap received from the partner after that which marks the lane healthy,
-or ``join_guard`` rows after it began if no bitmap has done so. While a lane is in its start
-guard, the transmitter takes the lane's bit in the partner's bitmap as set,
-both for the usable lanes and for the wake intent. After the guard the
-partner's latest bitmap decides, so a lane that the partner has marked healthy
-is taken out of use by the first bitmap that marks it unhealthy. A lane that
-leaves ACTIVE and enters it again gets a new start guard. A ``join_guard`` of 0
-gives no start guard.
+or ``join_guard`` rows after it began if no bitmap has done so. While a lane is
+in its start guard, the transmitter takes the lane's bit in the partner's
+bitmap as set, both for the usable lanes and for the wake intent. After the
+guard the partner's latest bitmap decides, so a lane that the partner has
+marked healthy is taken out of use by the first bitmap that marks it unhealthy.
+A lane that leaves ACTIVE and enters it again gets a new start guard. A
+``join_guard`` of 0 gives no start guard.
 
 The start guard keeps the transmit map from emptying while the partner's first
 bitmaps arrive. An empty map would take the lanes down in the middle of the
 first INIT exchange, and INIT words of the abandoned exchange still on the link
 could then complete a second one, which restarts the link a second time and
-drops the broadcasts granted after the first restart. With the guard, a reset
-of either end gives exactly one restart unless lanes are really lost during
-the exchange. A lane that never locks at the partner is used for at most
-``join_guard`` rows after it enters ACTIVE. If that lane is mapped, its words
-are lost until the guard ends and the spare or a smaller map takes its place.
+drops the broadcasts granted after the first restart. The lanes are also down
+when the map that the partner announces empties, so a link partner must follow
+the same rule. The guard must last until the first bitmap that can mark the
+lane healthy has come back from the partner, which is about 2c + 2s + 40 cycles
+after the lane entered ACTIVE for a one-way channel latency of c cycles and a
+skew of s cycles. When both ends follow the rule and ``join_guard`` covers that
+round trip, a reset of either end gives exactly one restart unless lanes are
+really lost during the exchange.
+
+A lane that never locks at the partner is used for at most ``join_guard`` rows
+after it enters ACTIVE. If that lane is mapped, its words are lost until the
+guard ends and another usable lane takes its place.
 
 Deskew
 ~~~~~~
@@ -1851,8 +1858,9 @@ row. The transmitter sends one whenever it has no usable lane, for example when
 the start guards of all its lanes have ended and the partner has marked none of
 them healthy.
 
-While the transmitter has no usable lane or an empty map, or before the first
-good ALIGN word from the partner has arrived, it puts no lane to sleep. Once
+While the transmitter has no usable lane or an empty map, before the first
+good ALIGN word from the partner has arrived, or while a lane of its map is in
+its start guard, it puts no lane to sleep. Once
 its map holds a lane again, the lane-count policy puts the lanes it does not
 need back to sleep. The map then holds the lowest-numbered lanes that the
 partner reported healthy at that time, which need not be the lowest-numbered
@@ -2397,9 +2405,12 @@ values.
    * - Wake lead
      - 13 rows
      - ``wake_lead``
-   * - Join grace
+   * - Join grace and longest start guard
      - 128 rows (512 cycles)
      - ``join_guard``
+   * - One-way channel latency that the default start guard covers
+     - 200 cycles at 32 cycles of skew
+     - derived in `Health and usable lanes`_
    * - Sleep hold before a wake with an intent
      - 12 rows
      - fixed
