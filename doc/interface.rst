@@ -1660,15 +1660,20 @@ name the lane unhealthy. The transmitter therefore gives every lane a start
 guard. It begins in the cycle in which the lane enters ACTIVE. It ends at the
 first bitmap received from the partner after that which marks the lane healthy,
 or ``join_guard`` rows after it began if no bitmap has done so. While a lane is
-in its start guard, the transmitter takes the lane's bit in the partner's
-bitmap as set, both for the usable lanes and for the wake intent. After the
-guard the partner's latest bitmap decides, so a lane that the partner has
-marked healthy is taken out of use by the first bitmap that marks it unhealthy.
-A lane that leaves ACTIVE and enters it again gets a new start guard. A
-``join_guard`` of 0 gives no start guard.
+in its start guard and in the transmit map, or in its start guard while the map
+is empty, the transmitter takes the lane's bit in the partner's bitmap as set,
+both for the usable lanes and for the wake intent. A lane in its start guard
+outside a map that holds lanes waits for a bitmap that marks it healthy, like
+any other lane, so the map never moves onto a lane that the partner has not yet
+locked. After the guard the partner's latest bitmap decides, so a lane that the
+partner has marked healthy is taken out of use by the first bitmap that marks
+it unhealthy. A lane that leaves ACTIVE and enters it again gets a new start
+guard. A ``join_guard`` of 0 gives no start guard.
 
 The start guard keeps the transmit map from emptying while the partner's first
-bitmaps arrive. An empty map would take the lanes down in the middle of the
+bitmaps arrive. Lanes that enter ACTIVE before the first good ALIGN word from
+the partner are usable as active lanes and form the first map, and the guard
+keeps them in it. An empty map would take the lanes down in the middle of the
 first INIT exchange, and INIT words of the abandoned exchange still on the link
 could then complete a second one, which restarts the link a second time and
 drops the broadcasts granted after the first restart. The lanes are also down
@@ -1681,8 +1686,8 @@ round trip, a reset of either end gives exactly one restart unless lanes are
 really lost during the exchange.
 
 A lane that never locks at the partner is used for at most ``join_guard`` rows
-after it enters ACTIVE. If that lane is mapped, its words are lost until the
-guard ends and another usable lane takes its place.
+after it enters ACTIVE, and only if it is in the map by then. Its words are lost
+until the guard ends and another usable lane takes its place.
 
 Deskew
 ~~~~~~
@@ -1800,9 +1805,8 @@ without joining the map.
 
 While the count is 4, the wake intent also holds every awake, enabled lane
 outside the map that the partner's bitmap marks unhealthy, outside its join
-grace and its start guard. A receiver that was left asleep, for example because
-a sleep was given up after its STANDBY word had gone, is then woken by the next
-ALIGN row.
+grace. A receiver that was left asleep, for example because a sleep was given
+up after its STANDBY word had gone, is then woken by the next ALIGN row.
 
 ALIGN and data words on the lane see the same PHY latency and skew, so the lead
 covers only the partner's wake, alignment and deskew lock. The default lead is

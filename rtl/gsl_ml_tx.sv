@@ -84,19 +84,23 @@ module gsl_ml_tx
       .o_lane_count      (policy_count)
   );
 
-  // Take a lane that has just entered ACTIVE as healthy until a new report names it or the join
-  // guard has run, because the partner's first reports were sent before it could lock the lane
+  // Keep a lane that has just entered ACTIVE in the map until a new report names it or the join
+  // guard has run, because the partner's first reports were sent before it could lock the lane.
+  // Outside the map such a lane waits for a report, unless the map is empty.
   lane_mask_t       active_before_r;
   lane_mask_t       start_r;
   logic       [7:0] start_rows_r    [NUM_LANES];
   lane_mask_t       start_now;
+  lane_mask_t       start_kept;
   lane_mask_t       named;
   lane_mask_t       health;
+  lane_mask_t       map_r;
 
-  assign start_now = i_lane_enable & i_lane_active & ~active_before_r &
-                     {NUM_LANES{i_join_guard != '0}};
-  assign named     = {NUM_LANES{i_partner_report}} & i_partner_health;
-  assign health    = i_partner_health | start_r | start_now;
+  assign start_now  = i_lane_enable & i_lane_active & ~active_before_r &
+                      {NUM_LANES{i_join_guard != '0}};
+  assign start_kept = (start_r | start_now) & (map_r | {NUM_LANES{map_r == '0}});
+  assign named      = {NUM_LANES{i_partner_report}} & i_partner_health;
+  assign health     = i_partner_health | start_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,7 +131,6 @@ module gsl_ml_tx
   lane_mask_t usable;
   lane_mask_t intent;
   lane_mask_t waking;
-  lane_mask_t map_r;
   lane_mask_t sent_intent_r;
   lane_mask_t wanted_map;
   logic       align_row;
@@ -358,11 +361,11 @@ module gsl_ml_tx
   end
 
 `ifndef SYNTHESIS
-  // A lane in its start guard is usable once enabled, active, awake and not waking
+  // A mapped lane in its start guard stays usable while enabled, active, awake and not waking
   a_start_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((start_r | start_now) & i_lane_enable & i_lane_active & i_lane_tx_awake & ~o_lane_tx_sleep &
-     ~waking & ~usable) == '0);
+    (start_kept & i_lane_enable & i_lane_active & i_lane_tx_awake & ~o_lane_tx_sleep & ~waking &
+     ~usable) == '0);
   // A report that names a lane ends its start guard
   a_start_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (start_r & named) != '0 |=> (start_r & $past(

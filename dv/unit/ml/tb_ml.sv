@@ -824,7 +824,10 @@ module tb_ml;
       if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d did not wake", lane);
     end
     awake_cycle = cycle;
-    while (!(strobe[0] && lane_tx_valid[0][lane] && lane_tx_word[0][lane].k == 4'h0)) begin
+
+    // The first framer word on the lane may be a RETRY
+    while (!(strobe[0] && lane_tx_valid[0][lane] &&
+             (lane_tx_word[0][lane].k == 4'h0 || lane_tx_word[0][lane] == RETRY_WORD))) begin
       @(negedge clk);
       if (cycle > awake_cycle + 1000) $fatal(1, "FAIL: lane %0d woke but never carried data", lane);
     end
@@ -1029,15 +1032,16 @@ module tb_ml;
     strict = 1'b0;
 
     // Start guard. Side A never sees lane 2 named in B's reports, so lane 2 leaves A's map once
-    // the guard has run and the map never empties. A lane already named leaves at once.
+    // the guard has run and the map never empties. A lane already named leaves at once, and a
+    // lane that returns outside the map waits for a report.
     random_skews();
     start_case("start guard, lane 2 never named", 3'd4);
     print_skews();
     health_hide[0] = 5'b00100;
     up_drops       = '{0, 0};
     up_watch       = 1'b1;
-    activate_random(5'b11111);
-    took = 0;
+    lane_active    = 5'b11111;
+    took           = 0;
     while (tx_map[0] != 5'b11011) begin
       @(negedge clk);
       took++;
@@ -1063,6 +1067,15 @@ module tb_ml;
     $display("  lane 1 hidden after it was named, out of map %b after %0d cycles", tx_map[0], took);
     health_hide[0] = 5'b00000;
     wait_settled(5'b11111, took);
+    lane_active[3] = 1'b0;
+    wait_settled(5'b10111, took);
+    health_hide[0] = 5'b01000;
+    lane_active[3] = 1'b1;
+    repeat (4 * int'(join_guard) + 200) @(negedge clk);
+    if (tx_map[0][3]) $fatal(1, "FAIL: lane 3 rejoined map %b with no report naming it", tx_map[0]);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    $display("  lane 3 back outside the map waited for a report, rejoined after %0d cycles", took);
     up_watch = 1'b0;
     if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
 
