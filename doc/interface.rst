@@ -1679,11 +1679,12 @@ could then complete a second one, which restarts the link a second time and
 drops the broadcasts granted after the first restart. The lanes are also down
 when the map that the partner announces empties, so a link partner must follow
 the same rule. The guard must last until the first bitmap that can mark the
-lane healthy has come back from the partner, which is about 2c + 2s + 40 cycles
-after the lane entered ACTIVE for a one-way channel latency of c cycles and a
-skew of s cycles. When both ends follow the rule and ``join_guard`` covers that
-round trip, a reset of either end gives exactly one restart unless lanes are
-really lost during the exchange.
+lane healthy has come back from the partner, which is at most about
+2c + 2s + 56 cycles after the lane entered ACTIVE for a one-way channel latency
+of c cycles and a skew of s cycles, with a SKIP row sent at each end. When both
+ends follow the rule and ``join_guard`` covers that round trip, a reset of
+either end gives exactly one restart unless lanes are really lost during the
+exchange.
 
 A lane that never locks at the partner is used for at most ``join_guard`` rows
 after it enters ACTIVE, and only if it is in the map by then. Its words are lost
@@ -2413,7 +2414,7 @@ values.
      - 128 rows (512 cycles)
      - ``join_guard``
    * - One-way channel latency that the default start guard covers
-     - 200 cycles at 32 cycles of skew
+     - 190 cycles at 32 cycles of skew
      - derived in `Health and usable lanes`_
    * - Sleep hold before a wake with an intent
      - 12 rows
