@@ -1590,7 +1590,7 @@ A sleeping receiver is woken, that is its receive standby request falls, in
 three cases:
 
 * A good ALIGN word on any active lane names the lane in its wake intent. The
-  request falls by the fourth cycle after that word's last symbol, or once the
+  request falls by the fifth cycle after that word's last symbol, or once the
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
@@ -1663,13 +1663,48 @@ Bit k of a side's receive health bitmap is set while lane k is active, aligned,
 below the error threshold and locked by deskew. Each side sends it in every
 ALIGN word on every active lane. A transmitter treats lane k as usable only
 while lane k is enabled and active, its transmitter is awake and not waiting
-for its join (see `Sleep and wake`_), and the partner's latest bitmap marks k healthy or the lane
-is within its join grace. A break in one direction is therefore seen by the
-sender even while the other direction works, which covers the one-way break of
-a hot redundant lane raised in Review of the SpaceFibre standard draft,
-multilane. Until the first good ALIGN word
-from the partner arrives, the partner's bitmap is taken as the set of active
-lanes.
+for its join (see `Sleep and wake`_), and the partner's latest bitmap marks k
+healthy or the lane is within its join grace. A break in one direction is
+therefore seen by the sender even while the other direction works, which covers
+the one-way break of a hot redundant lane raised in Review of the SpaceFibre
+standard draft, multilane. Until the first good ALIGN word from the partner
+arrives, the partner's bitmap is taken as the set of active lanes.
+
+The partner can mark a lane healthy only after it has locked the lane on ALIGN
+words sent once the lane was ACTIVE, so its first bitmaps after a lane starts
+name the lane unhealthy. The transmitter therefore gives every lane a start
+guard. It begins in the cycle in which the lane enters ACTIVE. It ends at the
+first bitmap received from the partner after that which marks the lane healthy,
+or ``join_guard`` rows after it began if no bitmap has done so. While a lane is
+in its start guard and in the transmit map, or in its start guard while the map
+is empty, the transmitter takes the lane's bit in the partner's bitmap as set,
+both for the usable lanes and for the wake intent. A lane in its start guard
+outside a map that holds lanes waits for a bitmap that marks it healthy, like
+any other lane, so the map never moves onto a lane that the partner has not yet
+locked. After the guard the partner's latest bitmap decides, so a lane that the
+partner has marked healthy is taken out of use by the first bitmap that marks
+it unhealthy. A lane that leaves ACTIVE and enters it again gets a new start
+guard. A ``join_guard`` of 0 gives no start guard.
+
+The start guard keeps the transmit map from emptying while the partner's first
+bitmaps arrive. Lanes that enter ACTIVE before the first good ALIGN word from
+the partner are usable as active lanes and form the first map, and the guard
+keeps them in it. An empty map would take the lanes down in the middle of the
+first INIT exchange, and INIT words of the abandoned exchange still on the link
+could then complete a second one, which restarts the link a second time and
+drops the broadcasts granted after the first restart. The lanes are also down
+when the map that the partner announces empties, so a link partner must follow
+the same rule. The guard must last until the first bitmap that can mark the
+lane healthy has come back from the partner, which is at most about
+2c + 2s + 56 cycles after the lane entered ACTIVE for a one-way channel latency
+of c cycles and a skew of s cycles, with a SKIP row sent at each end. When both
+ends follow the rule and ``join_guard`` covers that round trip, a reset of
+either end gives exactly one restart unless lanes are really lost during the
+exchange.
+
+A lane that never locks at the partner is used for at most ``join_guard`` rows
+after it enters ACTIVE, and only if it is in the map by then. Its words are lost
+until the guard ends and another usable lane takes its place.
 
 Deskew
 ~~~~~~
@@ -1792,9 +1827,11 @@ up after its STANDBY word had gone, is then woken by the next ALIGN row.
 
 ALIGN and data words on the lane see the same PHY latency and skew, so the lead
 covers only the partner's wake, alignment and deskew lock. The default lead is
-13 rows (52 cycles): 4 cycles for the intent to be read and the receiver wake
+13 rows (52 cycles): 5 cycles for the intent to be read and the receiver wake
 to be asked, 32 cycles of skew in case the lane that carried the intent is the
-late one, 8 cycles to align on two ALIGN words and 8 cycles for deskew lock.
+late one, and 15 cycles from the fall of the receive acknowledge to alignment
+on two ALIGN words and deskew lock. The lane receiver takes symbols from the
+first cycle in which its acknowledge is low.
 
 The controller's part of a wake of lane l is measured at the transmitter's PHY
 ports. It starts in the first cycle in which ``i_phy_tx_standby_ack[l]`` is low
@@ -1838,11 +1875,13 @@ being stranded when its last lane breaks.
   partner reports healthy.
 
 An ALIGN row with an empty map means that no lane carries data from the next
-row. The transmitter sends one whenever it has no usable lane, which also
-happens at start-up while the partner's first health reports name no lane yet.
+row. The transmitter sends one whenever it has no usable lane, for example when
+the start guards of all its lanes have ended and the partner has marked none of
+them healthy.
 
-While the transmitter has no usable lane or an empty map, or before the first
-good ALIGN word from the partner has arrived, it puts no lane to sleep. Once
+While the transmitter has no usable lane or an empty map, before the first
+good ALIGN word from the partner has arrived, or while a lane of its map is in
+its start guard, it puts no lane to sleep. Once
 its map holds a lane again, the lane-count policy puts the lanes it does not
 need back to sleep. The map then holds the lowest-numbered lanes that the
 partner reported healthy at that time, which need not be the lowest-numbered
@@ -2423,9 +2462,12 @@ values.
    * - Wake lead
      - 13 rows
      - ``wake_lead``
-   * - Join grace
+   * - Join grace and longest start guard
      - 128 rows (512 cycles)
      - ``join_guard``
+   * - One-way channel latency that the default start guard covers
+     - 190 cycles at 32 cycles of skew
+     - derived in `Health and usable lanes`_
    * - Sleep hold before a wake with an intent
      - 12 rows
      - fixed

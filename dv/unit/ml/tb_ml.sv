@@ -51,6 +51,8 @@ module tb_ml;
   lane_mask_t                 lane_locked   [SIDES];
   lane_mask_t                 rx_wake       [SIDES];
   logic                       partner_known [SIDES];
+  logic                       partner_report[SIDES];
+  logic                       report_raw    [SIDES];
   logic                       rx_up         [SIDES];
 
   // Lane power and policy
@@ -83,6 +85,7 @@ module tb_ml;
         .i_lane_tx_awake      (tx_awake[side]),
         .i_lane_partner_active(lane_active),
         .i_partner_known      (partner_known[side]),
+        .i_partner_report     (partner_report[side]),
         .i_partner_health     (partner_health[side]),
         .i_rx_health          (lane_locked[side]),
         .o_row_strobe         (strobe[side]),
@@ -115,6 +118,7 @@ module tb_ml;
         .o_lane_locked   (lane_locked[side]),
         .o_lane_rx_wake  (rx_wake[side]),
         .o_partner_known (partner_known[side]),
+        .o_partner_report(report_raw[side]),
         .o_rx_up         (rx_up[side])
     );
   end
@@ -176,17 +180,52 @@ module tb_ml;
   localparam int unsigned HEALTH_SLOTS = 1024;
   int unsigned health_delay;
   lane_mask_t  health_line  [SIDES][HEALTH_SLOTS];
+  logic        report_line  [SIDES][HEALTH_SLOTS];
 
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
       health_line[side][cycle%HEALTH_SLOTS] <= health_raw[side];
+      report_line[side][cycle%HEALTH_SLOTS] <= report_raw[side];
     end
   end
 
+  // A test can hide lanes from a side's view of the partner's reports
+  lane_mask_t health_hide[SIDES];
+
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
-      partner_health[side] = (health_delay == 0) ? health_raw[side] :
-        health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS];
+      partner_health[side] = ((health_delay == 0) ? health_raw[side] :
+        health_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS]) & ~health_hide[side];
+      partner_report[side] = (health_delay == 0) ? report_raw[side] :
+        report_line[side][(cycle+HEALTH_SLOTS-health_delay)%HEALTH_SLOTS];
+    end
+  end
+
+  // Count falls of the transmit map to empty while a test watches, and keep the first report
+  // each side took from the partner and the cycle each lane last became active
+  logic            up_watch;
+  int unsigned     up_drops      [    SIDES];
+  logic            up_before     [    SIDES];
+  logic            known_before  [    SIDES];
+  lane_mask_t      first_report  [    SIDES];
+  lane_mask_t      active_before;
+  longint unsigned active_cycle  [NUM_LANES];
+
+  always @(posedge clk) begin
+    active_before <= lane_active;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_active[lane] && !active_before[lane]) active_cycle[lane] <= cycle;
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      up_before[side]    <= tx_up[side];
+      known_before[side] <= partner_known[side];
+      if (rst_n && partner_known[side] && !known_before[side])
+        first_report[side] <= health_raw[side];
+      if (rst_n && up_watch && up_before[side] && !tx_up[side]) begin
+        up_drops[side] <= up_drops[side] + 1;
+        $display("  side %0d map emptied at cycle %0d, partner reports %b", side, cycle,
+                 partner_health[side]);
+      end
     end
   end
 
@@ -726,10 +765,17 @@ module tb_ml;
     start_case(name, count);
     print_skews();
     lanes = spare ? 5'b11111 : 5'b01111;
+    up_drops = '{0, 0};
+    up_watch = 1'b1;
     activate_random(lanes);
     wait_settled(lanes, took);
+    up_watch = 1'b0;
     $display("  settled %0d cycles after the last lane came up, lock order on B: %s", took,
              lock_order);
+    $display("  first partner reports %b and %b, map emptied %0d and %0d times", first_report[0],
+             first_report[1], up_drops[0], up_drops[1]);
+    if (up_drops[0] != 0 || up_drops[1] != 0)
+      $fatal(1, "FAIL: a transmit map emptied during start-up with no lane lost");
     go_strict();
     pull_latency_min = '1;
     pull_latency_max = 0;
@@ -778,7 +824,10 @@ module tb_ml;
       if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane %0d did not wake", lane);
     end
     awake_cycle = cycle;
-    while (!(strobe[0] && lane_tx_valid[0][lane] && lane_tx_word[0][lane].k == 4'h0)) begin
+
+    // The first framer word on the lane may be a RETRY
+    while (!(strobe[0] && lane_tx_valid[0][lane] &&
+             (lane_tx_word[0][lane].k == 4'h0 || lane_tx_word[0][lane] == RETRY_WORD))) begin
       @(negedge clk);
       if (cycle > awake_cycle + 1000) $fatal(1, "FAIL: lane %0d woke but never carried data", lane);
     end
@@ -859,10 +908,12 @@ module tb_ml;
     lane_enable    = '1;
     lane_active    = '0;
     max_fill       = 0;
+    up_watch       = 1'b0;
     for (int side = 0; side < SIDES; side++) begin
       stop[side]        = '0;
       flag[side]        = '0;
       damage_skip[side] = '0;
+      health_hide[side] = '0;
       lane_count[side]  = 3'd4;
       count_fixed[side] = 1'b1;
       offered[side]     = 1.0;
@@ -979,6 +1030,78 @@ module tb_ml;
     go_strict();
     repeat (2000) @(negedge clk);
     strict = 1'b0;
+
+    // Start guard. Side A never sees lane 2 named in B's reports, so lane 2 leaves A's map once
+    // the guard has run and the map never empties. A lane already named leaves at once, and a
+    // lane that returns outside the map waits for a report.
+    random_skews();
+    start_case("start guard, lane 2 never named", 3'd4);
+    print_skews();
+    health_hide[0] = 5'b00100;
+    up_drops       = '{0, 0};
+    up_watch       = 1'b1;
+    lane_active    = 5'b11111;
+    took           = 0;
+    while (tx_map[0] != 5'b11011) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: lane 2 still in map %b", tx_map[0]);
+    end
+    begin
+      longint unsigned held;
+      held = cycle - active_cycle[2];
+      $display("  first reports %b, lane 2 left the map %0d cycles after it became active",
+               first_report[0], held);
+      if (held < 4 * (longint'(join_guard) - 1) || held > 4 * longint'(join_guard) + 48)
+        $fatal(1, "FAIL: lane 2 held %0d cycles, guard %0d rows", held, join_guard);
+    end
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    health_hide[0] = 5'b00010;
+    took           = 0;
+    while (tx_map[0][1]) begin
+      @(negedge clk);
+      took++;
+      if (took > 64) $fatal(1, "FAIL: lane 1 named and then hidden still mapped");
+    end
+    $display("  lane 1 hidden after it was named, out of map %b after %0d cycles", tx_map[0], took);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    lane_active[3] = 1'b0;
+    wait_settled(5'b10111, took);
+    health_hide[0] = 5'b01000;
+    lane_active[3] = 1'b1;
+    repeat (4 * int'(join_guard) + 200) @(negedge clk);
+    if (tx_map[0][3]) $fatal(1, "FAIL: lane 3 rejoined map %b with no report naming it", tx_map[0]);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    $display("  lane 3 back outside the map waited for a report, rejoined after %0d cycles", took);
+    up_watch = 1'b0;
+    if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
+
+    // With one lane and lane 0 never named, no lane sleeps while lane 0 is in its start guard,
+    // so the map moves to lane 1 without emptying
+    random_skews();
+    start_case("start guard, one lane, lane 0 never named", 3'd1);
+    print_skews();
+    health_hide[0] = 5'b00001;
+    up_drops       = '{0, 0};
+    up_watch       = 1'b1;
+    lane_active    = 5'b11111;
+    took           = 0;
+    while (tx_map[0] != 5'b00010) begin
+      @(negedge clk);
+      took++;
+      if (took > SETTLE_TIMEOUT) $fatal(1, "FAIL: map %b, lane 1 never took over", tx_map[0]);
+    end
+    $display("  lane 1 took over %0d cycles after the lanes became active, sleeping %b", took,
+             tx_sleep[0]);
+    health_hide[0] = 5'b00000;
+    wait_settled(5'b11111, took);
+    up_watch = 1'b0;
+    $display("  settled on map %b, sleeping %b, map emptied %0d and %0d times", tx_map[0],
+             tx_sleep[0], up_drops[0], up_drops[1]);
+    if (up_drops[0] != 0 || up_drops[1] != 0) $fatal(1, "FAIL: a transmit map emptied");
 
     // Lane-count policy up and down with the default window and dwell, then fixed mode, data
     // checked throughout
