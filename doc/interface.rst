@@ -1105,7 +1105,9 @@ On a restart:
   receiver ends it with EEP on its last delivered beat,
 * each VC receiver delivers the packets it has committed and ends a packet that
   it has only partly received with ``tuser`` set on the beat it holds back,
-* broadcasts already granted are dropped, and queued broadcasts are kept.
+* broadcasts already granted are dropped, and queued broadcasts are kept. The
+  broadcasts granted and not yet acknowledged, including any whose words have
+  not reached the retry buffer, are counted in BCAST_RESTART_DROPS.
 
 Resume
 ~~~~~~

@@ -14,7 +14,8 @@ module gsl_retry_tx
     localparam int unsigned RETRY_DEPTH  = RETRY_SLOTS * SLOT_WORDS,
     localparam int unsigned RETRY_ADDR_W = SLOT_W + SLOT_WORD_W,
     localparam int unsigned SEQ_FIELD_W  = SEQ_W + 1,
-    localparam int unsigned SEQ_POL_BIT  = SEQ_W
+    localparam int unsigned SEQ_POL_BIT  = SEQ_W,
+    localparam int unsigned BC_DROPS_W   = $clog2(RETRY_SLOTS + 2)
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -82,13 +83,15 @@ module gsl_retry_tx
     output logic [       VC_W-1:0]           o_bw_word_vc,
 
     // Status and events
-    output logic            o_polarity,
-    output logic [SLOT_W:0] o_outstanding,
-    output logic            o_nack_received,
-    output logic [     2:0] o_nack_ignored,
-    output logic            o_frame_resent,
-    output logic            o_ecc_single,
-    output logic            o_ecc_double
+    output logic                             o_polarity,
+    output logic            [      SLOT_W:0] o_outstanding,
+    output logic                             o_nack_received,
+    output logic            [           2:0] o_nack_ignored,
+    output logic                             o_frame_resent,
+    output logic                             o_ecc_single,
+    output logic                             o_ecc_double,
+    output gsl_ecc_report_t                  o_ecc_report,
+    output logic            [BC_DROPS_W-1:0] o_bc_restart_drops
 );
 
   localparam int unsigned NACK_SOURCES = NUM_LANES + 1;
@@ -97,6 +100,7 @@ module gsl_retry_tx
   localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
   localparam logic [FRAME_LEN_W-1:0] LOOKAHEAD = FRAME_LEN_W'(GRANT_LOOKAHEAD_WORDS);
+  localparam int unsigned ECC_ADDR_W = $bits(o_ecc_report.address);
 
   // Sequence state
   logic                                                 pol_r;
@@ -174,6 +178,9 @@ module gsl_retry_tx
   logic                                                 frame_resent_r;
   logic                                                 ecc_single_r;
   logic                                                 ecc_double_r;
+  gsl_ecc_report_t                                      ecc_report_r;
+  logic            [  BC_DROPS_W-1:0]                   bc_drops;
+  logic            [  BC_DROPS_W-1:0]                   bc_drops_r;
 
   // NACK selection
   logic            [NACK_SOURCES-1:0]                   nack_in_valid;
@@ -239,6 +246,7 @@ module gsl_retry_tx
   logic            [      SLOT_W-1:0]                   pop_slot;
   logic                                                 pop_ecc_single;
   logic                                                 pop_ecc_double;
+  logic            [RETRY_ADDR_W-1:0]                   pop_ecc_addr;
   logic            [      NUM_VC-1:0][        SLOT_W:0] vc_count;
 
   // Build the START word of a slot
@@ -674,6 +682,14 @@ module gsl_retry_tx
     end
   end
 
+  // Count the broadcasts that a restart drops, granted ones in the slots and one on the port
+  always_comb begin
+    bc_drops = BC_DROPS_W'(i_grant_valid && i_grant_bcast);
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      bc_drops = bc_drops + BC_DROPS_W'(slot_valid_r[slot] && slot_bcast_r[slot]);
+    end
+  end
+
   // Event registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -689,6 +705,7 @@ module gsl_retry_tx
       frame_resent_r  <= 1'b0;
       ecc_single_r    <= 1'b0;
       ecc_double_r    <= 1'b0;
+      bc_drops_r      <= '0;
       cancel_valid_r  <= 1'b0;
       cancel_vc_r     <= '0;
       wire_first_r    <= 1'b0;
@@ -707,11 +724,26 @@ module gsl_retry_tx
       frame_resent_r  <= pop && (pop_kind == FI_START) && !pop_first;
       ecc_single_r    <= pop_ecc_single;
       ecc_double_r    <= pop_ecc_double;
+      bc_drops_r      <= i_restart ? bc_drops : '0;
       cancel_valid_r  <= cancel;
       cancel_vc_r     <= slot_field_r[newest_slot][VC_W-1:0];
       if (pop && (pop_kind == FI_START)) wire_first_r <= pop_first;
       bw_word_valid_r <= pop && (pop_kind == FI_DATA) && wire_first_r && !slot_bcast_r[pop_slot];
       bw_word_vc_r    <= slot_field_r[pop_slot][VC_W-1:0];
+    end
+  end
+
+  // Report the word of each ECC error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_report_r <= '0;
+    end else begin
+      ecc_report_r.valid         <= pop_ecc_single || pop_ecc_double;
+      ecc_report_r.uncorrectable <= pop_ecc_double;
+      ecc_report_r.lost          <= 1'b0;
+      ecc_report_r.source        <= ECC_SRC_RETRY;
+      ecc_report_r.vc            <= '0;
+      ecc_report_r.address       <= ECC_ADDR_W'(pop_ecc_addr);
     end
   end
 
@@ -786,7 +818,8 @@ module gsl_retry_tx
       .o_pop_seq       (pop_seq),
       .o_pop_first     (pop_first),
       .o_ecc_single    (pop_ecc_single),
-      .o_ecc_double    (pop_ecc_double)
+      .o_ecc_double    (pop_ecc_double),
+      .o_ecc_addr      (pop_ecc_addr)
   );
 
   // Outputs
@@ -819,6 +852,8 @@ module gsl_retry_tx
   assign o_frame_resent   = frame_resent_r;
   assign o_ecc_single     = ecc_single_r;
   assign o_ecc_double     = ecc_double_r;
+  assign o_ecc_report     = ecc_report_r;
+  assign o_bc_restart_drops = bc_drops_r;
 
 `ifndef SYNTHESIS
   // Window and slot ownership
@@ -1136,6 +1171,16 @@ module gsl_retry_tx
   a_cancel_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> spec_owned_r[spec_newest_slot] && !spec_sent_r[spec_newest_slot]);
+
+  // Restart drops and ECC reports come only in their own cycles
+  a_bc_drops_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bc_restart_drops != '0 |-> $past(
+      i_restart
+  ));
+
+  a_ecc_report_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ecc_report.valid == (o_ecc_single || o_ecc_double));
 
   a_cancelled_no_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,12 +69,13 @@ module gsl_retry_tx_send
     output logic                         o_head_start,
 
     // Consumed item
-    output logic                        o_pop,
-    output gsl_frame_item_e             o_pop_kind,
-    output logic            [SEQ_W-1:0] o_pop_seq,
-    output logic                        o_pop_first,
-    output logic                        o_ecc_single,
-    output logic                        o_ecc_double
+    output logic                               o_pop,
+    output gsl_frame_item_e                    o_pop_kind,
+    output logic            [       SEQ_W-1:0] o_pop_seq,
+    output logic                               o_pop_first,
+    output logic                               o_ecc_single,
+    output logic                               o_ecc_double,
+    output logic            [RETRY_ADDR_W-1:0] o_ecc_addr
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -82,94 +83,97 @@ module gsl_retry_tx_send
   localparam int unsigned END_VOTES = END_COPIES / 2 + 1;
 
   // Generator, tripled because it points into the retry buffer
-  logic            [      SEQ_W-1:0]             gen_seq_r;
-  logic            [      SEQ_W-1:0]             gen_seq_nxt;
-  logic            [     KIND_W-1:0]             gen_kind_q;
-  gsl_frame_item_e                               gen_kind_r;
-  gsl_frame_item_e                               gen_kind_nxt;
-  logic            [SLOT_WORD_W-1:0]             gen_index_r;
-  logic            [SLOT_WORD_W-1:0]             gen_index_nxt;
-  logic                                          space;
-  logic                                          issue;
-  logic                                          gen_last_word;
+  logic            [       SEQ_W-1:0]             gen_seq_r;
+  logic            [       SEQ_W-1:0]             gen_seq_nxt;
+  logic            [      KIND_W-1:0]             gen_kind_q;
+  gsl_frame_item_e                                gen_kind_r;
+  gsl_frame_item_e                                gen_kind_nxt;
+  logic            [ SLOT_WORD_W-1:0]             gen_index_r;
+  logic            [ SLOT_WORD_W-1:0]             gen_index_nxt;
+  logic                                           space;
+  logic                                           issue;
+  logic                                           gen_last_word;
 
   // Read stage and decode stage
-  logic                                          read_valid_r;
-  logic                                          read_valid_nxt;
-  gsl_frame_item_e                               read_kind_r;
-  logic            [      SEQ_W-1:0]             read_seq_r;
-  logic                                          read_first_r;
-  gsl_word_t                                     read_word_r;
-  logic                                          read_holdable_r;
-  logic            [       VC_W-1:0]             read_vc_r;
-  logic                                          decode_valid_r;
-  gsl_frame_item_e                               decode_kind_r;
-  logic            [      SEQ_W-1:0]             decode_seq_r;
-  logic                                          decode_first_r;
-  gsl_word_t                                     decode_word_r;
-  logic                                          decode_holdable_r;
-  logic            [       VC_W-1:0]             decode_vc_r;
-  gsl_word_t                                     decode_item_word;
-  gsl_word_t                                     decoded;
-  logic                                          decoder_valid;
-  logic                                          decode_single;
-  logic                                          decode_double;
-  logic            [ END_COPIES-1:0]             decode_end_copies_r;
-  logic                                          decode_end_voted;
-  logic                                          decoded_end;
-  logic                                          data_end;
-  logic                                          push_start_cut;
+  logic                                           read_valid_r;
+  logic                                           read_valid_nxt;
+  gsl_frame_item_e                                read_kind_r;
+  logic            [       SEQ_W-1:0]             read_seq_r;
+  logic                                           read_first_r;
+  gsl_word_t                                      read_word_r;
+  logic                                           read_holdable_r;
+  logic            [        VC_W-1:0]             read_vc_r;
+  logic            [RETRY_ADDR_W-1:0]             read_addr_r;
+  logic                                           decode_valid_r;
+  gsl_frame_item_e                                decode_kind_r;
+  logic            [       SEQ_W-1:0]             decode_seq_r;
+  logic                                           decode_first_r;
+  gsl_word_t                                      decode_word_r;
+  logic                                           decode_holdable_r;
+  logic            [        VC_W-1:0]             decode_vc_r;
+  gsl_word_t                                      decode_item_word;
+  gsl_word_t                                      decoded;
+  logic                                           decoder_valid;
+  logic                                           decode_single;
+  logic                                           decode_double;
+  logic            [RETRY_ADDR_W-1:0]             decode_addr_r;
+  logic            [  END_COPIES-1:0]             decode_end_copies_r;
+  logic                                           decode_end_voted;
+  logic                                           decode_end_split;
+  logic                                           decoded_end;
+  logic                                           data_end;
+  logic                                           push_start_cut;
 
   // Packet cut state. A VC stays cut from an uncorrectable word up to the word that
   // holds the packet's real end, and each slot records the state its frame starts in.
-  logic                                          ctx_bcast_r;
-  logic                                          ctx_bcast_nxt;
-  logic            [       VC_W-1:0]             ctx_vc_r;
-  logic            [       VC_W-1:0]             ctx_vc_nxt;
-  logic                                          ctx_cut_r;
-  logic                                          ctx_cut_nxt;
-  logic            [     NUM_VC-1:0]             vc_cut_r;
-  logic            [     NUM_VC-1:0]             vc_cut_nxt;
-  logic            [RETRY_SLOTS-1:0]             slot_known_r;
-  logic            [RETRY_SLOTS-1:0]             slot_known_nxt;
-  logic            [RETRY_SLOTS-1:0]             slot_cut_r;
-  logic            [RETRY_SLOTS-1:0]             slot_cut_nxt;
+  logic                                           ctx_bcast_r;
+  logic                                           ctx_bcast_nxt;
+  logic            [        VC_W-1:0]             ctx_vc_r;
+  logic            [        VC_W-1:0]             ctx_vc_nxt;
+  logic                                           ctx_cut_r;
+  logic                                           ctx_cut_nxt;
+  logic            [      NUM_VC-1:0]             vc_cut_r;
+  logic            [      NUM_VC-1:0]             vc_cut_nxt;
+  logic            [ RETRY_SLOTS-1:0]             slot_known_r;
+  logic            [ RETRY_SLOTS-1:0]             slot_known_nxt;
+  logic            [ RETRY_SLOTS-1:0]             slot_cut_r;
+  logic            [ RETRY_SLOTS-1:0]             slot_cut_nxt;
 
   // Cancel of the newest grant
-  logic                                          head_first;
-  logic                                          cancel_if_pop;
-  logic                                          cancel;
-  logic                                          cancel_gen;
-  logic                                          cancel_read;
-  logic                                          decode_cancelled;
-  logic            [    COUNT_W-1:0]             count_cut;
+  logic                                           head_first;
+  logic                                           cancel_if_pop;
+  logic                                           cancel;
+  logic                                           cancel_gen;
+  logic                                           cancel_read;
+  logic                                           decode_cancelled;
+  logic            [     COUNT_W-1:0]             count_cut;
 
   // Item FIFO, entry 0 is the head and drives the framer
-  logic            [    COUNT_W-1:0]             count_r;
-  logic            [    COUNT_W-1:0]             count_nxt;
-  gsl_frame_item_e [      DEPTH-1:0]             fifo_kind_r;
-  gsl_frame_item_e [      DEPTH-1:0]             fifo_kind_nxt;
-  logic            [      DEPTH-1:0][ SEQ_W-1:0] fifo_seq_r;
-  logic            [      DEPTH-1:0][ SEQ_W-1:0] fifo_seq_nxt;
-  logic            [      DEPTH-1:0]             fifo_first_r;
-  logic            [      DEPTH-1:0]             fifo_first_nxt;
-  gsl_word_t       [      DEPTH-1:0]             fifo_word_r;
-  gsl_word_t       [      DEPTH-1:0]             fifo_word_nxt;
-  logic            [      DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_r;
-  logic            [      DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_nxt;
-  logic            [     NUM_VC-1:0]             decode_hold_vcs;
-  logic            [     NUM_VC-1:0]             load_hold_vcs;
-  logic                                          head_valid;
-  logic                                          pop;
-  logic                                          push;
-  logic                                          push_if_pop;
-  logic                                          push_if_idle;
-  logic            [    COUNT_W-1:0]             count_after_pop;
-  logic            [    COUNT_W-1:0]             count_if_pop;
-  logic            [    COUNT_W-1:0]             count_if_idle;
-  logic            [      DEPTH-1:0]             write_if_pop;
-  logic            [      DEPTH-1:0]             write_if_idle;
-  logic            [      DEPTH-1:0]             write;
+  logic            [     COUNT_W-1:0]             count_r;
+  logic            [     COUNT_W-1:0]             count_nxt;
+  gsl_frame_item_e [       DEPTH-1:0]             fifo_kind_r;
+  gsl_frame_item_e [       DEPTH-1:0]             fifo_kind_nxt;
+  logic            [       DEPTH-1:0][ SEQ_W-1:0] fifo_seq_r;
+  logic            [       DEPTH-1:0][ SEQ_W-1:0] fifo_seq_nxt;
+  logic            [       DEPTH-1:0]             fifo_first_r;
+  logic            [       DEPTH-1:0]             fifo_first_nxt;
+  gsl_word_t       [       DEPTH-1:0]             fifo_word_r;
+  gsl_word_t       [       DEPTH-1:0]             fifo_word_nxt;
+  logic            [       DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_r;
+  logic            [       DEPTH-1:0][NUM_VC-1:0] fifo_hold_vcs_nxt;
+  logic            [      NUM_VC-1:0]             decode_hold_vcs;
+  logic            [      NUM_VC-1:0]             load_hold_vcs;
+  logic                                           head_valid;
+  logic                                           pop;
+  logic                                           push;
+  logic                                           push_if_pop;
+  logic                                           push_if_idle;
+  logic            [     COUNT_W-1:0]             count_after_pop;
+  logic            [     COUNT_W-1:0]             count_if_pop;
+  logic            [     COUNT_W-1:0]             count_if_idle;
+  logic            [       DEPTH-1:0]             write_if_pop;
+  logic            [       DEPTH-1:0]             write_if_idle;
+  logic            [       DEPTH-1:0]             write;
 
   // Issue from the registered occupancy, counting the items in the read and decode stages.
   // A frame item pops only the FIFO, so the read port never waits on the framer.
@@ -290,6 +294,7 @@ module gsl_retry_tx_send
   assign decoded_end = gsl_has_end(decoded);
 
   assign decode_end_voted = 32'($countones(decode_end_copies_r)) >= END_VOTES;
+  assign decode_end_split = (|decode_end_copies_r) && !(&decode_end_copies_r);
   assign data_end         = decode_double ? decode_end_voted : decoded_end;
 
   // Send an EEP word in place of an uncorrectable word and of every later word of its
@@ -476,6 +481,8 @@ module gsl_retry_tx_send
     end
     read_word_r       <= i_gen_start_word;
     read_vc_r         <= i_gen_vc;
+    read_addr_r       <= o_rd_addr;
+    decode_addr_r     <= read_addr_r;
     decode_kind_r     <= read_kind_r;
     decode_end_copies_r <= i_rd_data[CODEWORD_W+:END_COPIES];
     decode_seq_r      <= read_seq_r;
@@ -499,8 +506,11 @@ module gsl_retry_tx_send
   assign o_pop_kind   = fifo_kind_r[0];
   assign o_pop_seq    = fifo_seq_r[0];
   assign o_pop_first  = fifo_first_r[0];
-  assign o_ecc_single = decode_valid_r && (decode_kind_r == FI_DATA) && decode_single;
+  // Count a word once, as corrected when its code word or its end copies needed the fix
+  assign o_ecc_single = decode_valid_r && (decode_kind_r == FI_DATA) && !decode_double &&
+                        (decode_single || decode_end_split);
   assign o_ecc_double = decode_valid_r && (decode_kind_r == FI_DATA) && decode_double;
+  assign o_ecc_addr   = decode_addr_r;
 
 `ifndef SYNTHESIS
   a_fifo_no_overflow :

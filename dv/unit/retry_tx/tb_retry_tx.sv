@@ -71,62 +71,66 @@ module tb_retry_tx;
   logic                                               frame_resent;
   logic                                               ecc_single;
   logic                                               ecc_double;
+  gsl_ecc_report_t                                    ecc_report;
+  logic            [            4:0]                  bc_restart_drops;
 
   gsl_retry_tx u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_link_up        (link_up),
-      .i_restart        (restart),
-      .i_resume_valid   (resume_valid),
-      .i_resume_field   (resume_field),
-      .i_resync         (resync),
-      .i_vc_credit_ok   (vc_credit_ok),
-      .i_grant_valid    (grant_valid),
-      .i_grant_bcast    (grant_bcast),
-      .i_grant_vc       (grant_vc),
-      .i_grant_len      (grant_len),
-      .i_grant_bc_field (grant_bc_field),
-      .i_fill_valid     (fill_valid),
-      .i_fill_word      (fill_word),
-      .i_fill_last      (fill_last),
-      .i_ack_valid      (ack_valid),
-      .i_ack_seq        (ack_seq),
-      .i_nack_valid     (nack_valid),
-      .i_nack_field     (nack_field),
-      .i_fast_nack_valid(fast_nack_valid),
-      .i_fast_nack_field(fast_nack_field),
-      .i_tick           (tick),
-      .i_next_slot_mask (next_slot_mask),
-      .o_frame_valid    (frame_valid),
-      .o_frame_kind     (frame_kind),
-      .o_frame_word     (frame_word),
-      .o_frame_seq      (frame_seq),
-      .i_frame_ready    (frame_ready),
-      .o_retry_req      (retry_req),
-      .o_retry_pol      (retry_pol),
-      .i_retry_sent     (retry_sent),
-      .o_last_sent      (last_sent),
-      .o_nack_taken     (nack_taken),
-      .o_grant_open     (grant_open),
-      .o_release_valid  (release_valid),
-      .o_release_count  (release_count),
-      .o_vc_outstanding (vc_outstanding),
-      .o_sdf_sent       (sdf_sent),
-      .o_sdf_first      (sdf_first),
-      .o_sdf_bcast      (sdf_bcast),
-      .o_sdf_vc         (sdf_vc),
-      .o_sdf_len        (sdf_len),
-      .o_cancel_valid   (cancel_valid),
-      .o_cancel_vc      (cancel_vc),
-      .o_bw_word_valid  (bw_word_valid),
-      .o_bw_word_vc     (bw_word_vc),
-      .o_polarity       (polarity),
-      .o_outstanding    (outstanding),
-      .o_nack_received  (nack_received),
-      .o_nack_ignored   (nack_ignored),
-      .o_frame_resent   (frame_resent),
-      .o_ecc_single     (ecc_single),
-      .o_ecc_double     (ecc_double)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_link_up         (link_up),
+      .i_restart         (restart),
+      .i_resume_valid    (resume_valid),
+      .i_resume_field    (resume_field),
+      .i_resync          (resync),
+      .i_vc_credit_ok    (vc_credit_ok),
+      .i_grant_valid     (grant_valid),
+      .i_grant_bcast     (grant_bcast),
+      .i_grant_vc        (grant_vc),
+      .i_grant_len       (grant_len),
+      .i_grant_bc_field  (grant_bc_field),
+      .i_fill_valid      (fill_valid),
+      .i_fill_word       (fill_word),
+      .i_fill_last       (fill_last),
+      .i_ack_valid       (ack_valid),
+      .i_ack_seq         (ack_seq),
+      .i_nack_valid      (nack_valid),
+      .i_nack_field      (nack_field),
+      .i_fast_nack_valid (fast_nack_valid),
+      .i_fast_nack_field (fast_nack_field),
+      .i_tick            (tick),
+      .i_next_slot_mask  (next_slot_mask),
+      .o_frame_valid     (frame_valid),
+      .o_frame_kind      (frame_kind),
+      .o_frame_word      (frame_word),
+      .o_frame_seq       (frame_seq),
+      .i_frame_ready     (frame_ready),
+      .o_retry_req       (retry_req),
+      .o_retry_pol       (retry_pol),
+      .i_retry_sent      (retry_sent),
+      .o_last_sent       (last_sent),
+      .o_nack_taken      (nack_taken),
+      .o_grant_open      (grant_open),
+      .o_release_valid   (release_valid),
+      .o_release_count   (release_count),
+      .o_vc_outstanding  (vc_outstanding),
+      .o_sdf_sent        (sdf_sent),
+      .o_sdf_first       (sdf_first),
+      .o_sdf_bcast       (sdf_bcast),
+      .o_sdf_vc          (sdf_vc),
+      .o_sdf_len         (sdf_len),
+      .o_cancel_valid    (cancel_valid),
+      .o_cancel_vc       (cancel_vc),
+      .o_bw_word_valid   (bw_word_valid),
+      .o_bw_word_vc      (bw_word_vc),
+      .o_polarity        (polarity),
+      .o_outstanding     (outstanding),
+      .o_nack_received   (nack_received),
+      .o_nack_ignored    (nack_ignored),
+      .o_frame_resent    (frame_resent),
+      .o_ecc_single      (ecc_single),
+      .o_ecc_double      (ecc_double),
+      .o_ecc_report      (ecc_report),
+      .o_bc_restart_drops(bc_restart_drops)
   );
 
   // Failures
@@ -175,6 +179,8 @@ module tb_retry_tx;
   gsl_word_t              stray_word;
   bit                     stray_last;
   int                     strays;
+  bit                     bank_pause;
+  int                     bcast_odds;
 
   // Framer model
   int                     lanes;
@@ -238,8 +244,8 @@ module tb_retry_tx;
     int       lane;
   } rev_t;
 
-  rev_t                    rev_slow              [         $];
-  rev_t                    rev_fast              [         $];
+  rev_t                    rev_slow                 [         $];
+  rev_t                    rev_fast                 [         $];
   int                      rev_latency;
   int                      rev_spread;
   int                      loss_per_mille;
@@ -249,22 +255,22 @@ module tb_retry_tx;
   // Packet mode, in which frames carry whole packets and the partner's VC receive side is
   // modelled from the specification's packet rules
   bit                      pkt_mode;
-  int                      pkt_plan              [    NUM_VC] [              $];
-  int                      pkt_left              [    NUM_VC];
-  int                      pkt_next              [    NUM_VC];
-  int                      word_pkt              [MAX_FRAMES] [MAX_FRAME_WORDS];
-  int                      word_pos              [MAX_FRAMES] [MAX_FRAME_WORDS];
-  int                      exp_len               [    NUM_VC] [              $];
-  bit                      exp_err               [    NUM_VC] [              $];
-  int unsigned             exp_hash              [    NUM_VC] [              $];
-  int                      exp_number            [    NUM_VC] [              $];
-  bit                      exp_cut               [    NUM_VC] [              $];
-  int                      rx_len                [    NUM_VC];
-  int unsigned             rx_hash               [    NUM_VC];
-  bit                      rx_open               [    NUM_VC];
-  int                      rx_got_len            [    NUM_VC] [              $];
-  bit                      rx_got_err            [    NUM_VC] [              $];
-  int unsigned             rx_got_hash           [    NUM_VC] [              $];
+  int                      pkt_plan                 [    NUM_VC] [              $];
+  int                      pkt_left                 [    NUM_VC];
+  int                      pkt_next                 [    NUM_VC];
+  int                      word_pkt                 [MAX_FRAMES] [MAX_FRAME_WORDS];
+  int                      word_pos                 [MAX_FRAMES] [MAX_FRAME_WORDS];
+  int                      exp_len                  [    NUM_VC] [              $];
+  bit                      exp_err                  [    NUM_VC] [              $];
+  int unsigned             exp_hash                 [    NUM_VC] [              $];
+  int                      exp_number               [    NUM_VC] [              $];
+  bit                      exp_cut                  [    NUM_VC] [              $];
+  int                      rx_len                   [    NUM_VC];
+  int unsigned             rx_hash                  [    NUM_VC];
+  bit                      rx_open                  [    NUM_VC];
+  int                      rx_got_len               [    NUM_VC] [              $];
+  bit                      rx_got_err               [    NUM_VC] [              $];
+  int unsigned             rx_got_hash              [    NUM_VC] [              $];
   int                      rx_empty;
 
   // Polarity in the previous cycle
@@ -306,6 +312,17 @@ module tb_retry_tx;
   int                      ecc_single_count;
   int                      ecc_double_count;
 
+  // ECC reports
+  int                      ecc_reports;
+  int                      ecc_report_addr;
+  bit                      ecc_report_uncorrectable;
+
+  // Broadcasts granted and not yet released, and the count a restart must report
+  int                      bc_unacked;
+  int                      bc_drops_expected;
+  bit                      bc_drops_due;
+  int                      bc_drops_checked;
+
   // Timing measurement
   int                      t_nack_in;
   int                      t_retry_req;
@@ -343,6 +360,7 @@ module tb_retry_tx;
     rev_fast       = {};
     tb_acked       = 7'h7F;
     pending_sdf_check = 1'b0;
+    bc_unacked     = 0;
     for (int s = 0; s < 128; s++) seq_frame[s] = -1;
   endtask
 
@@ -719,6 +737,28 @@ module tb_retry_tx;
         fail("unexpected SDF report");
       end
 
+      // Check the broadcast drop count in the cycle after each restart, and zero elsewhere
+      if (bc_drops_due) begin
+        if (int'(bc_restart_drops) != bc_drops_expected)
+          fail($sformatf(
+               "restart dropped %0d broadcasts, expected %0d", bc_restart_drops, bc_drops_expected
+               ));
+        bc_drops_checked++;
+      end else if (bc_restart_drops != '0) begin
+        fail($sformatf("broadcast drop count %0d outside a restart", bc_restart_drops));
+      end
+
+      // Check every ECC report against the counter pulses
+      if (ecc_report.valid !== (ecc_single || ecc_double)) fail("ECC report without its count");
+      if (ecc_report.valid) begin
+        if (ecc_report.source != ECC_SRC_RETRY || ecc_report.vc != '0 || ecc_report.lost ||
+            ecc_report.uncorrectable !== ecc_double)
+          fail($sformatf("ECC report %p", ecc_report));
+        ecc_reports++;
+        ecc_report_addr = int'(ecc_report.address);
+        ecc_report_uncorrectable = ecc_report.uncorrectable;
+      end
+
       // Slot accounting of the MAC against the outstanding count
       if (mac_free + int'(grant_valid) != RETRY_SLOTS - int'(outstanding))
         fail($sformatf(
@@ -729,10 +769,17 @@ module tb_retry_tx;
 
       // Releases never pass the partner's last good frame
       if (release_valid) begin
+        for (int s = 1; s <= int'(release_count); s++) begin
+          int id;
+          id = seq_frame[7'(tb_acked+7'(s))];
+          if (id >= 0 && frame_bcast[id]) bc_unacked--;
+        end
         tb_acked = tb_acked + 7'(release_count);
         released += int'(release_count);
         if (seq_span(tb_acked, p_g) > RETRY_SLOTS) fail("released a frame not yet delivered");
       end
+      bc_drops_due      = restart;
+      bc_drops_expected = bc_unacked;
       nack_ignored_count += int'(nack_ignored);
 
       // Check that a processed NACK is reported in the cycle its polarity flip shows
@@ -984,7 +1031,7 @@ module tb_retry_tx;
         int vc;
         id = next_id;
         do vc = int'($urandom_range(0, NUM_VC - 1)); while (!mac_vc_mask[vc]);
-        frame_bcast[id] = mac_bcast && ($urandom_range(0, 19) == 0);
+        frame_bcast[id] = mac_bcast && ($urandom_range(1, bcast_odds) == 1);
         frame_vc[id]    = vc;
         if (frame_bcast[id]) frame_len[id] = 2;
         else if (mac_len_mode == 0) frame_len[id] = MAX_FRAME_WORDS;
@@ -1006,6 +1053,7 @@ module tb_retry_tx;
         grant_len   = FRAME_LEN_W'(frame_len[id]);
         grant_bc_field = frame_field[id];
         grant_queue.push_back(id);
+        if (frame_bcast[id]) bc_unacked++;
         if (tick_delay > 0) tick_due = cycle + tick_delay;
         mac_free--;
         next_id++;
@@ -1022,12 +1070,12 @@ module tb_retry_tx;
         fill_word  = stray_word;
         fill_last  = stray_last;
         bank_stray = 1'b0;
-      end else if (bank_id < 0 && grant_queue.size() != 0) begin
+      end else if (bank_id < 0 && grant_queue.size() != 0 && !bank_pause) begin
         bank_id     = grant_queue.pop_front();
         bank_index  = 0;
         bank_wait   = grant_valid ? int'($urandom_range(1, 5)) : 0;
       end
-      if (bank_id >= 0) begin
+      if (bank_id >= 0 && !bank_pause) begin
         if (bank_wait > 0) begin
           bank_wait--;
         end else begin
@@ -1151,6 +1199,8 @@ module tb_retry_tx;
     mac_enable = 1'b0;
     wait_drained();
     check_packets(label);
+    expect_true(ecc_report_uncorrectable && ecc_report_addr == int'({4'(id), 6'(index)}), $sformatf(
+                "%s: uncorrectable report names word %0d", label, ecc_report_addr));
   endtask
 
   // Partner error whose NACK the test delivers itself, with an ACK beside it
@@ -1191,10 +1241,18 @@ module tb_retry_tx;
     endcase
   endtask
 
-  // Corrupt a filled frame in the buffer before it goes out
-  task automatic ecc_case(input int flips);
+  // Corrupt a filled frame in the buffer before it goes out, in its code word and in the
+  // packet end copies beside it. A word counts once, as corrected unless its code word is
+  // uncorrectable, and its report names the RAM word.
+  task automatic ecc_case(input int flips, input int end_flips, input string label);
     int id;
     int addr;
+    int single_before;
+    int double_before;
+    int reports_before;
+    single_before  = ecc_single_count;
+    double_before  = ecc_double_count;
+    reports_before = ecc_reports;
     lanes        = 0;
     mac_len_mode = 0;
     mac_bcast    = 1'b0;
@@ -1205,6 +1263,7 @@ module tb_retry_tx;
     id   = next_id - 1;
     addr = {4'(id), 6'd5};
     for (int i = 0; i < flips; i++) flip_bit(addr, 3 + 17 * i);
+    for (int i = 0; i < end_flips; i++) flip_bit(addr, int'(CODEWORD_W) + i);
     if (flips > 1) begin
       frame_data[id][5].k = 4'b1111;
       frame_data[id][5].d = {CODE_FILL, CODE_FILL, CODE_FILL, CODE_EEP};
@@ -1212,6 +1271,20 @@ module tb_retry_tx;
     lanes     = 4;
     mac_bcast = 1'b1;
     wait_drained();
+    expect_true(
+        ecc_single_count - single_before == int'(flips < 2) &&
+            ecc_double_count - double_before == int'(flips >= 2) &&
+            ecc_reports - reports_before == 1 && ecc_report_addr == addr &&
+            ecc_report_uncorrectable == (flips >= 2),
+        $sformatf(
+        "%s: %0d corrected and %0d uncorrectable counts, %0d report for word %0d (expected %0d)",
+        label,
+        ecc_single_count - single_before,
+        ecc_double_count - double_before,
+        ecc_reports - reports_before,
+        ecc_report_addr,
+        addr
+        ));
   endtask
 
   // Flip one bit of one copy of a tripled register, as a single-event upset would. The
@@ -1334,6 +1407,14 @@ module tb_retry_tx;
     bw_due            = 1'b0;
     bank_stray        = 1'b0;
     strays            = 0;
+    bank_pause        = 1'b0;
+    bcast_odds        = 20;
+    ecc_reports       = 0;
+    ecc_report_addr   = -1;
+    ecc_report_uncorrectable = 1'b0;
+    bc_drops_due      = 1'b0;
+    bc_drops_expected = 0;
+    bc_drops_checked  = 0;
     bw_words          = 0;
     bcast_resends     = 0;
     pkt_mode          = 1'b0;
@@ -1844,9 +1925,10 @@ module tb_retry_tx;
     lanes = 4;
     rev_latency = 10;
     rev_spread = 5;
-    ecc_case(1);
-    expect_true(ecc_single_count == 1 && ecc_double_count == 0,
-                "single error corrected and counted");
+    ecc_case(1, 0, "single-bit error corrected");
+    ecc_case(0, 1, "one packet end copy upset under a clean code word");
+    ecc_case(0, 2, "two packet end copies upset under a clean code word");
+    ecc_case(1, 1, "single-bit error and one packet end copy upset in one word");
     $display("[%0d] test: double-bit upset cuts its packet at the receiver", cycle);
     pkt_mode = 1'b1;
     count_before = ecc_double_count;
@@ -2027,6 +2109,82 @@ module tb_retry_tx;
         p_delivered - t0,
         p_episodes - count_before
         ));
+
+    // Broadcasts granted and not yet acknowledged at a restart, sent ones and ones whose
+    // words have not been filled, then one granted on the port in the restart cycle
+    $display("[%0d] test: broadcasts dropped at a restart are counted", cycle);
+    begin
+      int checked_before;
+      int unfilled;
+      checked_before = bc_drops_checked;
+      for (int round = 0; round < 2; round++) begin
+        wait_drained();
+        lanes        = 4;
+        mac_len_mode = 1;
+        mac_bcast    = 1'b1;
+        bcast_odds   = 2;
+        p_ack_hold   = 1'b1;
+        mac_enable   = 1'b1;
+        t0 = cycle;
+        while (outstanding < 8 && cycle - t0 < 2000) step();
+        mac_enable = 1'b0;
+        t0 = cycle;
+        while ((grant_queue.size() != 0 || bank_id >= 0 || p_expected_id != next_id) &&
+               cycle - t0 < 2000)
+        step();
+        if (round == 0) begin
+          bank_pause = 1'b1;
+          bcast_odds = 1;
+          mac_enable = 1'b1;
+          t0 = cycle;
+          while (!(grant_queue.size() != 0 && frame_bcast[grant_queue[$]]) && outstanding < 16 &&
+                 cycle - t0 < 2000)
+          step();
+          mac_enable = 1'b0;
+          step(4);
+          unfilled = 0;
+          foreach (grant_queue[i]) if (frame_bcast[grant_queue[i]]) unfilled++;
+          expect_true(
+              unfilled > 0, $sformatf(
+              "%0d broadcasts granted and not yet filled, %0d granted in all", unfilled, bc_unacked
+              ));
+          do_restart();
+          bank_pause = 1'b0;
+        end else begin
+          step(4);
+          t1 = bc_unacked;
+          @(negedge clk);
+          #0.2;
+          link_up        = 1'b0;
+          restart        = 1'b1;
+          grant_valid    = 1'b1;
+          grant_bcast    = 1'b1;
+          grant_vc       = '0;
+          grant_len      = FRAME_LEN_W'(BC_FRAME_WORDS);
+          grant_bc_field = BC_USER_W'(12'h5A5);
+          mac_free--;
+          next_id++;
+          grants++;
+          bc_unacked++;
+          @(negedge clk);
+          restart = 1'b0;
+          models_restart();
+          link_up = 1'b1;
+          expect_true(t1 > 0, $sformatf(
+                      "%0d broadcasts outstanding and one granted in the restart cycle", t1));
+        end
+        step(2);
+        p_ack_hold = 1'b0;
+      end
+      bcast_odds = 20;
+      mac_len_mode = 2;
+      mac_enable = 1'b1;
+      step(2_000);
+      mac_enable = 1'b0;
+      wait_drained();
+      expect_true(bc_drops_checked == checked_before + 2 && errors == 0,
+                  "restart drop counts match, and traffic after each restart is delivered");
+    end
 
     // Restart in mid traffic
     $display("[%0d] test: restart in mid traffic", cycle);
