@@ -1294,7 +1294,10 @@ Pacing and retry slots
 
 The MAC grants the next frame only when no granted frame is waiting to start
 and the frame being sent, new or resent, has at most the grant lookahead of
-words left. The retry slots therefore hold sent frames awaiting their ACK and at
+words left. The words left are the frame's data words and its end word that
+the framer has not yet taken. A processed NACK, a resume or a restart ends the
+frame being sent, and no words are left until the next SDF or SBF goes to the
+framer. The retry slots therefore hold sent frames awaiting their ACK and at
 most one frame being filled. A broadcast or a higher-priority frame waits for
 at most the frame on the wire and the one already granted.
 

@@ -323,6 +323,11 @@ module tb_retry_tx;
   bit                      bc_drops_due;
   int                      bc_drops_checked;
 
+  // Grant window: words of the frame on the wire not yet taken by the framer
+  int                      window_words_left;
+  int                      window_long_cycles;
+  int                      window_checks;
+
   // Timing measurement
   int                      t_nack_in;
   int                      t_retry_req;
@@ -757,6 +762,33 @@ module tb_retry_tx;
         ecc_reports++;
         ecc_report_addr = int'(ecc_report.address);
         ecc_report_uncorrectable = ecc_report.uncorrectable;
+      end
+
+      // Check that the grant window is open exactly when no granted frame waits to start and
+      // the frame on the wire has at most the lookahead of words left
+      begin
+        bit waiting;
+        bit expect_open;
+        waiting = next_id - int'(grant_valid) - 1 > (tb_high_valid ? seq_frame[tb_high] : -1);
+        expect_open = link_up && !waiting && (window_words_left <= GRANT_LOOKAHEAD_WORDS);
+        if (grant_open !== expect_open)
+          fail($sformatf(
+               "grant window %0b, expected %0b with %0d words left%0s",
+               grant_open,
+               expect_open,
+               window_words_left,
+               waiting ? " and a granted frame waiting" : ""
+               ));
+        if (link_up && !waiting && window_words_left > GRANT_LOOKAHEAD_WORDS) window_long_cycles++;
+        window_checks++;
+        if (frame_valid && frame_ready) begin
+          case (frame_kind)
+            FI_START: window_words_left = frame_len[seq_frame[7'(last_sent[6:0] + 1'b1)]] + 1;
+            FI_DATA:  window_words_left--;
+            default:  window_words_left = 0;
+          endcase
+        end
+        if (nack_taken || resume_valid || restart) window_words_left = 0;
       end
 
       // Slot accounting of the MAC against the outstanding count
@@ -1415,6 +1447,9 @@ module tb_retry_tx;
     bc_drops_due      = 1'b0;
     bc_drops_expected = 0;
     bc_drops_checked  = 0;
+    window_words_left = 0;
+    window_long_cycles = 0;
+    window_checks     = 0;
     bw_words          = 0;
     bcast_resends     = 0;
     pkt_mode          = 1'b0;
@@ -2200,6 +2235,11 @@ module tb_retry_tx;
     wait_drained();
     expect_true(errors == 0, "frames after restart start at sequence 0 and are delivered");
 
+    expect_true(window_long_cycles > 1000 && errors == 0, $sformatf(
+                "grant window checked in %0d cycles, closed by the lookahead in %0d of them",
+                window_checks,
+                window_long_cycles
+                ));
     $display("tb_retry_tx: NACK acceptance to RETRY request at most %0d cycles over %0d retries",
              accept_to_retry_max, accept_to_retry_count);
     expect_true(accept_to_retry_max == 1,
