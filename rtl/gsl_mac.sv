@@ -155,6 +155,8 @@ module gsl_mac
   logic [         NUM_VC-1:0][       CHARGE_W-1:0] fresh_r;
   logic [         NUM_VC-1:0][       CHARGE_W-1:0] fresh_nxt;
   logic [         NUM_VC-1:0][       CHARGE_W-1:0] remaining;
+  logic [         NUM_VC-1:0]                      held_over;
+  logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] rewind_base;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] started_r;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] started_nxt;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] resend_margin;
@@ -433,14 +435,16 @@ module gsl_mac
       credit_ok_nxt[vc] = (unsent_nxt[vc] == '0) ||
                           (start_seen[vc] ? covered_after[vc] : covered_now[vc]);
 
-      // Recount after a NACK from the frames still held
-      remaining[vc]     = (i_vc_outstanding[vc] > fresh_r[vc]) ?
-                          i_vc_outstanding[vc] - fresh_r[vc] : '0;
-      rewind_margin[vc] = fct_count_r[vc] - FCT_COUNT_W'(charged_r[vc] - remaining[vc]);
+      // Recount after a NACK from the frames still held. The outstanding count arrives late
+      // from the retry transmitter, so the margin adds it to a base taken from flops alone.
+      held_over[vc]     = i_vc_outstanding[vc] > fresh_r[vc];
+      remaining[vc]     = held_over[vc] ? i_vc_outstanding[vc] - fresh_r[vc] : '0;
+      rewind_base[vc]   = fct_count_r[vc] - FCT_COUNT_W'(charged_r[vc]) - FCT_COUNT_W'(fresh_r[vc]);
+      rewind_margin[vc] = rewind_base[vc] + FCT_COUNT_W'(i_vc_outstanding[vc]);
       if (nack_taken_r) begin
         unsent_nxt[vc]    = remaining[vc];
         started_nxt[vc]   = FCT_COUNT_W'(charged_r[vc] - remaining[vc]);
-        credit_ok_nxt[vc] = (remaining[vc] == '0) ||
+        credit_ok_nxt[vc] = !held_over[vc] ||
                             ((rewind_margin[vc] != '0) && !rewind_margin[vc][FCT_COUNT_W-1]);
       end
 
@@ -557,6 +561,10 @@ module gsl_mac
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      start_seen[vc] && !i_resync && !i_restart && !nack_taken_r |->
                      covered_now[vc]);
+
+    a_rewind_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     nack_taken_r |-> remaining[vc] <= charged_r[vc]);
 
     a_charge_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

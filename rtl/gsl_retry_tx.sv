@@ -138,6 +138,7 @@ module gsl_retry_tx
   logic            [ FRAME_LEN_W-1:0]                   fill_count_r;
   logic            [ FRAME_LEN_W-1:0]                   fill_count_nxt;
   logic                                                 fill_pending;
+  logic                                                 fill_request;
   logic            [      SLOT_W-1:0]                   fill_slot;
   logic                                                 fill_take;
   logic                                                 fill_end;
@@ -187,6 +188,7 @@ module gsl_retry_tx
   logic            [NACK_SOURCES-1:0][ SEQ_FIELD_W-1:0] nack_in_field;
   logic            [NACK_SOURCES-1:0]                   nack_match;
   logic            [NACK_SOURCES-1:0]                   nack_pick;
+  logic                                                 nack_any;
   logic                                                 nack_take;
   logic            [ SEQ_FIELD_W-1:0]                   nack_field;
   logic            [       SEQ_W-1:0]                   nack_seq;
@@ -295,6 +297,7 @@ module gsl_retry_tx
     end
   end
 
+  assign nack_any  = |nack_match;
   assign nack_take = (|nack_match) && !i_restart && !i_resume_valid;
   assign nack_seq  = nack_field[SEQ_W-1:0];
 
@@ -314,9 +317,12 @@ module gsl_retry_tx
     end
   end
 
+  // Test the collision against the fill request, before a restart or cancel can drop the
+  // word, to keep the framer's ready off the read port. An early read that meets word 0 of a
+  // frame being filled is never used, because that frame cannot be resent yet.
   assign early_seq      = early_field + 1'b1;
   assign early_slot     = early_seq[SLOT_W-1:0];
-  assign early_collides = ram_we && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
+  assign early_collides = fill_request && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
   assign early_en       = (|early_match) && !early_collides;
   assign early_hit      = |(early_pick & nack_match);
 
@@ -427,7 +433,8 @@ module gsl_retry_tx
   assign fill_pending = fill_seq_r != next_seq_r;
   assign fill_slot    = fill_seq_r[SLOT_W-1:0];
   assign fill_drop    = cancel && (fill_seq_r == newest_seq);
-  assign fill_take    = i_fill_valid && fill_pending && !i_restart && !fill_drop;
+  assign fill_request = i_fill_valid && fill_pending;
+  assign fill_take    = fill_request && !i_restart && !fill_drop;
   assign ram_we       = fill_take;
   assign ram_waddr    = {fill_slot, fill_count_r[SLOT_WORD_W-1:0]};
 
@@ -830,7 +837,9 @@ module gsl_retry_tx
   assign o_retry_req      = retry_pending_r && (retry_only_r || head_start);
   assign o_retry_pol      = pol_r;
   assign o_last_sent      = {pol_r, last_sent_r};
-  assign o_nack_taken     = nack_take;
+  // A restart or resume comes only while the link is down, when no NACK matches, so the
+  // framer's copy leaves them out and reaches the framer one gate sooner
+  assign o_nack_taken     = nack_any;
   assign o_grant_open     = i_link_up && (next_seq_r == high_r + 1'b1) &&
                             (words_left_r <= {1'b0, LOOKAHEAD});
   assign o_release_valid  = release_valid_r;
@@ -1171,6 +1180,11 @@ module gsl_retry_tx
   a_cancel_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> spec_owned_r[spec_newest_slot] && !spec_sent_r[spec_newest_slot]);
+
+  // Restart and resume come only while the link is down
+  a_relink_while_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_restart || i_resume_valid |-> !i_link_up);
 
   // Restart drops and ECC reports come only in their own cycles
   a_bc_drops_at_restart :

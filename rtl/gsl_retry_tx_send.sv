@@ -91,7 +91,9 @@ module gsl_retry_tx_send
   logic            [ SLOT_WORD_W-1:0]             gen_index_r;
   logic            [ SLOT_WORD_W-1:0]             gen_index_nxt;
   logic                                           space;
+  logic                                           issue_ready;
   logic                                           issue;
+  logic                                           read_word;
   logic                                           gen_last_word;
 
   // Read stage and decode stage
@@ -144,6 +146,9 @@ module gsl_retry_tx_send
   logic                                           cancel_if_pop;
   logic                                           cancel;
   logic                                           cancel_gen;
+  logic                                           gen_cancelled;
+  logic                                           gen_after;
+  logic                                           gen_rewind;
   logic                                           cancel_read;
   logic                                           decode_cancelled;
   logic            [     COUNT_W-1:0]             count_cut;
@@ -188,27 +193,37 @@ module gsl_retry_tx_send
   assign cancel        = pop ? cancel_if_pop : i_cancel_due;
   assign o_cancel      = cancel;
 
-  // Give the read port to the early read in its cycle
-  assign cancel_gen    = cancel && (gen_seq_r == i_cancel_seq);
+  // Find the generator's cancel from compares made ahead of the cancel itself
+  assign gen_cancelled = gen_seq_r == i_cancel_seq;
+  assign gen_after     = gen_seq_r == i_cancel_seq + 1'b1;
+  assign cancel_gen    = cancel && gen_cancelled;
+  assign gen_rewind    = cancel && (gen_cancelled || gen_after);
   assign cancel_read   = cancel && (read_seq_r == i_cancel_seq);
 
+  // Give the read port to the early read in its cycle
   always_comb begin
-    issue = 1'b0;
-    if (space && !cancel_gen) begin
+    issue_ready = 1'b0;
+    if (space) begin
       case (gen_kind_r)
-        FI_START: issue = i_gen_exists && (i_gen_avail != '0);
-        FI_DATA:  issue = ({1'b0, gen_index_r} < i_gen_avail) && !i_early_en;
-        default:  issue = 1'b1;
+        FI_START: issue_ready = i_gen_exists && (i_gen_avail != '0);
+        FI_DATA:  issue_ready = ({1'b0, gen_index_r} < i_gen_avail) && !i_early_en;
+        default:  issue_ready = 1'b1;
       endcase
     end
   end
 
-  assign o_rd_en   = i_early_en || (issue && (gen_kind_r == FI_DATA));
+  assign issue = issue_ready && !cancel_gen;
+
+  // Read a ready data word even when a cancel then drops it. The word is never used, and the
+  // read port stays off the framer's ready, which reaches the cancel late in the cycle.
+  assign read_word = issue_ready && (gen_kind_r == FI_DATA);
+  assign o_rd_en   = i_early_en || read_word;
   assign o_rd_addr = i_early_en ? {i_early_slot, SLOT_WORD_W'(0)} :
                                   {gen_seq_r[SLOT_W-1:0], gen_index_r};
 
   // Step through START, data words and END. A flush whose word 0 was read early goes on
-  // with word 1, or with END for a frame of one word.
+  // with word 1, or with END for a frame of one word. A cancel rewinds over the step, so
+  // the step does not wait for it.
   always_comb begin
     gen_seq_nxt   = gen_seq_r;
     gen_kind_nxt  = gen_kind_r;
@@ -223,11 +238,11 @@ module gsl_retry_tx_send
       end else if (i_load_start) begin
         gen_kind_nxt = FI_DATA;
       end
-    end else if (cancel_gen || (cancel && (gen_seq_r == i_cancel_seq + 1'b1))) begin
+    end else if (gen_rewind) begin
       gen_seq_nxt   = i_cancel_seq;
       gen_kind_nxt  = FI_START;
       gen_index_nxt = '0;
-    end else if (issue) begin
+    end else if (issue_ready) begin
       case (gen_kind_r)
         FI_START: begin
           gen_kind_nxt  = FI_DATA;
