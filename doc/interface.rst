@@ -1105,7 +1105,9 @@ On a restart:
   receiver ends it with EEP on its last delivered beat,
 * each VC receiver delivers the packets it has committed and ends a packet that
   it has only partly received with ``tuser`` set on the beat it holds back,
-* broadcasts already granted are dropped, and queued broadcasts are kept.
+* broadcasts already granted are dropped, and queued broadcasts are kept. The
+  broadcasts granted and not yet acknowledged, including any whose words have
+  not reached the retry buffer, are counted in BCAST_RESTART_DROPS.
 
 Resume
 ~~~~~~
@@ -1298,7 +1300,10 @@ Pacing and retry slots
 
 The MAC grants the next frame only when no granted frame is waiting to start
 and the frame being sent, new or resent, has at most the grant lookahead of
-words left. The retry slots therefore hold sent frames awaiting their ACK and at
+words left. The words left are the frame's data words and its end word that
+the framer has not yet taken. A processed NACK, a resume or a restart ends the
+frame being sent, and no words are left until the next SDF or SBF goes to the
+framer. The retry slots therefore hold sent frames awaiting their ACK and at
 most one frame being filled. A broadcast or a higher-priority frame waits for
 at most the frame on the wire and the one already granted.
 

@@ -14,7 +14,8 @@ module gsl_retry_tx
     localparam int unsigned RETRY_DEPTH  = RETRY_SLOTS * SLOT_WORDS,
     localparam int unsigned RETRY_ADDR_W = SLOT_W + SLOT_WORD_W,
     localparam int unsigned SEQ_FIELD_W  = SEQ_W + 1,
-    localparam int unsigned SEQ_POL_BIT  = SEQ_W
+    localparam int unsigned SEQ_POL_BIT  = SEQ_W,
+    localparam int unsigned BC_DROPS_W   = $clog2(RETRY_SLOTS + 2)
 )
 /* verilator lint_on VARHIDDEN */
 (
@@ -82,13 +83,15 @@ module gsl_retry_tx
     output logic [       VC_W-1:0]           o_bw_word_vc,
 
     // Status and events
-    output logic            o_polarity,
-    output logic [SLOT_W:0] o_outstanding,
-    output logic            o_nack_received,
-    output logic [     2:0] o_nack_ignored,
-    output logic            o_frame_resent,
-    output logic            o_ecc_single,
-    output logic            o_ecc_double
+    output logic                             o_polarity,
+    output logic            [      SLOT_W:0] o_outstanding,
+    output logic                             o_nack_received,
+    output logic            [           2:0] o_nack_ignored,
+    output logic                             o_frame_resent,
+    output logic                             o_ecc_single,
+    output logic                             o_ecc_double,
+    output gsl_ecc_report_t                  o_ecc_report,
+    output logic            [BC_DROPS_W-1:0] o_bc_restart_drops
 );
 
   localparam int unsigned NACK_SOURCES = NUM_LANES + 1;
@@ -97,6 +100,7 @@ module gsl_retry_tx
   localparam int unsigned RAM_W = CODEWORD_W + END_COPIES;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
   localparam logic [FRAME_LEN_W-1:0] LOOKAHEAD = FRAME_LEN_W'(GRANT_LOOKAHEAD_WORDS);
+  localparam int unsigned ECC_ADDR_W = $bits(o_ecc_report.address);
 
   // Sequence state
   logic                                                 pol_r;
@@ -127,6 +131,8 @@ module gsl_retry_tx
   logic            [ RETRY_SLOTS-1:0][             7:0] slot_crc_nxt;
   logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_r;
   logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_nxt;
+  logic            [ RETRY_SLOTS-1:0][      NUM_VC-1:0] slot_vcs_r;
+  logic            [ RETRY_SLOTS-1:0][      NUM_VC-1:0] slot_vcs_nxt;
 
   // Fill side
   logic            [       SEQ_W-1:0]                   fill_seq_r;
@@ -134,6 +140,7 @@ module gsl_retry_tx
   logic            [ FRAME_LEN_W-1:0]                   fill_count_r;
   logic            [ FRAME_LEN_W-1:0]                   fill_count_nxt;
   logic                                                 fill_pending;
+  logic                                                 fill_request;
   logic            [      SLOT_W-1:0]                   fill_slot;
   logic                                                 fill_take;
   logic                                                 fill_end;
@@ -174,12 +181,16 @@ module gsl_retry_tx
   logic                                                 frame_resent_r;
   logic                                                 ecc_single_r;
   logic                                                 ecc_double_r;
+  gsl_ecc_report_t                                      ecc_report_r;
+  logic            [  BC_DROPS_W-1:0]                   bc_drops;
+  logic            [  BC_DROPS_W-1:0]                   bc_drops_r;
 
   // NACK selection
   logic            [NACK_SOURCES-1:0]                   nack_in_valid;
   logic            [NACK_SOURCES-1:0][ SEQ_FIELD_W-1:0] nack_in_field;
   logic            [NACK_SOURCES-1:0]                   nack_match;
   logic            [NACK_SOURCES-1:0]                   nack_pick;
+  logic                                                 nack_any;
   logic                                                 nack_take;
   logic            [ SEQ_FIELD_W-1:0]                   nack_field;
   logic            [       SEQ_W-1:0]                   nack_seq;
@@ -225,7 +236,10 @@ module gsl_retry_tx
   logic            [       SEQ_W-1:0]                   gen_seq;
   logic            [      NUM_VC-1:0]                   vc_hold_r;
   logic            [      NUM_VC-1:0]                   vc_hold_nxt;
+  logic                                                 head_first_start;
   logic                                                 pop_first_start;
+  logic                                                 offer_first_start;
+  logic                                                 head_resend;
   logic            [      SLOT_W-1:0]                   gen_slot;
   logic                                                 gen_exists;
   logic            [ FRAME_LEN_W-1:0]                   gen_avail;
@@ -239,6 +253,7 @@ module gsl_retry_tx
   logic            [      SLOT_W-1:0]                   pop_slot;
   logic                                                 pop_ecc_single;
   logic                                                 pop_ecc_double;
+  logic            [RETRY_ADDR_W-1:0]                   pop_ecc_addr;
   logic            [      NUM_VC-1:0][        SLOT_W:0] vc_count;
 
   // Build the START word of a slot
@@ -287,6 +302,7 @@ module gsl_retry_tx
     end
   end
 
+  assign nack_any  = |nack_match;
   assign nack_take = (|nack_match) && !i_restart && !i_resume_valid;
   assign nack_seq  = nack_field[SEQ_W-1:0];
 
@@ -306,9 +322,12 @@ module gsl_retry_tx
     end
   end
 
+  // Test the collision against the fill request, before a restart or cancel can drop the
+  // word, to keep the framer's ready off the read port. An early read that meets word 0 of a
+  // frame being filled is never used, because that frame cannot be resent yet.
   assign early_seq      = early_field + 1'b1;
   assign early_slot     = early_seq[SLOT_W-1:0];
-  assign early_collides = ram_we && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
+  assign early_collides = fill_request && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
   assign early_en       = (|early_match) && !early_collides;
   assign early_hit      = |(early_pick & nack_match);
 
@@ -352,17 +371,21 @@ module gsl_retry_tx
   // Resend after a NACK or resume only when a frame after its point has gone out. The
   // resent START is built from slot flops and loaded straight into the item FIFO, so RETRY
   // can be requested in the next cycle while the first data word is still being read.
-  // A first START popped in this cycle always lies after the NACK's window, so the pop
-  // enters the resend decision in one gate at its end.
-  assign pop_first_start = pop && (pop_kind == FI_START) && pop_first;
-  assign high_after_pop  = pop_first_start ? pop_seq : high_r;
-  assign resend_base     = i_resume_valid ? resume_base : nack_seq;
-  assign resend          = (i_resume_valid || nack_take) && !i_restart &&
-                           ((resend_base != high_r) || pop_first_start);
+  // A first START offered to the framer in this cycle is reloaded whether the framer takes
+  // it or not, which keeps the framer's ready off the flush. Only the START's first flag,
+  // and a tick that cancels the START unless the framer takes it, then wait for the ready.
+  assign head_first_start  = (pop_kind == FI_START) && pop_first;
+  assign pop_first_start   = pop && head_first_start;
+  assign offer_first_start = o_frame_valid && head_first_start;
+  assign high_after_pop    = pop_first_start ? pop_seq : high_r;
+  assign resend_base       = i_resume_valid ? resume_base : nack_seq;
+  assign head_resend       = (resend_base == high_r) && offer_first_start;
+  assign resend            = (i_resume_valid || nack_take) && !i_restart &&
+                             ((resend_base != high_r) || offer_first_start);
   assign load_seq       = resend_base + 1'b1;
   assign load_exists    = load_seq != next_seq_r;
   assign load_filled    = (load_seq != fill_seq_r) || (fill_count_r != '0);
-  assign load_first     = 1'b0;
+  assign load_first     = (resend_base == high_r) && !pop_first_start;
   assign load_word      = start_word(slot_bcast_r[early_slot], slot_field_r[early_slot],
                                      slot_crc_r[early_slot]);
 
@@ -379,7 +402,8 @@ module gsl_retry_tx
       flush_seq = '0;
     end else if (resend) begin
       flush      = 1'b1;
-      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled;
+      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled &&
+                   !(head_resend && cancel_due);
       load_word0 = load_start;
     end
   end
@@ -419,7 +443,8 @@ module gsl_retry_tx
   assign fill_pending = fill_seq_r != next_seq_r;
   assign fill_slot    = fill_seq_r[SLOT_W-1:0];
   assign fill_drop    = cancel && (fill_seq_r == newest_seq);
-  assign fill_take    = i_fill_valid && fill_pending && !i_restart && !fill_drop;
+  assign fill_request = i_fill_valid && fill_pending;
+  assign fill_take    = fill_request && !i_restart && !fill_drop;
   assign ram_we       = fill_take;
   assign ram_waddr    = {fill_slot, fill_count_r[SLOT_WORD_W-1:0]};
 
@@ -460,6 +485,7 @@ module gsl_retry_tx
     slot_field_nxt = slot_field_r;
     slot_crc_nxt   = slot_crc_r;
     slot_len_nxt   = slot_len_r;
+    slot_vcs_nxt   = slot_vcs_r;
     next_seq_nxt   = next_seq_r;
     if (i_restart) begin
       slot_valid_nxt = '0;
@@ -473,6 +499,7 @@ module gsl_retry_tx
       slot_field_nxt[grant_slot] = grant_field;
       slot_crc_nxt[grant_slot]   = start_crc(i_grant_bcast, grant_field);
       slot_len_nxt[grant_slot]   = i_grant_bcast ? FRAME_LEN_W'(BC_FRAME_WORDS) : i_grant_len;
+      slot_vcs_nxt[grant_slot]   = i_grant_bcast ? '0 : (NUM_VC'(1) << i_grant_vc);
       next_seq_nxt               = next_seq_r + 1'b1;
     end
   end
@@ -523,17 +550,18 @@ module gsl_retry_tx
       // resume sends none and drops one still waiting, because the partner's receiver has
       // dropped its frame in progress at link-up.
       retry_pending_nxt = !i_resume_valid;
-      retry_only_nxt    = !i_resume_valid && !resend;
+      retry_only_nxt    = !i_resume_valid && (!resend || (head_resend && cancel));
     end
   end
 
-  // Count unreleased frames per VC
+  // Count unreleased frames per VC. Each slot keeps its VC as a one-hot mask, because the
+  // count leaves for the MAC's credit check late in the cycle.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
       vc_count[vc] = '0;
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         vc_count[vc] = vc_count[vc] + (SLOT_W + 1)'(slot_valid_r[slot] && !slot_bcast_r[slot] &&
-                                                      (slot_field_r[slot][VC_W-1:0] == VC_W'(vc)));
+                                                      slot_vcs_r[slot][vc]);
       end
     end
   end
@@ -663,14 +691,24 @@ module gsl_retry_tx
     slot_field_r <= slot_field_nxt;
     slot_crc_r   <= slot_crc_nxt;
     slot_len_r   <= slot_len_nxt;
+    slot_vcs_r   <= slot_vcs_nxt;
   end
 
-  // Count the NACKs of the cycle that are not taken
+  // Count the NACKs of the cycle that are not taken. A taken NACK is exactly one source, so
+  // the count needs no pick and leaves the match nets to the framer's copy.
   always_comb begin
     nack_ignored_count = '0;
     for (int src = 0; src < NACK_SOURCES; src++) begin
-      nack_ignored_count = nack_ignored_count +
-                           3'(nack_in_valid[src] && !(nack_take && nack_pick[src]));
+      nack_ignored_count = nack_ignored_count + 3'(nack_in_valid[src]);
+    end
+    nack_ignored_count = nack_ignored_count - 3'(nack_take);
+  end
+
+  // Count the broadcasts that a restart drops, granted ones in the slots and one on the port
+  always_comb begin
+    bc_drops = BC_DROPS_W'(i_grant_valid && i_grant_bcast);
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      bc_drops = bc_drops + BC_DROPS_W'(slot_valid_r[slot] && slot_bcast_r[slot]);
     end
   end
 
@@ -689,6 +727,7 @@ module gsl_retry_tx
       frame_resent_r  <= 1'b0;
       ecc_single_r    <= 1'b0;
       ecc_double_r    <= 1'b0;
+      bc_drops_r      <= '0;
       cancel_valid_r  <= 1'b0;
       cancel_vc_r     <= '0;
       wire_first_r    <= 1'b0;
@@ -707,11 +746,26 @@ module gsl_retry_tx
       frame_resent_r  <= pop && (pop_kind == FI_START) && !pop_first;
       ecc_single_r    <= pop_ecc_single;
       ecc_double_r    <= pop_ecc_double;
+      bc_drops_r      <= i_restart ? bc_drops : '0;
       cancel_valid_r  <= cancel;
       cancel_vc_r     <= slot_field_r[newest_slot][VC_W-1:0];
       if (pop && (pop_kind == FI_START)) wire_first_r <= pop_first;
       bw_word_valid_r <= pop && (pop_kind == FI_DATA) && wire_first_r && !slot_bcast_r[pop_slot];
       bw_word_vc_r    <= slot_field_r[pop_slot][VC_W-1:0];
+    end
+  end
+
+  // Report the word of each ECC error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_report_r <= '0;
+    end else begin
+      ecc_report_r.valid         <= pop_ecc_single || pop_ecc_double;
+      ecc_report_r.uncorrectable <= pop_ecc_double;
+      ecc_report_r.lost          <= 1'b0;
+      ecc_report_r.source        <= ECC_SRC_RETRY;
+      ecc_report_r.vc            <= '0;
+      ecc_report_r.address       <= ECC_ADDR_W'(pop_ecc_addr);
     end
   end
 
@@ -786,7 +840,8 @@ module gsl_retry_tx
       .o_pop_seq       (pop_seq),
       .o_pop_first     (pop_first),
       .o_ecc_single    (pop_ecc_single),
-      .o_ecc_double    (pop_ecc_double)
+      .o_ecc_double    (pop_ecc_double),
+      .o_ecc_addr      (pop_ecc_addr)
   );
 
   // Outputs
@@ -797,7 +852,9 @@ module gsl_retry_tx
   assign o_retry_req      = retry_pending_r && (retry_only_r || head_start);
   assign o_retry_pol      = pol_r;
   assign o_last_sent      = {pol_r, last_sent_r};
-  assign o_nack_taken     = nack_take;
+  // A restart or resume comes only while the link is down, when no NACK matches, so the
+  // framer's copy leaves them out and reaches the framer one gate sooner
+  assign o_nack_taken     = nack_any;
   assign o_grant_open     = i_link_up && (next_seq_r == high_r + 1'b1) &&
                             (words_left_r <= {1'b0, LOOKAHEAD});
   assign o_release_valid  = release_valid_r;
@@ -819,6 +876,8 @@ module gsl_retry_tx
   assign o_frame_resent   = frame_resent_r;
   assign o_ecc_single     = ecc_single_r;
   assign o_ecc_double     = ecc_double_r;
+  assign o_ecc_report     = ecc_report_r;
+  assign o_bc_restart_drops = bc_drops_r;
 
 `ifndef SYNTHESIS
   // Window and slot ownership
@@ -1136,6 +1195,21 @@ module gsl_retry_tx
   a_cancel_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cancel |-> spec_owned_r[spec_newest_slot] && !spec_sent_r[spec_newest_slot]);
+
+  // Restart and resume come only while the link is down
+  a_relink_while_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_restart || i_resume_valid |-> !i_link_up);
+
+  // Restart drops and ECC reports come only in their own cycles
+  a_bc_drops_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bc_restart_drops != '0 |-> $past(
+      i_restart
+  ));
+
+  a_ecc_report_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ecc_report.valid == (o_ecc_single || o_ecc_double));
 
   a_cancelled_no_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
