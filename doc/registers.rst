@@ -671,7 +671,7 @@ Every counter is 32 bits and saturates at ``FFFF_FFFF``. It adds every event of
 a cycle, so NACKS_IGNORED can rise by up to six in one cycle (one for each
 lane's fast path and one for the deframer), BCAST_DROPPED by up to four (a link
 broadcast without room to wait, a receive queue overflow and a double-bit error
-in each broadcast queue) and BCAST_RESTART_DROPS by up to 17, the most
+in each broadcast queue) and BCAST_RESTART_DROPS by up to 16 (the retry slots), the most
 broadcasts that one restart can drop. VC_ECC_SINGLE(n) and VC_ECC_DOUBLE(n)
 rise by two when both buffers of VC n see an error in the same cycle. A write
 to a counter clears it, and when the write's access phase falls in the cycle of

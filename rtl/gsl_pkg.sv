@@ -403,8 +403,8 @@ package gsl_pkg;
   } gsl_ecc_source_e;
 
   // One ECC error of a cycle, reported by the unit that owns the RAM. A unit that sees
-  // several errors in one cycle reports one of them and sets lost when an uncorrectable
-  // error is left out.
+  // several errors in one cycle reports an uncorrectable one first, then the lower source,
+  // then the lowest VC, and sets lost when an uncorrectable error is left out.
   typedef struct packed {
     logic            valid;
     logic            uncorrectable;

@@ -278,14 +278,11 @@ module gsl_top
       .o_irq        (o_irq)
   );
 
-  // Not yet driven by their units
   // ECC reports in the capture's order
   assign ecc_report[0]    = vc_tx_ecc_report;
   assign ecc_report[1]    = vc_rx_ecc_report;
   assign ecc_report[2]    = retry_ecc_report;
   assign ecc_report[3]    = bc_ecc_report;
-  assign retry_ecc_report = '0;
-  assign bc_restart_drops = '0;
 
   // Lane units
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
