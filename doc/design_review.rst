@@ -392,11 +392,12 @@ given.
        in the same code word then ends the cut at the wrong word.
      - Minor
      - The assertion is removed, because end copies that disagree with a
-       clean code word are an upset the buffer tolerates. The disagreement
-       is not counted, so software does not see it, and a double-bit error
-       that later meets two upset copies of the same word ends the cut at
-       the wrong word.
-     - ``top vc_tx_end_copy_upsets``
+       clean code word are an upset the buffer tolerates. Each read of such a
+       word now counts once as a corrected error of its buffer and is shown
+       in ECC_CAPTURE (row 33). A double-bit error that later meets two upset
+       copies of the same word still ends the cut at the wrong word.
+     - ``top vc_tx_end_copy_upsets``, which now expects the sending VC's
+       corrected count to rise
    * - 28
      - A double-bit error in a word of a VC receive buffer let that word's
        own 4 bytes reach the stream on the beat that carried EEP. Words read
@@ -405,8 +406,8 @@ given.
      - Data corruption
      - The beat before the bad word becomes the last beat with ``tuser``,
        and the packet end of each word is kept in three copies beside its
-       code word. A word counts against the credits until the sink takes its
-       beat or the stream stage drops it.
+       code word. A word counted against the credits until the sink took its
+       beat, which row 29 then replaced by row 38.
      - ``top vc_rx_upsets`` and ``partner_rx_full``. The review also worked
        frames of 1 to 64 words against a stalled and a draining sink, a
        restart and a credit resynchronization with words in the stream
@@ -426,8 +427,8 @@ given.
        promise four credits and for a stalled sink to hold at most 256
        words. The credit loop table in the specification still counts 66
        cycles for the sink and leaves out this wait.
-     - ``top single_vc`` (87.56% at the stated limit, 91.55% before) and
-       ``partner_load_steps``, both known failures
+     - Replaced by row 38. ``top single_vc`` gave 87.56% at the stated limit
+       with this rule, and ``partner_load_steps`` failed
    * - 30
      - A NACK processed in the cycle its predecessor's RETRY goes out, or
        after that RETRY and before the resent SDF, got no RETRY of its own,
@@ -444,3 +445,146 @@ given.
        falls only in the cycle after a NACK is taken, and a RETRY that goes
        out clears the wait in the next cycle, so the resent SDF still
        follows it at once
+   * - 31
+     - ECC_CAPTURE holds a corrected error and software reads it. An
+       uncorrectable error arrives before software's clearing write, and the
+       clear wipes it, so ``irq_ecc_double`` is set while the register reads
+       zero. An overflow that arrives in the same window is lost the same
+       way.
+     - Minor
+     - A clearing write must carry the kind and overflow bits that the
+       register holds in its access phase, and is ignored otherwise. Software
+       writes back the value it read.
+     - ``dv/unit/regs``, a stale clear after a new uncorrectable error and
+       after a new overflow
+   * - 32
+     - A unit that sees several ECC errors in one cycle reports one of them,
+       but no order was given. The broadcast unit could report a corrected
+       table error ahead of an uncorrectable queue error, which then left no
+       trace, and a test could not predict which VC a bank reports.
+     - Minor
+     - A unit picks by the register's own order (uncorrectable first, then
+       the lower source, then the lowest VC) and sets the lost bit whenever
+       it leaves an uncorrectable error out. ``ecc_overflow`` covers an
+       uncorrectable error not captured for either reason.
+     - ``dv/unit/bc`` report order test, ``dv/unit/vc`` errors of several
+       VCs in one cycle, ``dv/unit/regs`` lost bits
+   * - 33
+     - Packet-end copies that disagree under a clean code word were counted
+       by the capture's description but not by row 27 or by
+       ``top vc_tx_end_copy_upsets``, which required every counter to stay
+       at zero.
+     - Minor
+     - Every read of such a word counts once as a corrected error of its
+       buffer, in the counter, ``irq_ecc_single`` and the capture, and the
+       clean code word gives the packet end. A word with an uncorrectable
+       code word counts only as uncorrectable.
+     - ``top vc_tx_end_copy_upsets``, ``dv/unit/vc`` and
+       ``dv/unit/retry_tx`` end copy cases
+   * - 34
+     - A retry buffer word with a double-bit error is resent twice. The
+       second read reports the same word again, and ECC_CAPTURE sets
+       ``ecc_overflow`` although no second location failed.
+     - Minor
+     - An uncorrectable error at the held source, VC and address does not set
+       ``ecc_overflow``.
+     - ``dv/unit/regs``, the held word reported again and then a word beside
+       it
+   * - 35
+     - A double-bit error in a broadcast queue is captured but raises no ECC
+       interrupt, so it can hold ECC_CAPTURE while a later retry buffer error
+       that does raise one is lost to an overflow.
+     - Minor
+     - The broadcast queues' errors set ``irq_ecc_single`` and
+       ``irq_ecc_double`` when the register takes them.
+     - ``dv/unit/regs``, queue reports of both kinds
+   * - 36
+     - After a reset of either end, the partner's first health report names
+       no lane, so the lane map empties in the middle of the first INIT
+       exchange and INIT words of the abandoned exchange complete a second
+       one. The link restarts twice and broadcasts granted in between are
+       dropped (3 of 30 seeds after the block's reset, 13 of 30 after the
+       partner's).
+     - Data loss
+     - A lane that enters ACTIVE has a start guard, in which the partner's
+       bitmap cannot take it out of use until a bitmap received after it
+       entered ACTIVE marks it healthy or ``join_guard`` rows have passed.
+       The guard keeps a lane only while it is in the map or the map is
+       empty, and no lane sleeps while a mapped lane is in its guard.
+     - ``top restart_per_reset``, ``partner_bcast_flood_reset_strict`` and
+       ``dv/unit/ml`` start guard cases
+   * - 37
+     - The start guard keeps only this end's map. A partner without the guard
+       still empties its own map on the block's first bitmap after a reset,
+       which takes the lanes down at the block in the same way.
+     - Data loss
+     - The specification makes the start guard a rule that a link partner
+       must follow, and claims one restart per reset only when both ends do.
+       The link partner model of the partner testbench does not follow it
+       yet, and its reset tests keep a fixed map, so they exercise only the
+       block's side.
+     - ``top restart_per_reset`` (both ends follow the rule). Not covered
+       against the partner model
+   * - 38
+     - One VC alone at the stated channel latency fell from 91.55% to 87.56%
+       of the link once a receive word counted against the credits until the
+       sink took it, and ``partner_load_steps`` failed.
+     - Target miss
+     - Only the words in the receive RAM count. The specification states that
+       the stream stage holds at most 6 more words with a stalled sink,
+       outside the credit promise, so a VC holds at most 262 words. Words
+       the stream stage drops hold no space.
+     - ``top single_vc`` (91.55%, still a known failure below 92%),
+       ``partner_load_steps`` and ``partner_rx_full`` with its limit of 262
+       words, and the VC receive buffer proof
+   * - 39
+     - The default ``join_guard`` of 128 rows covers the round trip of the
+       partner's first healthy bitmap only up to a one-way channel latency
+       of about 190 cycles at 32 cycles of skew. Above it the guard ends
+       first and a reset can restart the link twice.
+     - Minor
+     - The specification states the condition (about 2c + 2s + 56 cycles)
+       and the latency that the default covers.
+     - Not covered by a test, because no reset test runs above 190 cycles of
+       channel latency
+   * - 40
+     - After an uncorrectable filter table entry is rewritten by the sweep, a
+       copy of a link broadcast arriving on the local port passes, where the
+       lost entry would have held it for the time-out. A stuck two-bit fault
+       in one entry let every broadcast on that channel through.
+     - Minor
+     - A broadcast that finds its entry uncorrectable is rejected, and the
+       entry is rewritten with that arrival time and no port, so both ports
+       wait for the time-out. The sweep rewrites it the same way.
+       ``BC_TIME_UNIT`` must be at least 8 cycles.
+     - ``dv/unit/bc`` stuck-bit test and ``top bcast_table_upset``, the
+       broadcast filter proof
+   * - 41
+     - With the link request registered in the broadcast unit, a link
+       broadcast reaches the filter one cycle after the retry receiver
+       accepts its frame, while the specification placed it in the accept
+       cycle, so the order of a link and a local broadcast on a fresh channel
+       in that cycle was reversed.
+     - Minor
+     - The specification places a link broadcast's arrival in the cycle after
+       the accept and bounds its judgement at 9 cycles from the accept.
+     - ``dv/unit/bc`` meeting cases, ``top bcast_wait``
+   * - 42
+     - A VC transmit word of a cancelled frame is read again, and the VC unit
+       test counted 13 double-bit events for 12 placed errors on seed 7.
+     - Minor
+     - Every read that finds an error counts, which the specification now
+       says, because an upset that lands between two reads would otherwise
+       never be counted. The unit test bounds each transmit count by the
+       reads that the fill port shows.
+     - ``dv/unit/vc`` on seeds 1 to 5 and 7
+   * - 43
+     - The synthesized block has 55 combinational paths that enter a unit
+       from one neighbour and leave it towards another without a flop, most
+       through the framer's requests and sent flags, the retry
+       transmitter's NACK acceptance and the retry receiver's frame accept.
+       Such a path cannot be budgeted between the units it crosses.
+     - Target miss (layout)
+     - Not fixed yet. ``make synth`` lists them, and the SDC gives each its
+       budget and reason.
+     - ``make synth`` through-path report

@@ -362,7 +362,8 @@ in the sections the field names lead to.
      - 15:8
      - ``join_guard``
      - 128
-     - Rows after a join in which the partner's report of the lane is ignored
+     - Rows after a join, and after a lane enters ACTIVE, in which the
+       partner's report of the lane is ignored
    * - VC_ENABLE
      - 7:0
      - ``vc_enable``
