@@ -451,6 +451,7 @@ module tb_framer;
   // Channel and corruption
   chan_t                chan             [$];
   bit                   corrupt_on;
+  bit                   dup_forced;
   int                   corrupt_spacing;
   int                   delivered;
   int                   pending_detect;
@@ -938,9 +939,9 @@ module tb_framer;
 
     // Inject one corruption at a time
     if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up && tag == T_END &&
-        $urandom_range(
+        (dup_forced || $urandom_range(
             3, 0
-        ) == 0) begin
+        ) == 0)) begin
       // Repeat an end word, so the copy arrives outside a frame
       item.corrupt = C_DUP;
       injected[C_DUP]++;
@@ -952,7 +953,8 @@ module tb_framer;
       pending_tag = tag;
       pending_end_seen = 1'b0;
       must_detect++;
-    end else if (corrupt_on && pending_detect < 0 && corrupt_spacing == 0 && link_up) begin
+    end else if (corrupt_on && !dup_forced && pending_detect < 0 && corrupt_spacing == 0 &&
+                 link_up) begin
       case ($urandom_range(
           2, 0
       ))
@@ -1305,6 +1307,7 @@ module tb_framer;
       model_framer_reset();
       model_deframer_reset();
       w_in_frame = 1'b0;
+      w_retry_owed = 1'b0;
       w_after_retry = 1'b0;
       w_idle_open = 1'b1;
       w_idle_count = 0;
@@ -1468,6 +1471,7 @@ module tb_framer;
     retries_on = 1'b0;
     underrun_on = 1'b0;
     corrupt_on = 1'b0;
+    dup_forced = 1'b0;
     corrupt_spacing = 0;
     pending_detect = -1;
     moot_drops = 0;
@@ -1582,6 +1586,14 @@ module tb_framer;
     corrupt_on = 1'b1;
     while (injected[C_FLIP] + injected[C_ERROR] + injected[C_DROP] < CORRUPTIONS) begin
       wait_cycles(1000);
+    end
+
+    // Repeat the next end word if the random run repeated none, holding back other faults
+    if (injected[C_DUP] == 0) begin
+      $display("[%0d] no end word repeated at random, forcing one", cycle);
+      dup_forced = 1'b1;
+      while (injected[C_DUP] == 0) wait_cycles(100);
+      dup_forced = 1'b0;
     end
     corrupt_on = 1'b0;
     while (pending_detect >= 0) @(negedge clk);
