@@ -85,6 +85,7 @@ module tb_mac;
   int unsigned                                      cancel_next_vc;
   int unsigned                                      cancel_next_len;
   int unsigned                                      cancels_total;
+  bit                                               newest_cancellable;
 
   // Broadcast queue model
   int unsigned                                      bc_waiting;
@@ -447,6 +448,7 @@ module tb_mac;
       pending_len.push_back(grant_len);
       pending_age.push_back(0);
       sent_order.push_back(BC_MARK);
+      newest_cancellable = 1'b0;
       grants_total++;
       grant_cycle = cycle;
     end else if (grant_valid) begin
@@ -457,6 +459,7 @@ module tb_mac;
       pending_len.push_back(grant_len);
       pending_age.push_back(0);
       sent_order.push_back(grant_vc);
+      newest_cancellable = 1'b1;
       if (fresh_model[grant_vc] < 31) fresh_model[grant_vc]++;
       grants_total++;
       grants_per_vc[grant_vc]++;
@@ -636,6 +639,7 @@ module tb_mac;
       pending_len.delete();
       pending_age.delete();
       release_timer.delete();
+      newest_cancellable = 1'b0;
       words_left  = 0;
       outstanding = 0;
       resend_vc.delete();
@@ -721,15 +725,18 @@ module tb_mac;
       if (bw_word_left != 0) bw_word_left--;
     end
 
-    // A tick cancels the newest grant when it has not started and the next slot excludes it
+    // A tick cancels the newest grant when it has not started and the next slot excludes it.
+    // Cancel at most once per grant, because the retry transmitter opens the grant only once
+    // every granted frame has started, so the grant before a cancelled one never waits.
     if (tick) ticks_seen++;
-    if (tick && cancel_auto && pending_len.size() != 0 &&
+    if (tick && cancel_auto && newest_cancellable && pending_len.size() != 0 &&
         sent_order[sent_order.size() - 1] != BC_MARK &&
         !next_slot_mask[sent_order[sent_order.size() - 1]]) begin
       cancel_next     = 1'b1;
       cancel_next_vc  = sent_order.pop_back();
       cancel_next_len = pending_len.pop_back();
       void'(pending_age.pop_back());
+      newest_cancellable = 1'b0;
       outstanding--;
     end
     if (tick) slot_model = slot_after(slot_model, slots_before);
@@ -883,6 +890,7 @@ module tb_mac;
     cancel_auto       = 1'b1;
     cancel_next       = 1'b0;
     cancels_total     = 0;
+    newest_cancellable = 1'b0;
     nack_request      = 1'b0;
     nack_release      = 0;
     release_late      = 0;
@@ -1641,6 +1649,38 @@ module tb_mac;
     quiet();
   endtask
 
+  // Tick on a waiting VC grant whose VC the next slot excludes, for a random run that made
+  // no cancel of its own
+  task automatic force_cancel();
+    $display("  no tick cancel yet, forcing one");
+    open_mode    = 0;
+    tick_percent = 0;
+    vc_enable    = '1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      saturate[vc] = 1'b1;
+      give_credit(vc, 8);
+    end
+
+    // Retry on a fresh slot until a tick lands on a waiting VC grant
+    for (int attempt = 0; attempt < 20 && cancels_total == 0; attempt++) begin
+      int unsigned wait_cycles;
+
+      // Allow every VC in the current slot and none in the next
+      sched_slots = 9'd4;
+      sched_table = '0;
+      sched_table[slot_model] = '1;
+      step(3);
+
+      wait_cycles = 0;
+      while (wait_cycles < 500 && !(pending_len.size() != 0 && newest_cancellable)) begin
+        step();
+        wait_cycles++;
+      end
+      tick_for(1);
+      step(2);
+    end
+  endtask
+
   task automatic test_random();
     $display("test random traffic with precedence and credit checks");
     reset_block();
@@ -1668,6 +1708,7 @@ module tb_mac;
       if ($urandom_range(3) == 0) bc_waiting += $urandom_range(1, 3);
       step($urandom_range(50, 600));
     end
+    if (cancels_total == 0) force_cancel();
     $display("  %0d grants checked, %0d broadcasts, %0d ticks, %0d cancels", grants_total,
              bc_grants, ticks_seen, cancels_total);
     if (grants_total < 150) fail("too few grants in random traffic");
