@@ -506,9 +506,25 @@ lane.
      - 70
      - Two of the three packet end copies upset in every word of A's VC 6
        transmit RAM while it holds a packet, with the code words clean. Both
-       packets must arrive whole, and no ECC counter or interrupt bit may
-       move
+       packets must arrive whole, VC_ECC_SINGLE(6) of A must rise by at least
+       the 21 words of the upset packet with ``irq_ecc_single`` of A, and no
+       other ECC counter or interrupt bit of either side may move
      - Memory errors, I1
+   * - ``ecc_capture_vc_rx``, ``ecc_capture_vc_tx``, ``ecc_capture_retry``,
+       ``ecc_capture_bcast_table``
+     - 71 to 74
+     - Single-bit, double-bit and packet end copy upsets on chosen words of a
+       VC receive RAM, a VC transmit RAM, the retry RAM and the broadcast
+       filter table. ECC_CAPTURE must name the source, VC and word of the
+       upset, with ``ecc_uncorrectable`` and ``ecc_overflow`` as the register
+       map gives them, and must clear on a write-back of its value
+     - ECC error capture
+   * - ``restart_per_reset``
+     - 75
+     - Six block resets in mid-traffic, alternating between the two ends.
+       Each end must go up exactly once and count exactly one restart per
+       reset, with no loss beyond what the Restart section allows
+     - Restart, start guard
    * - ``retry_upsets``
      - 69
      - The same in A's retry RAM, between a frame's first transmission and
@@ -839,9 +855,24 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        described above. Either broadcast may then be missing, because a
        restart drops granted broadcasts that were not acknowledged, and the
        test says so. Other broadcasts may be missing only if they were in
-       flight at a reset. Seed 28 restarts once after each reset and seed 3
-       twice
+       flight at a reset. With the start guard seeds 28 and 3 restart once
+       after each reset
      - RST
+   * - ``partner_bcast_flood_reset_strict``
+     - 3, 22
+     - The same flood and resets. Each reset must give exactly one partner
+       restart, one block link-up and one RESTARTS count, no accepted
+       broadcast may be lost away from the resets, and at most 16 local
+       broadcasts may be lost at the partner's reset (the retry slots)
+     - RST, start guard
+   * - ``partner_bcast_restart_drops``
+     - 49
+     - BCAST_RESTART_DROPS must read 0 after a block reset, a partner soft
+       reset and a partner reset with no broadcast traffic. After a partner
+       reset and a block link soft reset during a local broadcast flood, it
+       must be at least the broadcasts lost and at most those plus the ones
+       the partner received without acknowledging
+     - Restart, statistics
    * - ``partner_lane_fail``
      - 31
      - Four lanes with skew drawn up to 32 cycles and traffic both ways. Each
@@ -1116,18 +1147,21 @@ in the table at the end of `Top-level tests`_.
      - No VC 0 transfer, no broadcast ``TREADY`` or a wrong APB read in the
        first cycle after a block reset, a tick there that does not count, a
        port open during reset (``a_tx_closed_in_reset``), and a restart
-       count other than one (or two after a broken INIT exchange in
-       ``partner_bcast_flood_reset``)
+       count other than one (``restart_per_reset`` and
+       ``partner_bcast_flood_reset_strict`` count exactly one per reset, and
+       ``partner_bcast_flood_reset`` still allows a second one after a
+       broken INIT exchange)
    * - Register header where software sees the block
-     - None
-     - No test compiles or reads ``sw/gsl_regs.h``
+     - ``dv/unit/regs_header``
+     - A macro of ``sw/gsl_regs.h`` whose value differs from the register
+       package, a macro the test does not know, or a register, counter,
+       interrupt bit or field of the package missing from the header. A
+       register added to the package alone, with no field, is not caught
 
-Two checks are weaker than the requirement. After a link soft reset in
+One check is weaker than the requirement. After a link soft reset in
 mid-traffic, ``resets`` checks the APB read in the first cycle but not a VC
 transfer, because the VC 0 buffer may be full then. It checks the transfer on
-an idle link only. The offsets in the register header were compared once with
-the register map by a script outside the project and match, but its fields
-were not compared and no test keeps them in step.
+an idle link only.
 
 Unit tests
 ----------
@@ -2395,8 +2429,11 @@ No test covers the following.
   is lost or sent twice, but not how many grants were cancelled. Only the
   retry transmitter's unit test checks each cancel, against its own model of
   the MAC.
-* The register header ``sw/gsl_regs.h``. No test compiles it or compares it
-  with the register map.
+* A partner that follows the start guard. The link partner model keeps no
+  start guard and its reset tests keep a fixed map, so they exercise only the
+  block's side of the rule.
+* The 55 paths that cross a unit between two others without a flop (see the
+  design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
 * Gate-level runs of the last RTL changes. The netlist checked with
   ``make gate`` is that of commit ``a589f14`` (see `Synthesis, layout and

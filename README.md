@@ -38,6 +38,9 @@ tests and what each covers.
 - A lane-count policy driven by transmit demand, lanes that sleep and wake
   with the STANDBY word, the wake intent and a join row, a join guard, and
   recovery when the last awake lane breaks.
+- A start guard that keeps a lane entering ACTIVE in use until the partner's
+  report names it or the join guard runs out, so a reset of either end
+  restarts the link once.
 - SKIP rows that a PHY elastic buffer may drop or repeat, for ends whose
   clocks differ by up to 200 ppm.
 - Data, broadcast and idle frames with CRC-16, control words with CRC-8, ACK, NACK, FCT,
@@ -56,13 +59,17 @@ tests and what each covers.
   saturates. The filter's 256-entry channel table sits in a register-file RAM
   with SECDED and tripled valid bits, takes one lookup per cycle in arrival
   order with read-modify-write forwarding, and counts its own corrected and
-  uncorrectable errors.
+  uncorrectable errors. A broadcast that finds its entry uncorrectable is
+  rejected and the entry is rewritten with no port, so a stuck entry never
+  lets a babbling source past the rate limit.
 - 256-word TX and RX buffers per VC with SECDED and a 32-bit AXI4-Stream port
   each way. A word with an uncorrectable error ends its packet with EEP, none
   of its bytes is delivered, and each word's packet end is kept in three
   copies beside its code word, so the cut ends where the packet does.
-- APB4 registers with per-lane, per-VC and link statistics, and a C header in
-  `sw/gsl_regs.h`.
+- APB4 registers with per-lane, per-VC and link statistics, an ECC error
+  capture register that names the RAM and word of an error, a count of the
+  broadcasts a restart drops, and a C header in `sw/gsl_regs.h` that a unit
+  test compares with the register package.
 
 ## Layout
 
