@@ -527,8 +527,14 @@ task automatic test_bcast_resets();
       item = bc_source[side].post(8'd63, 1'b1, 3'd5);
       soft_reset(side, 1'b1);
     end else begin
-      item = bc_source[side].post(kind == 2 ? 8'd127 : 8'd63, 1'b1, 3'd5);
-      block_reset(side, 10);
+      // Offer the broadcast once the reset has begun, so the port cannot take it before
+      fork
+        block_reset(side, 10);
+        begin
+          repeat (2) @(negedge clk);
+          item = bc_source[side].post(kind == 2 ? 8'd127 : 8'd63, 1'b1, 3'd5);
+        end
+      join
       if (item.filter_cycle[BC_LOCAL] != bc_release_cycle[side] + 1) begin
         check_failed($sformatf(
                      "side %0d took the waiting broadcast in cycle %0d, the first cycle after reset is %0d",

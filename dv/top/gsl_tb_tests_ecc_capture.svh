@@ -63,13 +63,19 @@ task automatic write_capture(int side, logic [31:0] data);
   if (slverr) check_failed($sformatf("side %0d ECC_CAPTURE write answered PSLVERR", side));
 endtask
 
-// Check the W1C rule, then clear the register and check that it reads empty
+// Check the clearing rule, then write back the value read and check that it reads empty. A
+// write of bit 31 alone clears only a register that holds neither an uncorrectable error nor
+// an overflow.
 task automatic clear_capture(int side, logic [31:0] held, string step);
   write_capture(side, 32'h0);
   check_capture(side, held, {step, ", after writing zero"});
   write_capture(side, ~ECC_CAPTURE_VALID);
   check_capture(side, held, {step, ", after writing ones below bit 31"});
-  write_capture(side, ECC_CAPTURE_VALID);
+  if (held[30] || held[29]) begin
+    write_capture(side, ECC_CAPTURE_VALID);
+    check_capture(side, held, {step, ", after a clear that does not match"});
+  end
+  write_capture(side, held);
   check_capture(side, 32'h0, {step, ", after clearing"});
 endtask
 

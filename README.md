@@ -138,37 +138,46 @@ committed, from random initial state with assertions on.
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 87.56% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.7% of lines (3,017 of 3,027), 98.8% of branches (1,239 of 1,254), 71 of 71 cover points hit | `make coverage` |
 | Time of the CI test command on 8 cores, with 73 mutant rows (67 killed, 3 proved equivalent by eqy, 3 survivors waived with their reasons in `dv/mutants/waivers.tsv`) | at most 30 minutes | 26 min 7 s, with one layout run on one core alongside | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +61 ps (+675 ps at the fast corner) | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +53 ps (+651 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 199,959 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 202,457 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis and gate-level figures come from the netlist of commit
-`a589f14`, the VC transmit buffer's double-error and FIFO reset change. Four
-later changes have not been synthesized or run at gate level: the VC receive
-buffer's credit count and double-error cut, the VC transmit buffer's stamp
-read from the registered grant pointer, the retry transmitter's hold on its
-frame item while a RETRY is owed, and the removal of one assertion.
+The synthesis figures come from the netlist of commit `ddc3e20`, and the
+gate-level figures from that of the earlier commit `a589f14`. The later
+changes have not been synthesized, laid out or run at gate level: the
+register block's setup-phase write decode, ECC capture and restart drop
+counter, the start guard and the registered receive wake, the broadcast
+unit's registered link request, filter table policy and ECC report, the VC
+buffers' receive credit count and ECC reports, and the retry transmitter's
+timing changes, ECC report and restart drop count.
 
-Cells of each unit, from `make synth`, with the filter table in its RAM and
-now, with each VC buffer kept as a module of its own:
+Cells of each unit, from `make synth` of commit `ddc3e20`, with each VC buffer
+kept as a module of its own:
 
-| Unit | Cells with the filter in RAM | Cells now |
-|---|---|---|
-| Lane units (5) | 5,337 | 5,355 |
-| Multi-lane | 23,682 | 23,794 |
-| Framer | 864 | 864 |
-| Deframer | 1,244 | 1,240 |
-| Retry transmitter | 10,188 and 8 macros | 10,129 and 8 macros |
-| Retry receiver | 717 | 717 |
-| Link control | 520 | 520 |
-| MAC | 18,066 | 18,281 |
-| VC buffers (both banks) | 83,570 and 32 macros | 86,064 and 32 macros |
-| Broadcast unit without its filter | 12,537 | 12,640 |
-| Broadcast filter | 5,052 and 2 macros | 5,006 and 2 macros |
-| Registers and statistics | 35,360 | 35,330 |
-| Block | 197,156 and 42 macros | 199,959 and 42 macros |
+| Unit | Cells |
+|---|---|
+| Lane units (5) | 5,355 |
+| Multi-lane | 23,794 |
+| Framer | 864 |
+| Deframer | 1,240 |
+| Retry transmitter | 9,940 and 8 macros |
+| Retry receiver | 717 |
+| Link control | 520 |
+| MAC | 18,149 |
+| VC buffers (both banks) | 88,841 and 32 macros |
+| Broadcast unit without its filter | 12,640 |
+| Broadcast filter | 5,006 and 2 macros |
+| Registers and statistics | 35,330 |
+| Block | 202,457 and 42 macros |
+
+`make synth` also lists every path that enters a unit from one neighbour and
+leaves it towards another without a flop. At `ddc3e20` there are 95 such port
+pairs, 55 of them between two other units (34 through the framer, 8 through
+the retry transmitter, 5 through the retry receiver, 4 through the VC receive
+bank and 4 through the multi-lane receiver's wake, the last since registered).
+The SDC gives each its budget and reason.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
@@ -210,23 +219,18 @@ These units have not passed yet. Their best figures are:
 
 | Issue | Reason |
 |---|---|
-| One VC alone gets 87.56% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count. The registered fill port, added to meet timing, costs one of them. A receive word also counts against the credits until the sink takes it, and the last word of a frame inside a packet waits in the stream stage for the next frame's first word, because only that word shows whether the beat is the packet's last. Before the receive word counted until the sink took it, the figure was 91.55%. Counting only the words in the RAM and stating the stream stage's six extra words in the specification would restore it, and has not been built. The top test `single_vc` is listed in `dv/known_failures.txt`. |
+| One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC, the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses, such as the multi-lane receiver's lane-word to wake path, gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine and were stopped unfinished. |
 | `make gate` has not run on the last four RTL changes (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
-| A double-bit fault that stays in one entry of the broadcast filter table lets every broadcast on that channel through that finds no lookup of the channel in the four cycles before it, so the channel's rate limit is lost. | BCAST_ECC_DOUBLE counts every such lookup, but no register names the failing channel. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with a 4-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
-| After a reset of either side the link can restart a second time, about 100 cycles after the first restart, and a broadcast granted in between is dropped (3 of 30 seeds of `partner_bcast_flood_reset` after the block's reset, 13 of 30 after the partner's). | The specification's link start-up rules cause it. The partner's first health report names no lane, which empties the block's lane map in the middle of the first INIT exchange, and INIT words still in flight from the abandoned exchange then finish a second one. The test checks that each second restart follows such a broken exchange. Counting the lanes as up only once a partner health report names one would remove it, and has not been reviewed or built. |
+| One restart per reset rests on the start guard at both ends. The link partner model keeps no start guard, and its reset tests keep a fixed map, so only the block's side of the rule is tested against it. Above a one-way channel latency of about 190 cycles at 32 cycles of skew the default join guard ends before the partner's first healthy report can return, and a reset can again restart the link twice. | The specification makes the guard a rule that a link partner must follow. `restart_per_reset` checks both ends back to back, and `partner_bcast_flood_reset` restarted once after each reset on all 30 seeds. No reset test runs above 190 cycles of channel latency. |
 | In 12 of 30 seeds the link stays in INIT for about 1,024 extra cycles after the block's reset, until the partner's INIT time-out. | The link partner model drops the block's request when it arrives in the cycle the partner's lanes come up, before its state machine leaves DOWN. The specification allows this, but a real partner probably would not behave so. Changing the order would affect every partner test. |
-| Broadcasts granted but not yet acknowledged are dropped at a link restart, as specified, and no counter counts them. | Not built. |
 | The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
-| `partner_load_steps` fails: at full load after a step up, the block's transmit direction fits 58 whole 1 KB packets into the test's 16,384-cycle window (90.62%), where it fitted 59 (92.19%) before the receive word counted until the sink took it. | The window counts whole packets of 1.56% each, and over the run at least as many packets reach the partner. The 92% goodput target is measured by `goodput` on a settled link. The test is listed in `dv/known_failures.txt`. |
-| Two of the three packet end copies of a VC transmit word can be upset under a clean code word without any counter showing it, and a double-bit error that later meets such a word ends the cut at the wrong word. | Only the code word's errors are counted. Design review row 27. |
+| A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
-| The VC unit test fails on seed 7, on the RTL before and after the transmit double-error change: 13 double-error events for 12 placed errors. | A word of a cancelled frame is read again and counted twice, and the test expects one event per placed error. The suite seed passes. |
-| No test compiles `sw/gsl_regs.h`. | Its offsets were compared with the register map once, by a script that is not kept, and its fields were not. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
