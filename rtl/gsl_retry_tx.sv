@@ -131,6 +131,8 @@ module gsl_retry_tx
   logic            [ RETRY_SLOTS-1:0][             7:0] slot_crc_nxt;
   logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_r;
   logic            [ RETRY_SLOTS-1:0][ FRAME_LEN_W-1:0] slot_len_nxt;
+  logic            [ RETRY_SLOTS-1:0][      NUM_VC-1:0] slot_vcs_r;
+  logic            [ RETRY_SLOTS-1:0][      NUM_VC-1:0] slot_vcs_nxt;
 
   // Fill side
   logic            [       SEQ_W-1:0]                   fill_seq_r;
@@ -234,7 +236,10 @@ module gsl_retry_tx
   logic            [       SEQ_W-1:0]                   gen_seq;
   logic            [      NUM_VC-1:0]                   vc_hold_r;
   logic            [      NUM_VC-1:0]                   vc_hold_nxt;
+  logic                                                 head_first_start;
   logic                                                 pop_first_start;
+  logic                                                 offer_first_start;
+  logic                                                 head_resend;
   logic            [      SLOT_W-1:0]                   gen_slot;
   logic                                                 gen_exists;
   logic            [ FRAME_LEN_W-1:0]                   gen_avail;
@@ -366,17 +371,22 @@ module gsl_retry_tx
   // Resend after a NACK or resume only when a frame after its point has gone out. The
   // resent START is built from slot flops and loaded straight into the item FIFO, so RETRY
   // can be requested in the next cycle while the first data word is still being read.
-  // A first START popped in this cycle always lies after the NACK's window, so the pop
-  // enters the resend decision in one gate at its end.
-  assign pop_first_start = pop && (pop_kind == FI_START) && pop_first;
-  assign high_after_pop  = pop_first_start ? pop_seq : high_r;
-  assign resend_base     = i_resume_valid ? resume_base : nack_seq;
-  assign resend          = (i_resume_valid || nack_take) && !i_restart &&
-                           ((resend_base != high_r) || pop_first_start);
+  // A first START offered to the framer in this cycle is reloaded whether the framer takes
+  // it or not, which keeps the framer's ready off the flush. Only the START's first flag
+  // and the RETRY-only flag then wait for the ready. A START not taken is still a first
+  // transmission, so its RETRY goes at once, and a tick may cancel it in the same cycle.
+  assign head_first_start  = (pop_kind == FI_START) && pop_first;
+  assign pop_first_start   = pop && head_first_start;
+  assign offer_first_start = o_frame_valid && head_first_start;
+  assign high_after_pop    = pop_first_start ? pop_seq : high_r;
+  assign resend_base       = i_resume_valid ? resume_base : nack_seq;
+  assign head_resend       = (resend_base == high_r) && offer_first_start;
+  assign resend            = (i_resume_valid || nack_take) && !i_restart &&
+                             ((resend_base != high_r) || offer_first_start);
   assign load_seq       = resend_base + 1'b1;
   assign load_exists    = load_seq != next_seq_r;
   assign load_filled    = (load_seq != fill_seq_r) || (fill_count_r != '0);
-  assign load_first     = 1'b0;
+  assign load_first     = (resend_base == high_r) && !pop_first_start;
   assign load_word      = start_word(slot_bcast_r[early_slot], slot_field_r[early_slot],
                                      slot_crc_r[early_slot]);
 
@@ -393,7 +403,8 @@ module gsl_retry_tx
       flush_seq = '0;
     end else if (resend) begin
       flush      = 1'b1;
-      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled;
+      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled &&
+                   !(head_resend && cancel_due);
       load_word0 = load_start;
     end
   end
@@ -475,6 +486,7 @@ module gsl_retry_tx
     slot_field_nxt = slot_field_r;
     slot_crc_nxt   = slot_crc_r;
     slot_len_nxt   = slot_len_r;
+    slot_vcs_nxt   = slot_vcs_r;
     next_seq_nxt   = next_seq_r;
     if (i_restart) begin
       slot_valid_nxt = '0;
@@ -488,6 +500,7 @@ module gsl_retry_tx
       slot_field_nxt[grant_slot] = grant_field;
       slot_crc_nxt[grant_slot]   = start_crc(i_grant_bcast, grant_field);
       slot_len_nxt[grant_slot]   = i_grant_bcast ? FRAME_LEN_W'(BC_FRAME_WORDS) : i_grant_len;
+      slot_vcs_nxt[grant_slot]   = i_grant_bcast ? '0 : (NUM_VC'(1) << i_grant_vc);
       next_seq_nxt               = next_seq_r + 1'b1;
     end
   end
@@ -538,17 +551,18 @@ module gsl_retry_tx
       // resume sends none and drops one still waiting, because the partner's receiver has
       // dropped its frame in progress at link-up.
       retry_pending_nxt = !i_resume_valid;
-      retry_only_nxt    = !i_resume_valid && !resend;
+      retry_only_nxt    = !i_resume_valid && (!resend || (head_resend && !pop_first_start));
     end
   end
 
-  // Count unreleased frames per VC
+  // Count unreleased frames per VC. Each slot keeps its VC as a one-hot mask, because the
+  // count leaves for the MAC's credit check late in the cycle.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
       vc_count[vc] = '0;
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         vc_count[vc] = vc_count[vc] + (SLOT_W + 1)'(slot_valid_r[slot] && !slot_bcast_r[slot] &&
-                                                      (slot_field_r[slot][VC_W-1:0] == VC_W'(vc)));
+                                                      slot_vcs_r[slot][vc]);
       end
     end
   end
@@ -678,15 +692,17 @@ module gsl_retry_tx
     slot_field_r <= slot_field_nxt;
     slot_crc_r   <= slot_crc_nxt;
     slot_len_r   <= slot_len_nxt;
+    slot_vcs_r   <= slot_vcs_nxt;
   end
 
-  // Count the NACKs of the cycle that are not taken
+  // Count the NACKs of the cycle that are not taken. A taken NACK is exactly one source, so
+  // the count needs no pick and leaves the match nets to the framer's copy.
   always_comb begin
     nack_ignored_count = '0;
     for (int src = 0; src < NACK_SOURCES; src++) begin
-      nack_ignored_count = nack_ignored_count +
-                           3'(nack_in_valid[src] && !(nack_take && nack_pick[src]));
+      nack_ignored_count = nack_ignored_count + 3'(nack_in_valid[src]);
     end
+    nack_ignored_count = nack_ignored_count - 3'(nack_take);
   end
 
   // Count the broadcasts that a restart drops, granted ones in the slots and one on the port

@@ -340,20 +340,20 @@ module gsl_retry_tx_send
       ctx_cut_nxt    = 1'b0;
       vc_cut_nxt     = '0;
       slot_known_nxt = '0;
-    end else if (i_flush) begin
-      // Load the context of a resent START, which skips the decode stage
-      if (i_load_start) begin
-        ctx_bcast_nxt = !i_load_holdable;
-        ctx_vc_nxt    = i_load_vc;
-        ctx_cut_nxt   = slot_cut_r[i_flush_seq[SLOT_W-1:0]] && i_load_holdable;
-      end
     end else begin
-      // Undo the state that a cancelled frame left behind
+      // Undo the state that a cancelled frame left behind, also when a flush meets the cancel
       if (cancel && slot_known_r[i_cancel_seq[SLOT_W-1:0]]) begin
         vc_cut_nxt[i_cancel_vc] = slot_cut_r[i_cancel_seq[SLOT_W-1:0]];
       end
 
-      if (push) begin
+      // Load the context of a resent START, which skips the decode stage
+      if (i_flush) begin
+        if (i_load_start) begin
+          ctx_bcast_nxt = !i_load_holdable;
+          ctx_vc_nxt    = i_load_vc;
+          ctx_cut_nxt   = slot_cut_r[i_flush_seq[SLOT_W-1:0]] && i_load_holdable;
+        end
+      end else if (push) begin
         case (decode_kind_r)
           FI_START: begin
             ctx_bcast_nxt = !decode_holdable_r;
