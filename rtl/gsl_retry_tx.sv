@@ -372,8 +372,9 @@ module gsl_retry_tx
   // resent START is built from slot flops and loaded straight into the item FIFO, so RETRY
   // can be requested in the next cycle while the first data word is still being read.
   // A first START offered to the framer in this cycle is reloaded whether the framer takes
-  // it or not, which keeps the framer's ready off the flush. Only the START's first flag,
-  // and a tick that cancels the START unless the framer takes it, then wait for the ready.
+  // it or not, which keeps the framer's ready off the flush. Only the START's first flag
+  // and the RETRY-only flag then wait for the ready. A START not taken is still a first
+  // transmission, so its RETRY goes at once, and a tick may cancel it in the same cycle.
   assign head_first_start  = (pop_kind == FI_START) && pop_first;
   assign pop_first_start   = pop && head_first_start;
   assign offer_first_start = o_frame_valid && head_first_start;
@@ -550,7 +551,7 @@ module gsl_retry_tx
       // resume sends none and drops one still waiting, because the partner's receiver has
       // dropped its frame in progress at link-up.
       retry_pending_nxt = !i_resume_valid;
-      retry_only_nxt    = !i_resume_valid && (!resend || (head_resend && cancel));
+      retry_only_nxt    = !i_resume_valid && (!resend || (head_resend && !pop_first_start));
     end
   end
 
