@@ -22,8 +22,8 @@ that you can add the file to any Verilator build. The retry transmitter's
 properties are written as concurrent SVA at the end of ``gsl_retry_tx``
 itself, with the same names, so they run in its unit test and in every
 top-level test. The helper assertions (``a_open_frame``, ``a_all_promised``,
-``a_idle_rewound``, ``a_cut_alone``, ``a_read_inside``, ``a_read_ahead_fill``,
-``a_stream_words``, ``a_fct_match``, ``a_granted_match`` and
+``a_idle_rewound``, ``a_cut_alone``, ``a_read_ahead_fill``, ``a_fct_match``,
+``a_granted_match`` and
 the retry transmitter's ``h_*``) and ``a_accept_polarity``, ``a_promises``,
 ``a_committed_inside``, ``a_accept_in_promise``, ``a_newest_counted``,
 ``a_bcast_waiting``, ``a_outstanding``, ``a_cancel_unstarted``, the filter's
@@ -217,11 +217,11 @@ VC receive buffer
        exactly one new promise
 
 The helper assertions ``a_open_frame``, ``a_all_promised``,
-``a_idle_rewound``, ``a_cut_alone``, ``a_read_inside``, ``a_read_ahead_fill``
-and ``a_stream_words`` close the induction and are proved with the rest. The
-last three tie the release pointer, which counts a word until the sink takes
-it, to the read pointer and the words in the read-ahead FIFO and the two beat
-registers. The environment dispatches one of frame start, frame end and
+``a_idle_rewound``, ``a_cut_alone`` and ``a_read_ahead_fill`` close the
+induction and are proved with the rest. Only the words in the receive RAM
+count against the credits. The last one ties the read-ahead count to the
+words in the RAM output register, the decoder and the word FIFO. The
+environment dispatches one of frame start, frame end and
 data write per cycle, never an end with an abort, starts a frame only while
 the buffer offers a credit (as ``gsl_vc_rx_bank`` does), and resynchronizes
 credits only while no frame is open and nothing is dispatched, which holds
@@ -358,7 +358,7 @@ from the results of its last four lookups instead. The proof checks that this
 forwarding loses no update, in particular between two requests on one
 channel in adjacent cycles.
 
-The harness runs the filter with 4 channels, a 4-cycle time unit and a 4-bit
+The harness runs the filter with 4 channels, an 8-cycle time unit and a 4-bit
 stamp, which its elaboration checks allow. The RAM is
 replaced by ``formal/gsl_ram_1r1w_flops.sv``, which has the wrapper's timing
 and keeps its words in visible flops, so the harness can tie them to its

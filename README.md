@@ -124,18 +124,18 @@ committed, from random initial state with assertions on.
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
 | Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
-| The same with 256-byte packets | reported | 93.13% | `make test`, top `goodput` |
+| The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
-| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 19 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 20 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
-| A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 367 and mean 209 cycles on one lane, worst 97 and mean 62 on four | `make test`, top `bcast_wait` |
+| A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 355 and mean 225 cycles on one lane, worst 94 and mean 60 on four | `make test`, top `bcast_wait` |
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
-| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 87.56% | `make test`, top `single_vc` (known failure) |
+| One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.7% of lines (3,017 of 3,027), 98.8% of branches (1,239 of 1,254), 71 of 71 cover points hit | `make coverage` |
 | Time of the CI test command on 8 cores, with 73 mutant rows (67 killed, 3 proved equivalent by eqy, 3 survivors waived with their reasons in `dv/mutants/waivers.tsv`) | at most 30 minutes | 26 min 7 s, with one layout run on one core alongside | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +53 ps (+651 ps at the fast corner) | `make synth` |
@@ -208,20 +208,25 @@ These units have not passed yet. Their best figures are:
 
 | Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
 |---|---|---|---|---|
-| `gsl_bc` with its filter | `17fbbbd` | 17,563 and 2 macros | first | −12.8 ps setup slow after clock tree synthesis, from `i_rx_valid` through the slot and channel select to the filter's valid bits; stopped in global route |
-| `gsl_regs` with `gsl_stats` | `17fbbbd` | 35,330 | first | −110 ps setup slow after placement and about −40 ps during clock tree repair, from `i_apb_paddr` through the read multiplexer and byte merge into every configuration flop; stopped |
-| `gsl_ml_rx` | `7a64247`, earlier budgets | about 19,300 | first | −143 ps setup slow after clock tree synthesis, on the path from the lane words straight through the unit to `o_lane_rx_wake`; stopped |
-| `gsl_mac` | `17fbbbd` | 18,272 | first | +1.6 ps setup after global route; stopped in detailed route |
-| `gsl_retry_tx` | `e4e09b4` | 10,129 and 8 macros | second | −0.7 ps setup slow after global route; stopped in detailed route. The first run had −22.9 ps and 540 router violations at half of its first iteration |
-| `gsl_vc_tx`, one VC and 2 macros | `17fbbbd` with the stamp read change | about 8,000 and 2 macros | second | −2.2 ps setup slow after global route; stopped in detailed route. The first run reached +6.7 ps after global route and was stopped in error |
+| `gsl_bc` with its filter | `17fbbbd` | 17,563 and 2 macros | first | −12.8 ps setup slow after clock tree synthesis, from `i_rx_valid` through the slot and channel select to the filter's valid bits; stopped in global route. The link request is now registered before the select, not yet laid out |
+| `gsl_regs` with `gsl_stats` | `17fbbbd` | 35,330 | first | −110 ps setup slow after placement and about −40 ps during clock tree repair, from `i_apb_paddr` through the read multiplexer and byte merge into every configuration flop; stopped. Writes now decode the address in the setup phase, so no address bit reaches a configuration flop, not yet laid out |
+| `gsl_ml_rx` | `7a64247`, earlier budgets | about 19,300 | first | −143 ps setup slow after clock tree synthesis, on the path from the lane words straight through the unit to `o_lane_rx_wake`; stopped. That output is now a flop, not yet laid out |
+| `gsl_mac` | `ddc3e20` | 18,149 (20,374 after layout) | second | −5.7 ps setup slow after detailed route, every net routed, no router DRC violation, hold +45 / +5 ps, setup +124 ps fast (`make pnr UNIT=gsl_mac`, 2 h 44 min on three threads of a loaded machine). The first run reached +1.6 ps after global route and was stopped in detailed route. The MAC's credit check has since taken the retry transmitter's late outstanding count last, which moved its worst path from +50 to +105 ps when the unit was synthesized alone against the same budgets (by hand with the flow's synthesis and OpenSTA, not a make target) |
+| `gsl_retry_tx` | `e4e09b4` | 10,129 and 8 macros | second | −0.7 ps setup slow after global route; stopped in detailed route. The first run had −22.9 ps and 540 router violations at half of its first iteration. Two timing changes since give +55 to +80 ps on the worst path with the unit synthesized alone (by hand, not a make target), not yet laid out |
+| `gsl_vc_tx`, one VC and 2 macros | `17fbbbd` with the stamp read change | about 8,000 and 2 macros | second | −2.2 ps setup slow after global route; stopped in detailed route. The first run reached +6.7 ps after global route and was stopped in error. The cancel compare now takes its pointer from flops, which gave +151 ps with one VC synthesized alone (by hand, not a make target), not yet laid out |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC, the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses, such as the multi-lane receiver's lane-word to wake path, gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine and were stopped unfinished. |
-| `make gate` has not run on the last four RTL changes (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
+| Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). Five of them have had the RTL change that removes their failing path, which has not been laid out. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine. |
+| 55 combinational paths cross a unit between two other units without a flop (34 through the framer's requests and sent flags, 8 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept, 4 through the VC receive bank's frame violation and FCT request, and the 4 of the multi-lane receiver's wake, since registered). | `make synth` lists them and the SDC gives each its budget and reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
+| `make synth` and `make gate` have not run on this RTL. | The last synthesis is of `ddc3e20` and the last gate-level run of `a589f14`. |
+| Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
+| `ecc_capture_bcast_table` fails: it waits for the broadcast that finds the uncorrectable table entry to reach the other side, which the specification now rejects. | The test predates the filter's new rule. `bcast_table_upset` and the broadcast unit test check the rule, and the unit test checks the filter's capture report. Listed in `dv/known_failures.txt`. |
+| `partner_load_steps` fails at 89.06% of the block's transmit direction in its full-load window, against 92.19% with the receive credit change alone. | The loss after the start guard and the retry transmitter's timing changes were merged has not been traced. Goodput on a settled link is 94.23%. Listed in `dv/known_failures.txt`. |
+| `make gate` has not run on the RTL changes after `a589f14` (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
