@@ -1177,7 +1177,7 @@ Every unit test runs on seed 1.
      - Covers
    * - ``dv/unit/bc``
      - The broadcast unit against a filter and queue model, with a time unit
-       of 4 cycles and a 10-bit stamp. It tries both limits one unit either
+       of 8 cycles and a 10-bit stamp. It tries both limits one unit either
        side of their value, the minimum interval also exactly at its value,
        a time-out shorter than the minimum interval, zero limits, port
        changes and first broadcasts. Link and local broadcasts meet on one
@@ -2392,17 +2392,19 @@ those below.
      - Reason
    * - ``single_vc``
      - At the specification's 17 cycles of one-way channel latency and 32
-       cycles of skew, one VC alone reaches 87.56% of 18.4 Gbit/s, because
+       cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
-       specification counts and the last word of a frame inside a packet is
-       released only when the next frame's first word reaches the receive
-       stream stage
+       specification counts
    * - ``partner_load_steps``
      - At full load the 16,384-cycle window counts whole 1 KB packets. The
-       block's transmit direction fits 58 of them into it (90.62%), where it
-       fitted 59 (92.19%) before a receive word counted against the credits
-       until the sink takes it. Over the whole run it delivers at least as
-       many packets to the partner
+       block's transmit direction fits 57 of them into it (89.06%). It
+       fitted 59 (92.19%) with the receive credit change alone, and the loss
+       after the start guard and the retry transmitter's timing changes were
+       merged has not been traced
+   * - ``ecc_capture_bcast_table``
+     - The test waits for the broadcast that finds the uncorrectable table
+       entry to be judged at the other side, which the filter's rule now
+       prevents, so it times out before it reads ECC_CAPTURE
 
 Not verified yet
 ----------------
