@@ -231,7 +231,7 @@ These units have not passed yet. Their best figures are:
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
-| One restart per reset rests on the start guard at both ends. The link partner model keeps no start guard, and its reset tests keep a fixed map, so only the block's side of the rule is tested against it. Above a one-way channel latency of about 190 cycles at 32 cycles of skew the default join guard ends before the partner's first healthy report can return, and a reset can again restart the link twice. | The specification makes the guard a rule that a link partner must follow. `restart_per_reset` checks both ends back to back, and `partner_bcast_flood_reset` restarted once after each reset on all 30 seeds. No reset test runs above 190 cycles of channel latency. |
+| One restart per reset rests on the start guard at both ends. The link partner model keeps no start guard, and its reset tests keep a fixed map, so only the block's side of the rule is tested against it. Above a one-way channel latency of about 190 cycles at 32 cycles of skew the default join guard ends before the partner's first healthy report can return, and a reset can again restart the link twice. | The specification makes the guard a rule that a link partner must follow. `restart_per_reset` checks both ends back to back, and `partner_bcast_flood_reset` restarted once after each reset on all 30 seeds of the start guard's change before the other changes were merged, and `partner_bcast_flood_reset_strict` passes on its two seeds after the merge. No reset test runs above 190 cycles of channel latency. |
 | In 12 of 30 seeds the link stays in INIT for about 1,024 extra cycles after the block's reset, until the partner's INIT time-out. | The link partner model drops the block's request when it arrives in the cycle the partner's lanes come up, before its state machine leaves DOWN. The specification allows this, but a real partner probably would not behave so. Changing the order would affect every partner test. |
 | The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
 | A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
