@@ -414,4 +414,28 @@ package gsl_pkg;
     logic [9:0]      address;
   } gsl_ecc_report_t;
 
+  // Pick a VC bank's report, an uncorrectable error first and then the lowest VC
+  function automatic gsl_ecc_report_t gsl_vc_ecc_report(
+      input logic [NUM_VC-1:0] double_error, input logic [NUM_VC-1:0] single_error,
+      input logic [NUM_VC-1:0][VC_PTR_W-1:0] address, input gsl_ecc_source_e source);
+    gsl_ecc_report_t report;
+    logic [VC_W-1:0] double_vc;
+    logic [VC_W-1:0] single_vc;
+    double_vc = '0;
+    single_vc = '0;
+    for (int vc = NUM_VC - 1; vc >= 0; vc--) begin
+      if (double_error[vc]) double_vc = VC_W'(vc);
+      if (single_error[vc]) single_vc = VC_W'(vc);
+    end
+
+    report               = '0;
+    report.valid         = (double_error != '0) || (single_error != '0);
+    report.uncorrectable = (double_error != '0);
+    report.lost          = (double_error & (double_error - 1'b1)) != '0;
+    report.source        = source;
+    report.vc            = report.uncorrectable ? double_vc : single_vc;
+    report.address       = 10'(address[report.vc]);
+    return report;
+  endfunction
+
 endpackage

@@ -340,33 +340,12 @@ module gsl_vc_tx_bank
   end
 
   // Report one ECC error a cycle, an uncorrectable one first and then the lowest VC
-  logic            [VC_W-1:0] ecc_double_vc;
-  logic            [VC_W-1:0] ecc_single_vc;
-  logic            [VC_W-1:0] ecc_vc;
-  gsl_ecc_report_t            ecc_report_r;
-
-  always_comb begin
-    ecc_double_vc = '0;
-    ecc_single_vc = '0;
-    for (int vc = NUM_VC - 1; vc >= 0; vc--) begin
-      if (o_ecc_double[vc]) ecc_double_vc = VC_W'(vc);
-      if (o_ecc_single[vc]) ecc_single_vc = VC_W'(vc);
-    end
-  end
-
-  assign ecc_vc = (o_ecc_double != '0) ? ecc_double_vc : ecc_single_vc;
+  gsl_ecc_report_t ecc_report_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ecc_report_r <= '0;
-    end else begin
-      ecc_report_r.valid         <= (o_ecc_double != '0) || (o_ecc_single != '0);
-      ecc_report_r.uncorrectable <= (o_ecc_double != '0);
-      ecc_report_r.lost          <= (o_ecc_double & (o_ecc_double - 1'b1)) != '0;
-      ecc_report_r.source        <= ECC_SRC_VC_TX;
-      ecc_report_r.vc            <= ecc_vc;
-      ecc_report_r.address       <= 10'(vc_ecc_address[ecc_vc]);
-    end
+    if (!i_rst_n) ecc_report_r <= '0;
+    else
+      ecc_report_r <= gsl_vc_ecc_report(o_ecc_double, o_ecc_single, vc_ecc_address, ECC_SRC_VC_TX);
   end
 
   assign o_ecc_report = ecc_report_r;
