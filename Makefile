@@ -20,10 +20,11 @@ FORMAL_SVA  := formal/gsl_formal_sva.sv
 test_list    = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(1) 2>/dev/null | awk '{print $$1 "@" $$2}')
 TOP_TESTS   := $(call test_list,dv/tests/cases/top_tests.txt)
 PARTNER_TESTS := $(call test_list,dv/tests/cases/partner_tests.txt)
+NARROW_TESTS := $(call test_list,dv/tests/cases/narrow_tests.txt)
 UNIT_SEEDS  := dv/tests/cases/unit_seeds.txt
 unit_seed    = $$(awk -v u=$(1) '$$1 == u { print $$2 }' $(UNIT_SEEDS) | grep . || echo 1)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner coverage formal mutants model synth pnr gate clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-units test-top test-partner test-narrow coverage formal mutants model synth pnr gate clean
 
 all: lint elab test
 
@@ -56,7 +57,7 @@ elab:
 	@echo "elab: clean"
 
 # Unit and top-level tests
-test: test-units test-top test-partner
+test: test-units test-top test-partner test-narrow
 	@echo "test: all passed"
 
 test-units: $(UNITS:%=$(BUILD)/%/pass)
@@ -81,6 +82,7 @@ $(BUILD)/%/pass: FORCE
 # Top-level suites: back to back, and against the link partner
 test-top: $(TOP_TESTS:%=$(BUILD)/top/%.pass)
 test-partner: $(PARTNER_TESTS:%=$(BUILD)/partner/%.pass)
+test-narrow: $(NARROW_TESTS:%=$(BUILD)/narrow/%.pass)
 
 # Build one top-level suite. Every C++ build is retried once, because GCC 12
 # has crashed here with an internal compiler error under load. The old makefile
@@ -89,22 +91,27 @@ define build_suite
 	@mkdir -p $(BUILD)/$(1)
 	@echo "$(1): building"
 	@rm -f $(BUILD)/$(1)/V$(2).mk $(BUILD)/$(1)/V$(2)
-	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) -f dv/$(1)/files.f \
+	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) -f dv/$(or $(4),$(1))/files.f \
 	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
 endef
 
 # The back-to-back suite shortens the broadcast time unit and stamp, so a stamp wraps in
-# 65,536 cycles and the saturation test stays short. A 12-bit stamp is the narrowest that
-# still takes the reset value of bc_timeout. The partner suite keeps the defaults.
+# 65,536 cycles and the saturation test stays short. The narrow suite builds the same bench
+# with the smallest unit and stamp the specification allows. The partner suite keeps the
+# defaults.
 TOP_PARAMS  := -GBC_TIME_UNIT=16 -GBC_STAMP_W=12
+NARROW_PARAMS := -GBC_TIME_UNIT=8 -GBC_STAMP_W=10
 
 $(BUILD)/top/Vtb_b2b: FORCE
 	$(call build_suite,top,tb_b2b,$(TOP_PARAMS))
 
 $(BUILD)/partner/Vtb_partner: FORCE
 	$(call build_suite,partner,tb_partner)
+
+$(BUILD)/narrow/Vtb_b2b: FORCE
+	$(call build_suite,narrow,tb_b2b,$(NARROW_PARAMS),top)
 
 # Run one test; a test named in the known-failures list is reported, not failed
 define run_test
@@ -129,12 +136,15 @@ $(BUILD)/top/%.pass: $(BUILD)/top/Vtb_b2b
 $(BUILD)/partner/%.pass: $(BUILD)/partner/Vtb_partner
 	$(call run_test,partner,$*,Vtb_partner)
 
+$(BUILD)/narrow/%.pass: $(BUILD)/narrow/Vtb_b2b
+	$(call run_test,narrow,$*,Vtb_b2b)
+
 # Coverage merged over every unit, back-to-back and partner test, checked against the
 # exclusions and the cover point list of dv/cover
 COVER_DATA  := $(UNITS:%=$(BUILD)/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%.dat) \
-               $(PARTNER_TESTS:%=$(BUILD)/partner/%.dat)
+               $(PARTNER_TESTS:%=$(BUILD)/partner/%.dat) $(NARROW_TESTS:%=$(BUILD)/narrow/%.dat)
 
-coverage: test-units test-top test-partner
+coverage: test-units test-top test-partner test-narrow
 	@mkdir -p $(BUILD)/coverage
 	@rm -f $(BUILD)/coverage/merged.dat $(BUILD)/coverage/merged.info
 	@for f in $(COVER_DATA); do test -s $$f || { echo "coverage: $$f is missing"; exit 1; }; done

@@ -318,6 +318,32 @@ APB4
      - 1
      - High in the access phase of an access to an unmapped address.
 
+Pin timing
+~~~~~~~~~~
+
+The layout is timed with these budgets at every pin of the block except
+``i_clk``, in picoseconds from the rising edge of ``i_clk`` at the block's
+flops. Your logic must meet them at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Budget
+     - Value
+   * - Input arrival, latest
+     - 500 ps after the edge
+   * - Input arrival, earliest (hold)
+     - 50 ps after the edge
+   * - Output required, latest (setup)
+     - 500 ps before the next edge
+   * - Output held, at least
+     - 20 ps after the edge
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 4 fF
+
 
 Link words
 ----------
@@ -2399,7 +2425,7 @@ values.
      - 0 units
      - ``bc_min_interval``
    * - Broadcast time-out
-     - 1,024 units
+     - 1,024 units, at most 2^(``BC_STAMP_W`` - 2)
      - ``bc_timeout``
    * - Broadcast grant interval
      - 64 cycles

@@ -416,7 +416,8 @@ in the sections the field names lead to.
      - ``bc_timeout``
      - 1,024
      - Age of a channel, in broadcast time units, after which a broadcast from
-       either port is accepted
+       either port is accepted. The reset value is 2^(``BC_STAMP_W`` - 2) when
+       that is less than 1,024.
    * - BCAST_RATE
      - 15:0
      - ``bc_tx_interval``

@@ -3,7 +3,9 @@
 module gsl_regs
   import gsl_pkg::*;
   import gsl_regs_pkg::*;
-(
+#(
+    parameter int unsigned BC_STAMP_W = BC_STAMP_W_DEFAULT
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,6 +31,11 @@ module gsl_regs
     input  gsl_ecc_report_t [ECC_REPORTS-1:0] i_ecc_report,
     output logic                              o_irq
 );
+
+  // Cap the broadcast time-out at the filter's limit, a quarter of the stamp range
+  localparam int unsigned BC_TIMEOUT_LIMIT = 2 ** (BC_STAMP_W - 2);
+  localparam int unsigned BC_TIMEOUT_RESET =
+      (BC_TIMEOUT_DEFAULT < BC_TIMEOUT_LIMIT) ? BC_TIMEOUT_DEFAULT : BC_TIMEOUT_LIMIT;
 
   // Reset configuration
   function automatic gsl_cfg_t cfg_reset_value();
@@ -56,7 +63,7 @@ module gsl_regs
     cfg.sched_slots         = 9'(SCHEDULE_ENTRIES);
     cfg.sched_table         = '1;
     cfg.bc_min_interval     = TIMER_W'(BC_MIN_INTERVAL_DEFAULT);
-    cfg.bc_timeout          = TIMER_W'(BC_TIMEOUT_DEFAULT);
+    cfg.bc_timeout          = TIMER_W'(BC_TIMEOUT_RESET);
     cfg.bc_tx_interval      = TIMER_W'(BC_TX_INTERVAL_DEFAULT);
     for (int vc = 0; vc < NUM_VC; vc++) begin
       cfg.vc_priority[vc]  = '0;

@@ -258,7 +258,9 @@ module gsl_top
   gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report;
 
   // Register block
-  gsl_regs u_regs (
+  gsl_regs #(
+      .BC_STAMP_W(BC_STAMP_W)
+  ) u_regs (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_apb_psel   (i_apb_psel),

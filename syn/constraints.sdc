@@ -26,10 +26,24 @@ set reference_cell [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 
 set reference_pin [get_pins -of_objects $reference_cell -filter "direction == input && name == CLK"]
 
 # Budget the block pins, in picoseconds against the clock edge
+# An input may change 50 ps after the edge at the earliest. An output must hold its value for
+# 20 ps after the edge, so its minimum output delay is negative. A block input is driven by a
+# two-strength buffer and a block output drives 4 fF, about the load the flow assumes for a net.
+set block_input_hold 50
+set block_output_hold 20
+set block_output_load 4
+set block_input_cell BUFx2_ASAP7_75t_R
 set_input_delay -max 500 -clock $clk_name -reference_pin $reference_pin $block_inputs
-set_input_delay -min 50 -clock $clk_name -reference_pin $reference_pin $block_inputs
+set_input_delay -min $block_input_hold -clock $clk_name -reference_pin $reference_pin $block_inputs
 set_output_delay -max 500 -clock $clk_name -reference_pin $reference_pin $block_outputs
-set_output_delay -min 50 -clock $clk_name -reference_pin $reference_pin $block_outputs
+set_output_delay -min [expr {-$block_output_hold}] -clock $clk_name -reference_pin $reference_pin \
+  $block_outputs
+if {[llength $block_inputs] > 0} {
+  set_driving_cell -lib_cell $block_input_cell -pin Y $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_load $block_output_load $block_outputs
+}
 
 # Budget the ports between units
 # By default a unit may spend 35% of the cycle from its flops to an output and 60% from an input

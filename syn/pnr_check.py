@@ -18,6 +18,7 @@ def read_report(path):
     figures = {}
     slacks = {}
     unrouted_names = []
+    output_hold = {}
     try:
         lines = open(path, encoding="utf-8", errors="replace").read().splitlines()
     except OSError as error:
@@ -34,6 +35,17 @@ def read_report(path):
             figures["area"] = float(fields[2])
         elif len(fields) == 3 and fields[1] == "unrouted_net":
             unrouted_names.append(fields[2])
+        elif len(fields) == 4 and fields[1] in CORNERS and fields[2:] == ["output_hold", "none"]:
+            output_hold[fields[1]] = None
+        elif (
+            len(fields) == 9
+            and fields[1] in CORNERS
+            and fields[2] == "output_hold"
+            and fields[3] == "wns"
+            and fields[5] == "outputs"
+            and fields[7] == "checked"
+        ):
+            output_hold[fields[1]] = (float(fields[4]), int(fields[6]), int(fields[8]))
         elif (
             len(fields) == 7
             and fields[1] in CORNERS
@@ -53,7 +65,9 @@ def read_report(path):
         for check in CHECKS:
             if (corner, check) not in slacks:
                 fail(f"report has no {check} slack at the {corner} corner")
-    return figures, slacks, unrouted_names
+        if corner not in output_hold:
+            fail(f"report has no output hold figure at the {corner} corner")
+    return figures, slacks, unrouted_names, output_hold
 
 
 def read_drc(path):
@@ -75,7 +89,7 @@ def main():
     args = parser.parse_args()
 
     print(f"pnr: checking {args.unit}")
-    figures, slacks, unrouted_names = read_report(args.report)
+    figures, slacks, unrouted_names, output_hold = read_report(args.report)
     drc = read_drc(args.route_log)
 
     # Print the figures as one table row
@@ -103,6 +117,18 @@ def main():
     for (corner, check), (worst, _) in sorted(slacks.items()):
         if worst < 0:
             misses.append(f"negative {check} slack {worst:.1f} ps at the {corner} corner")
+
+    # Require a hold check on every block output
+    for corner in CORNERS:
+        if output_hold[corner] is None:
+            print(f"pnr: {corner} no block outputs")
+            continue
+        worst, outputs, checked = output_hold[corner]
+        print(f"pnr: {corner} block output hold {worst:.1f} ps over {checked} of {outputs} outputs")
+        if checked != outputs:
+            misses.append(f"{outputs - checked} block outputs without a hold check at {corner}")
+        elif worst < 0:
+            misses.append(f"negative hold slack {worst:.1f} ps at a block output at {corner}")
     if misses:
         for miss in misses:
             print(f"pnr: {args.unit}: {miss}")

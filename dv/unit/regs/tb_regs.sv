@@ -14,6 +14,8 @@ module tb_regs;
   localparam int unsigned ECC_REPORTS = 4;
   localparam int unsigned ECC_RANDOM_CYCLES = 2000;
   localparam logic [11:0] ECC_CAPTURE = 12'h0AC;
+  localparam int unsigned NARROW_STAMP_W = 10;
+  localparam int unsigned NARROW_TIMEOUT = 2 ** (NARROW_STAMP_W - 2);
 
   // Register kinds of the map
   typedef enum int {
@@ -82,6 +84,12 @@ module tb_regs;
   gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report_q;
   logic            [           31:0] ecc_model;
 
+  gsl_cfg_t                          narrow_cfg;
+  logic            [           31:0] narrow_prdata;
+  logic                              narrow_pready;
+  logic                              narrow_pslverr;
+  logic                              narrow_irq;
+
   gsl_regs dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -100,6 +108,29 @@ module tb_regs;
       .i_events     (events),
       .i_ecc_report (ecc_report),
       .o_irq        (irq)
+  );
+
+  // Build with the narrowest time stamp, whose filter takes at most 256 units
+  gsl_regs #(
+      .BC_STAMP_W(NARROW_STAMP_W)
+  ) dut_narrow (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_apb_psel   (psel),
+      .i_apb_penable(penable),
+      .i_apb_pwrite (pwrite),
+      .i_apb_paddr  (paddr),
+      .i_apb_pwdata (pwdata),
+      .i_apb_pstrb  (pstrb),
+      .i_apb_pprot  (pprot),
+      .o_apb_pready (narrow_pready),
+      .o_apb_prdata (narrow_prdata),
+      .o_apb_pslverr(narrow_pslverr),
+      .o_cfg        (narrow_cfg),
+      .i_status     (status),
+      .i_events     (events),
+      .i_ecc_report (ecc_report),
+      .o_irq        (narrow_irq)
   );
 
   // Clock and watchdog
@@ -872,6 +903,16 @@ module tb_regs;
     $display("test reset values: %0d registers", regs.size());
     apply_reset(4);
     check_all("reset value");
+    $display("  bc_timeout with a %0d-bit stamp: %0d units", NARROW_STAMP_W, narrow_cfg.bc_timeout);
+    if (narrow_cfg.bc_timeout != 16'(NARROW_TIMEOUT) || narrow_cfg.bc_min_interval != '0) begin
+      fail($sformatf(
+           "reset limits with a %0d-bit stamp: timeout %0d interval %0d, expected %0d and 0",
+           NARROW_STAMP_W,
+           narrow_cfg.bc_timeout,
+           narrow_cfg.bc_min_interval,
+           NARROW_TIMEOUT
+           ));
+    end
   endtask
 
   task automatic test_read_write();
