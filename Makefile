@@ -122,7 +122,7 @@ define run_test
 	    +verilator+coverage+file+$$cov > $$log 2>&1; \
 	  sed -n '/PASS\|FAIL\|RESULT\|Error\|%/p' $$log | tail -n 20; \
 	  [ -s $$cov ] || { echo "$(1) $$name: wrote no coverage"; exit 1; }; \
-	  known=$$(awk -v t=$$name '$$1 == t { $$1 = ""; print }' $(KNOWN)); \
+	  known=$$(awk -v t=$$name -v s=$(1)/$$name '$$1 == t || $$1 == s { $$1 = ""; print }' $(KNOWN)); \
 	  if grep -q "^PASS $$name" $$log; then \
 	    if [ -n "$$known" ]; then echo "$(1) $$name: passes now, take it off the known failures"; exit 1; fi; \
 	  elif [ -n "$$known" ]; then echo "$(1) $$name: KNOWN FAILURE,$$known"; \
