@@ -561,8 +561,7 @@ leaves the bit set, so no interrupt is lost.
      - The link left the up state.
    * - 2
      - ``irq_lane_unhealthy``
-     - A lane of the receive map lost its receive health, or a lane reported
-       itself unhealthy.
+     - A lane's receive health loss was counted in LANE_HEALTH_LOSSES.
    * - 3
      - ``irq_ecc_double``
      - A double-bit ECC error in a VC buffer, in the retry buffer, in the

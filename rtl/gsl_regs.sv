@@ -111,8 +111,6 @@ module gsl_regs
   logic              [                 IRQ_W-1:0] irq_clear;
   logic                                           irq_r;
   logic                                           link_up_r;
-  logic              [             NUM_LANES-1:0] lane_healthy_r;
-  logic              [             NUM_LANES-1:0] rx_map_r;
   logic              [                NUM_VC-1:0] babbling_r;
 
   gsl_ecc_report_t   [           ECC_REPORTS-1:0] ecc_report_r;
@@ -595,8 +593,7 @@ module gsl_regs
     irq_set                       = '0;
     irq_set[IRQ_LINK_UP]          = i_status.link_up && !link_up_r;
     irq_set[IRQ_LINK_DOWN]        = !i_status.link_up && link_up_r;
-    irq_set[IRQ_LANE_UNHEALTHY]   = (|i_events.lane_unhealthy) ||
-                                    (|(lane_healthy_r & ~i_status.lane_rx_healthy & rx_map_r));
+    irq_set[IRQ_LANE_UNHEALTHY]   = |i_events.lane_unhealthy;
     irq_set[IRQ_ECC_DOUBLE]       = (|i_events.vc_tx_ecc_double) || (|i_events.vc_rx_ecc_double) || i_events.retry_ecc_double ||
                                     i_events.bc_ecc_double || ecc_queue_double;
     irq_set[IRQ_ECC_SINGLE]       = (|i_events.vc_tx_ecc_single) || (|i_events.vc_rx_ecc_single) || i_events.retry_ecc_single ||
@@ -626,8 +623,6 @@ module gsl_regs
       irq_enable_r   <= '0;
       irq_r          <= 1'b0;
       link_up_r      <= 1'b0;
-      lane_healthy_r <= '0;
-      rx_map_r       <= '0;
       babbling_r     <= '0;
     end else begin
       cfg_r          <= cfg_nxt;
@@ -635,8 +630,6 @@ module gsl_regs
       irq_enable_r   <= irq_enable_nxt;
       irq_r          <= |(irq_status_nxt & irq_enable_nxt);
       link_up_r      <= i_status.link_up;
-      lane_healthy_r <= i_status.lane_rx_healthy;
-      rx_map_r       <= i_status.rx_map;
       babbling_r     <= i_status.vc_babbling;
     end
   end
