@@ -159,7 +159,7 @@ Register map
    * - ``080``
      - STATUS
      - RO
-     - ``0000_0000``
+     - ``0000_0002``
      - Link status
    * - ``084``
      - LANE_STATUS
