@@ -1179,9 +1179,9 @@ holds while the sink is stalled.
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
 the latest count again when none has gone for that VC for the FCT refresh
-interval, so a lost FCT cannot stall the link. The refresh timers are
-staggered by the FCT refresh stagger, so they never fall due together. FCTs are
-idempotent and never resent by retry.
+interval, so a lost FCT cannot stall the link. Each VC's refresh timer starts
+from the FCT refresh stagger at block reset and restarts whenever an FCT of that
+VC goes out. FCTs are idempotent and never resent by retry.
 
 The sender's credit for a VC is its latest FCT count minus the frames it has
 granted on that VC, modulo 256, and a VC is eligible only with a credit from 1
@@ -2336,7 +2336,8 @@ values.
      - 1,024 cycles per VC
      - fixed
    * - FCT refresh stagger
-     - VC v's timer starts at v x 128 cycles after reset
+     - VC v's timer holds v x 128 of its 1,024 cycles at reset, so it falls
+       due first for VC 7
      - fixed
    * - SIF interval
      - 64 IDLE words
