@@ -1601,11 +1601,14 @@ three cases:
   lane is left`_).
 * Signal detect rises again after it fell.
 
-The block's own transmitter sends one more word after STANDBY. Its symbols are
-zero from the next cycle on, and its transmit standby request rises two cycles
-later. When the transmit acknowledge falls again, the transmitter starts with
-byte 0 of a whole word, in the first row that begins four or more cycles after
-the first cycle with the acknowledge low.
+The block's own transmitter sends one more word after STANDBY, not counting a
+SKIP word in between. Its symbols are zero from the next cycle on, and its
+transmit standby request rises two cycles later. When a SKIP row falls right
+after that word, the lane still sends its SKIP word, and the zero symbols and
+the request follow the SKIP word instead, four cycles later. When the transmit
+acknowledge falls again, the transmitter starts with byte 0 of a whole word, in
+the first row that begins four or more cycles after the first cycle with the
+acknowledge low.
 
 A LANE_STATE word whose lane number differs from the receiving lane's number
 shows a crossed lane. It is counted as an alignment error and does not let the
@@ -1794,9 +1797,8 @@ no usable lane or an empty map, no STANDBY word is sent, because the partner's
 receivers stay awake until they have deskewed a map that holds a lane and drop
 a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
 word has arrived on the lane since the lane became ACTIVE, because only a
-partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
-more word after it. A SKIP row may fall between the STANDBY word and that word,
-and a SKIP word does not count as it. When the partner's lane receives
+partner lane in ACTIVE sends those and acts on a STANDBY. The words that follow
+STANDBY are given in `Lane state machine`_. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
 counts no errors and reports the lane unhealthy, which is expected. It keeps
 the words already in its deskew FIFO, so rows that another lane of the map
