@@ -1776,7 +1776,10 @@ which a model of the policy needs:
   change. A decision that comes too early is dropped, not delayed.
 * A ``lane_window`` of 0 stops the policy and holds the count.
 * Setting ``lane_count_fixed``, or lowering ``lane_count`` below the current
-  count, changes the count in the next cycle, without waiting for the dwell.
+  count, changes the count in the next cycle, without waiting for the dwell. A
+  read of ``lane_count_now`` whose setup phase is up to three cycles after the
+  write's access phase still shows the old count, and one four cycles after
+  shows the new count.
 
 A lane that is neither mapped nor the hot spare is put to sleep. The spare is
 kept awake only when four lanes are mapped, so with a count of 4 no lane
