@@ -167,7 +167,8 @@ master holds TVALID and its payload stable until the transfer.
      - out
      - 1
      - The VC transmit buffer can take the beat. It is low while the buffer is
-       full, and it does not depend on the link being up.
+       full, so a VC whose words are not being sent takes 253 one-word beats
+       before it falls. It does not depend on the link being up.
    * - ``i_vc_tx_tdata[v]``
      - in
      - 32
@@ -2312,6 +2313,9 @@ values.
      - fixed
    * - VC transmit and receive buffer
      - 256 words per VC
+     - fixed
+   * - Words a VC transmit buffer takes from its port
+     - 253
      - fixed
    * - Data words per data frame
      - 1 to 64
