@@ -264,7 +264,11 @@ Configuration
 ~~~~~~~~~~~~~
 
 Bit ranges are given as high:low. The units that read each field are described
-in the sections the field names lead to.
+in the sections the field names lead to. The rules by which ``lane_count``,
+``sched_slots`` and ``vc_max_frame`` store another value than the one written
+apply to the field as the write leaves it after the byte strobes. Only
+``sched_slots`` spans two bytes, so a one-byte write that would leave 257 to
+511 there also stores 256.
 
 .. list-table::
    :header-rows: 1
