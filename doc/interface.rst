@@ -2111,7 +2111,8 @@ broadcasts and broadcasts being judged are lost and not counted.
      - Low
      - Low
    * - ``i_tick``
-     - Ignored
+     - Ignored, except that a tick sampled by the edge that first samples
+       ``i_rst_n`` high is counted
      - Counted
    * - APB ``pready``
      - Low, no access completes
