@@ -1005,8 +1005,8 @@ finished handshake has arrived before the acknowledge that completed it.
      - INIT
    * - INIT
      - INIT received that is not stale
-     - Set partner seen, note its fresh bit in partner fresh and keep its last
-       good field and toggle. If the toggle differs from the one taken
+     - Set partner seen, set partner fresh if its fresh bit is set, and keep
+       its last good field and toggle. If the toggle differs from the one taken
        before, clear acknowledge sent. If the word is an acknowledge whose
        echo equals T, set acknowledge received. Answer a request, or any word
        while acknowledge sent is clear, at once with an acknowledge.
