@@ -710,13 +710,21 @@ it.
      - Frames with a bad CRC-16
    * - ``284``
      - STRUCTURE_ERRORS
-     - Frame structure errors
+     - Frame structure errors and control words of an unknown type (12 to
+       15). Data words and an end word that follow an error are skipped
+       without counting, up to the next end word, SDF, SBF, SIF or RETRY. An
+       SIF inside a frame ends the frame, so the next data word of that frame
+       counts once more.
    * - ``288``
      - CTRL_CRC_ERRORS
      - Control words with a bad CRC-8
    * - ``28C``
      - NACKS_SENT
-     - NACK episodes started by the receiver
+     - NACK episodes started by the receiver. A good frame, SIF or RETRY that
+       the receiver treats as an error (a skipped sequence number, another
+       polarity in NORMAL, an SIF that reports a frame not received, a RETRY
+       in NORMAL) counts only here, and not in FRAME_CRC_ERRORS,
+       STRUCTURE_ERRORS or CTRL_CRC_ERRORS.
    * - ``290``
      - NACKS_RECEIVED
      - NACKs processed by the sender
