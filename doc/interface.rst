@@ -1600,7 +1600,11 @@ three cases:
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
-* Signal detect rises again after it fell.
+* Signal detect rises again after it fell. The request falls four cycles after
+  the edge that samples signal detect high, or once the PHY has acknowledged
+  the standby if it has not yet. A receiver woken this way stays awake until a
+  good STANDBY word arrives on its lane, even if the signal falls again before
+  any word has arrived.
 
 The block's own transmitter sends one more word after STANDBY, not counting a
 SKIP word in between. Its symbols are zero from the next cycle on, and its
