@@ -1294,7 +1294,9 @@ priority ``vc_priority`` (0 to 7, 7 highest), then the whole-word part of the
 bandwidth credit counter (higher wins). The whole-word part is the counter
 rounded down to a whole word, so ``-8000`` (half a word below zero) counts as
 -1. VCs equal in both go round-robin, in VC order starting after the VC last
-granted at that priority.
+granted at that priority. The decision is pipelined, so a grant compares
+counters that do not yet hold the data words that the framer took in the five
+cycles before the grant.
 
 Pacing and retry slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1600,11 +1602,11 @@ three cases:
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
-* Signal detect rises again after it fell. The request falls four cycles after
-  the edge that samples signal detect high, or once the PHY has acknowledged
-  the standby if it has not yet. A receiver woken this way stays awake until a
-  good STANDBY word arrives on its lane, even if the signal falls again before
-  any word has arrived.
+* Signal detect rises again after it fell. The request falls in the fourth
+  cycle after the edge that samples signal detect high, or once the PHY has
+  acknowledged the standby if it has not yet. A receiver woken this way stays
+  awake until a good STANDBY word arrives on its lane, even if the signal falls
+  again before any word has arrived.
 
 The block's own transmitter sends one more word after STANDBY, not counting a
 SKIP word in between. Its symbols are zero from the next cycle on, and its
