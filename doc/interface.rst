@@ -779,7 +779,9 @@ number and goes out after the resend as a first transmission with the new P.
 A NACK can also be processed in the cycle a RETRY goes out, or after that RETRY
 and before the resent SDF or SBF. The RETRY on the wire then carries the
 polarity from before the flip, so the NACK is owed a RETRY of its own with the
-new P, and that RETRY goes out right in front of the first resent frame. The
+new P. That RETRY goes out right in front of the first resent frame. When the
+first resend waits for credit after a resynchronization, it goes at once like
+the first one, and the resent frames follow later with no RETRY in front. The
 partner's receiver discards the earlier RETRY because its polarity is old.
 The retransmission starts within the time given in `Numbers`_, measured from the
 last symbol of the NACK at the PHY receive port to the first symbol of the
