@@ -1751,7 +1751,10 @@ redundant lanes. When the spare
 cannot be used either, the map shrinks to the usable lanes, for example to three
 lanes (degraded operation), and striping continues over them. Words lost during
 a change are recovered by retry. A lane that becomes usable again rejoins the
-map at an ALIGN row, and the spare returns to being the spare.
+map at an ALIGN row, and the spare returns to being the spare. With a lane
+count of 1 to 3, a lane that becomes able to carry data again while the map
+already holds m lanes is put to sleep instead, and the map keeps the lane that
+stood in for it.
 
 Lane-count policy
 ~~~~~~~~~~~~~~~~~
