@@ -167,7 +167,8 @@ master holds TVALID and its payload stable until the transfer.
      - out
      - 1
      - The VC transmit buffer can take the beat. It is low while the buffer is
-       full, and it does not depend on the link being up.
+       full, so a VC whose words are not being sent takes 253 one-word beats
+       before it falls. It does not depend on the link being up.
    * - ``i_vc_tx_tdata[v]``
      - in
      - 32
@@ -804,7 +805,9 @@ number and goes out after the resend as a first transmission with the new P.
 A NACK can also be processed in the cycle a RETRY goes out, or after that RETRY
 and before the resent SDF or SBF. The RETRY on the wire then carries the
 polarity from before the flip, so the NACK is owed a RETRY of its own with the
-new P, and that RETRY goes out right in front of the first resent frame. The
+new P. That RETRY goes out right in front of the first resent frame. When the
+first resend waits for credit after a resynchronization, it goes at once like
+the first one, and the resent frames follow later with no RETRY in front. The
 partner's receiver discards the earlier RETRY because its polarity is old.
 The retransmission starts within the time given in `Numbers`_, measured from the
 last symbol of the NACK at the PHY receive port to the first symbol of the
@@ -1030,8 +1033,8 @@ finished handshake has arrived before the acknowledge that completed it.
      - INIT
    * - INIT
      - INIT received that is not stale
-     - Set partner seen, note its fresh bit in partner fresh and keep its last
-       good field and toggle. If the toggle differs from the one taken
+     - Set partner seen, set partner fresh if its fresh bit is set, and keep
+       its last good field and toggle. If the toggle differs from the one taken
        before, clear acknowledge sent. If the word is an acknowledge whose
        echo equals T, set acknowledge received. Answer a request, or any word
        while acknowledge sent is clear, at once with an acknowledge.
@@ -1205,9 +1208,9 @@ holds while the sink is stalled.
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
 the latest count again when none has gone for that VC for the FCT refresh
-interval, so a lost FCT cannot stall the link. The refresh timers are
-staggered by the FCT refresh stagger, so they never fall due together. FCTs are
-idempotent and never resent by retry.
+interval, so a lost FCT cannot stall the link. Each VC's refresh timer starts
+from the FCT refresh stagger at block reset and restarts whenever an FCT of that
+VC goes out. FCTs are idempotent and never resent by retry.
 
 The sender's credit for a VC is its latest FCT count minus the frames it has
 granted on that VC, modulo 256, and a VC is eligible only with a credit from 1
@@ -1319,7 +1322,9 @@ priority ``vc_priority`` (0 to 7, 7 highest), then the whole-word part of the
 bandwidth credit counter (higher wins). The whole-word part is the counter
 rounded down to a whole word, so ``-8000`` (half a word below zero) counts as
 -1. VCs equal in both go round-robin, in VC order starting after the VC last
-granted at that priority.
+granted at that priority. The decision is pipelined, so a grant compares
+counters that do not yet hold the data words that the framer took in the five
+cycles before the grant.
 
 Pacing and retry slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1625,13 +1630,20 @@ three cases:
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
-* Signal detect rises again after it fell.
+* Signal detect rises again after it fell. The request falls in the fourth
+  cycle after the edge that samples signal detect high, or once the PHY has
+  acknowledged the standby if it has not yet. A receiver woken this way stays
+  awake until a good STANDBY word arrives on its lane, even if the signal falls
+  again before any word has arrived.
 
-The block's own transmitter sends one more word after STANDBY. Its symbols are
-zero from the next cycle on, and its transmit standby request rises two cycles
-later. When the transmit acknowledge falls again, the transmitter starts with
-byte 0 of a whole word, in the first row that begins four or more cycles after
-the first cycle with the acknowledge low.
+The block's own transmitter sends one more word after STANDBY, not counting a
+SKIP word in between. Its symbols are zero from the next cycle on, and its
+transmit standby request rises two cycles later. When a SKIP row falls right
+after that word, the lane still sends its SKIP word, and the zero symbols and
+the request follow the SKIP word instead, four cycles later. When the transmit
+acknowledge falls again, the transmitter starts with byte 0 of a whole word, in
+the first row that begins four or more cycles after the first cycle with the
+acknowledge low.
 
 A LANE_STATE word whose lane number differs from the receiving lane's number
 shows a crossed lane. It is counted as an alignment error and does not let the
@@ -1765,7 +1777,10 @@ redundant lanes. When the spare
 cannot be used either, the map shrinks to the usable lanes, for example to three
 lanes (degraded operation), and striping continues over them. Words lost during
 a change are recovered by retry. A lane that becomes usable again rejoins the
-map at an ALIGN row, and the spare returns to being the spare.
+map at an ALIGN row, and the spare returns to being the spare. With a lane
+count of 1 to 3, a lane that becomes able to carry data again while the map
+already holds m lanes is put to sleep instead, and the map keeps the lane that
+stood in for it.
 
 Lane-count policy
 ~~~~~~~~~~~~~~~~~
@@ -1799,7 +1814,10 @@ which a model of the policy needs:
   change. A decision that comes too early is dropped, not delayed.
 * A ``lane_window`` of 0 stops the policy and holds the count.
 * Setting ``lane_count_fixed``, or lowering ``lane_count`` below the current
-  count, changes the count in the next cycle, without waiting for the dwell.
+  count, changes the count in the next cycle, without waiting for the dwell. A
+  read of ``lane_count_now`` whose setup phase is up to three cycles after the
+  write's access phase still shows the old count, and one four cycles after
+  shows the new count.
 
 A lane that is neither mapped nor the hot spare is put to sleep. The spare is
 kept awake only when four lanes are mapped, so with a count of 4 no lane
@@ -1820,9 +1838,8 @@ no usable lane or an empty map, no STANDBY word is sent, because the partner's
 receivers stay awake until they have deskewed a map that holds a lane and drop
 a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
 word has arrived on the lane since the lane became ACTIVE, because only a
-partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
-more word after it. A SKIP row may fall between the STANDBY word and that word,
-and a SKIP word does not count as it. When the partner's lane receives
+partner lane in ACTIVE sends those and acts on a STANDBY. The words that follow
+STANDBY are given in `Lane state machine`_. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
 counts no errors and reports the lane unhealthy, which is expected. It keeps
 the words already in its deskew FIFO, so rows that another lane of the map
@@ -2131,7 +2148,8 @@ broadcasts and broadcasts being judged are lost and not counted.
      - Low
      - Low
    * - ``i_tick``
-     - Ignored
+     - Ignored, except that a tick sampled by the edge that first samples
+       ``i_rst_n`` high is counted
      - Counted
    * - APB ``pready``
      - Low, no access completes
@@ -2334,6 +2352,9 @@ values.
    * - VC transmit and receive buffer
      - 256 words per VC
      - fixed
+   * - Words a VC transmit buffer takes from its port
+     - 253
+     - fixed
    * - Data words per data frame
      - 1 to 64
      - fixed
@@ -2362,7 +2383,8 @@ values.
      - 1,024 cycles per VC
      - fixed
    * - FCT refresh stagger
-     - VC v's timer starts at v x 128 cycles after reset
+     - VC v's timer holds v x 128 of its 1,024 cycles at reset, so it falls
+       due first for VC 7
      - fixed
    * - SIF interval
      - 64 IDLE words
