@@ -2383,8 +2383,8 @@ values.
      - 1,024 cycles per VC
      - fixed
    * - FCT refresh stagger
-     - VC v's timer holds v x 128 of its 1,024 cycles at reset, so it falls
-       due first for VC 7
+     - VC v's timer starts at v x 128 cycles at reset, so it first falls due
+       1,024 - v x 128 cycles after reset
      - fixed
    * - SIF interval
      - 64 IDLE words
