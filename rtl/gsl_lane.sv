@@ -268,8 +268,9 @@ module gsl_lane
       started_sent_r <= started_sent_r + 1'b1;
   end
 
-  // Lane state machine
+  // Lane state machine, which leaves for DISABLED only between transmitted words
   logic lost;
+  logic tx_idle;
 
   // Take no loss of signal after a good STANDBY, because the partner's transmitter may go quiet
   // right after that word
@@ -279,7 +280,7 @@ module gsl_lane
     if (!i_rst_n) begin
       state_r <= LS_DISABLED;
     end else if (!i_enable) begin
-      state_r <= LS_DISABLED;
+      if (tx_idle) state_r <= LS_DISABLED;
     end else begin
       unique case (state_r)
         LS_DISABLED: state_r <= LS_WAKING;
@@ -368,10 +369,12 @@ module gsl_lane
   end
 
   // Send only while the transmitter is awake and the lane initializes or is active. Stop one cycle
-  // before the standby request rises, so the symbols are zero once the PHY can acknowledge.
+  // before the standby request rises, so the symbols are zero once the PHY can acknowledge. The
+  // transmit path finishes the word it has started.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tx_on_r <= 1'b0;
-    else tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING);
+    else
+      tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING) && i_enable;
   end
 
   // Transmit path
@@ -387,6 +390,7 @@ module gsl_lane
       .i_own_word     (own_word_r),
       .i_standby      (standby_pending_r),
       .o_standby_done (standby_done),
+      .o_idle         (tx_idle),
       .o_phy_tx_symbol(o_phy_tx_symbol),
       .o_phy_tx_k     (o_phy_tx_k)
   );
@@ -399,6 +403,10 @@ module gsl_lane
   ) == LS_DISABLED && $past(
       tx_ack_r == tx_req_r
   ) |-> tx_req_r);
+  // Nothing sent in DISABLED
+  a_disabled_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == LS_DISABLED |-> o_phy_tx_symbol == '0 && !o_phy_tx_k);
   // Requests change only while the acknowledge equals them
   a_tx_four_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_req_r != $past(

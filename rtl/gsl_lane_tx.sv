@@ -18,6 +18,7 @@ module gsl_lane_tx
     input  gsl_word_t i_own_word,
     input  logic      i_standby,
     output logic      o_standby_done,
+    output logic      o_idle,
 
     // PHY transmit
     output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
@@ -52,23 +53,29 @@ module gsl_lane_tx
     else if (quiet) quiet_r <= 1'b1;
   end
 
-  // Start on a whole word once the transmitter is on
-  logic started_r;
+  // Start words only at a strobe and finish every word once started. A word cut short would
+  // leave zero symbols after its comma, and an ALIGN comma with a zero field is a good word.
+  logic start;
+  logic sending_r;
+
+  assign start = i_row_strobe && i_tx_on && !quiet && !quiet_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_tx_on) started_r <= 1'b0;
-    else if (i_row_strobe) started_r <= 1'b1;
+    if (!i_rst_n) sending_r <= 1'b0;
+    else if (i_row_strobe) sending_r <= start;
   end
 
-  // Serialize, byte 0 in the cycle after the strobe, zero while the transmitter is off
+  assign o_idle = !(sending_r || start);
+
+  // Serialize, byte 0 in the cycle after the strobe, zero between words
   logic [REST_BYTES-1:0][SYMBOL_W-1:0] rest_data_r;
   logic [REST_BYTES-1:0]               rest_k_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_tx_on || quiet || quiet_r || !(i_row_strobe || started_r)) begin
+    if (!i_rst_n || !(start || (sending_r && !i_row_strobe))) begin
       o_phy_tx_symbol <= '0;
       o_phy_tx_k      <= 1'b0;
-    end else if (i_row_strobe) begin
+    end else if (start) begin
       o_phy_tx_symbol <= word.d[7:0];
       o_phy_tx_k      <= word.k[0];
     end else begin
@@ -108,6 +115,9 @@ module gsl_lane_tx
   a_strobe_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_row_strobe |=> !i_row_strobe [* 3] ##1 i_row_strobe);
+  // A started word goes out whole
+  a_whole_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> sending_r [* 4]);
 `endif
 
 endmodule
