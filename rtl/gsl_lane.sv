@@ -317,8 +317,31 @@ module gsl_lane
 
   assign o_partner_active = partner_active_r;
 
-  // Status, with one unhealthy event whether the bucket or the deskew loses the lane first
+  // Follow the map in this lane's own ALIGN words. The deskewed map changes only when the late
+  // lane brings the same row, up to the skew later than the STANDBY that follows on this lane.
+  logic [NUM_LANES-1:0] rx_align_map;
+  logic                 unmapped_r;
+  logic                 orderly_sleep_r;
+
+  assign rx_align_map = gsl_align_field(o_rx_word).map;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != LS_ACTIVE)) begin
+      unmapped_r      <= 1'b0;
+      orderly_sleep_r <= 1'b0;
+    end else begin
+      if (rx_align_valid) unmapped_r <= !rx_align_map[LANE_INDEX];
+      if (rx_standby_word && unmapped_r) orderly_sleep_r <= 1'b1;
+      else if (o_rx_healthy) orderly_sleep_r <= 1'b0;
+    end
+  end
+
+  // Status, with one unhealthy event whether the bucket or the deskew loses the lane first, and
+  // none for a sleep after the lane left the map
   logic health_before_r;
+  logic counted;
+
+  assign counted = i_rx_mapped && !orderly_sleep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,8 +349,8 @@ module gsl_lane
       o_unhealthy     <= 1'b0;
     end else begin
       health_before_r <= i_rx_health;
-      o_unhealthy     <= (health_before_r && !i_rx_health && i_rx_mapped) ||
-                         (over && !(health_before_r && i_rx_mapped));
+      o_unhealthy     <= (health_before_r && !i_rx_health && counted) ||
+                         (over && !(health_before_r && counted));
     end
   end
 

@@ -844,6 +844,23 @@ module tb_lane;
       run_traffic(400);
     end
 
+    // A sleep after the lane's own ALIGN word left it out of the map is no health loss, even while
+    // the deskewed map still holds the lane. A STANDBY on a lane still in the map is one.
+    $display("tb_lane: far end sleeps a lane with the deskewed map lagging");
+    rx_mapped[UNIT_A] = 1'b1;
+    send_from_b(gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h1b, row: 5'h03}));
+    far_end_standby(4, 0, took);
+    $display("  lane out of its own ALIGN map: %0d unhealthy events", unhealthy_events[UNIT_A]);
+    if (unhealthy_events[UNIT_A] != 0)
+      $fatal(1, "FAIL: orderly sleep counted as a health loss (%0d)", unhealthy_events[UNIT_A]);
+    run_traffic(400);
+    send_from_b(gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h04, row: 5'h07}));
+    far_end_standby(4, 0, took);
+    $display("  lane still in its own ALIGN map: %0d unhealthy events", unhealthy_events[UNIT_A]);
+    if (unhealthy_events[UNIT_A] != 1)
+      $fatal(1, "FAIL: sleep of a mapped lane gave %0d health losses", unhealthy_events[UNIT_A]);
+    run_traffic(400);
+
     // SKIP rows from B are removed by A without a trace, the data around them stays in order
     $display("tb_lane: SKIP words");
     clear_counts();
