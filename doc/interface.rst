@@ -1581,7 +1581,7 @@ partner's lane has come and finds lanes that are crossed between the two ends.
      - ALIGNING
    * - any
      - 
-     - ``lane_enable`` cleared
+     - ``lane_enable`` cleared, taken once the word being sent has gone
      - DISABLED
 
 Once a lane has received a good STANDBY word, a fall of signal detect or of
@@ -1798,9 +1798,12 @@ partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
 more word after it. A SKIP row may fall between the STANDBY word and that word,
 and a SKIP word does not count as it. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
-counts no errors and reports the lane unhealthy, which is expected. It keeps
-the words already in its deskew FIFO, so rows that another lane of the map
-delivers up to 32 cycles later still merge.
+counts no errors and reports the lane unhealthy, which is expected. That fall
+of health is not counted as a health loss when the last good ALIGN word on the
+lane before its STANDBY word left the lane out of the map, even while the
+deskewed map still holds the lane. The receiver keeps the words already in its
+deskew FIFO, so rows that another lane of the map delivers up to 32 cycles
+later still merge.
 
 A transmitter that has been put to sleep stays asleep for at least 12 rows
 before it is woken with an intent. Because of these two holds, a wake intent
