@@ -268,9 +268,19 @@ module gsl_lane
       started_sent_r <= started_sent_r + 1'b1;
   end
 
-  // Lane state machine, which leaves for DISABLED only between transmitted words
+  // Lane state machine, which leaves for DISABLED only between transmitted words. Once the
+  // enable has fallen the lane goes on to DISABLED, so a short clear never drops a row's word.
   logic lost;
   logic tx_idle;
+  logic stop;
+  logic stopping_r;
+
+  assign stop = !i_enable || stopping_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == LS_DISABLED)) stopping_r <= 1'b0;
+    else if (!i_enable) stopping_r <= 1'b1;
+  end
 
   // Take no loss of signal after a good STANDBY, because the partner's transmitter may go quiet
   // right after that word
@@ -279,7 +289,7 @@ module gsl_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= LS_DISABLED;
-    end else if (!i_enable) begin
+    end else if (stop) begin
       if (tx_idle) state_r <= LS_DISABLED;
     end else begin
       unique case (state_r)
@@ -396,8 +406,7 @@ module gsl_lane
   // transmit path finishes the word it has started.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tx_on_r <= 1'b0;
-    else
-      tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING) && i_enable;
+    else tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING) && !stop;
   end
 
   // Transmit path

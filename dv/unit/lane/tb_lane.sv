@@ -330,18 +330,20 @@ module tb_lane;
     end
   end
 
-  // Words leaving A, checked per row against the ALIGN word it is given while the cut check runs
+  // Words leaving A, checked per row against the ALIGN word it is given while the cut check runs,
+  // until A restarts after DISABLED
   logic                                  cut_check;
   gsl_word_t                             cut_expect;
   logic        [BYTES_PER_WORD-1:0][8:0] cut_symbols;
   int unsigned                           cut_words;
   int unsigned                           whole_words;
   int unsigned                           disabled_symbols;
+  logic                                  saw_disabled;
 
   always @(posedge clk) begin
     gsl_word_t group;
     cut_symbols = {cut_symbols[BYTES_PER_WORD-2:0], {tx_k[UNIT_A], tx_symbol[UNIT_A]}};
-    if (cut_check && strobe[UNIT_A]) begin
+    if (cut_check && strobe[UNIT_A] && !(saw_disabled && state[UNIT_A] != 3'(LS_DISABLED))) begin
       for (int b = 0; b < BYTES_PER_WORD; b++) begin
         group.k[b]       = cut_symbols[BYTES_PER_WORD-1-b][8];
         group.d[8*b+:8] = cut_symbols[BYTES_PER_WORD-1-b][7:0];
@@ -351,6 +353,7 @@ module tb_lane;
     end
     if (cut_check && state[UNIT_A] == 3'(LS_DISABLED) && (tx_symbol[UNIT_A] != '0 || tx_k[UNIT_A]))
       disabled_symbols <= disabled_symbols + 1;
+    if (cut_check && state[UNIT_A] == 3'(LS_DISABLED)) saw_disabled <= 1'b1;
   end
 
   // Clear counters
@@ -815,33 +818,40 @@ module tb_lane;
     $display("  one event for the mapped lane, none for the unmapped one");
     run_traffic(400);
 
-    // A lane disabled at any phase of its row finishes its word and then sends nothing
+    // A lane disabled at any phase of its row finishes its word and then sends nothing, and a
+    // clear of one cycle still takes it through DISABLED
     $display("tb_lane: disable at every phase of the row");
     cut_expect = gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h0f, row: 5'h00});
-    for (int unsigned phase = 0; phase < BYTES_PER_WORD; phase++) begin
-      special_word[UNIT_A]    = cut_expect;
-      special_repeat[UNIT_A]  = 64;
-      special_pending[UNIT_A] = 1'b1;
-      cut_words               = 0;
-      whole_words             = 0;
-      disabled_symbols        = 0;
-      repeat (12) @(negedge clk);
-      while (!strobe[UNIT_A]) @(negedge clk);
-      cut_check = 1'b1;
-      repeat (4 + phase) @(negedge clk);
-      enable[UNIT_A] = 1'b0;
-      repeat (40) @(negedge clk);
-      cut_check = 1'b0;
-      $display("  enable cleared %0d cycles after a strobe: %0d whole ALIGN words, %0d cut words,",
-               phase, whole_words, cut_words);
-      $display("  %0d symbols sent in DISABLED", disabled_symbols);
-      if (state[UNIT_A] != 3'(LS_DISABLED) || cut_words != 0 || disabled_symbols != 0 ||
-          whole_words == 0)
-        $fatal(1, "FAIL: disable at phase %0d cut a word or sent in DISABLED", phase);
-      special_pending[UNIT_A] = 1'b0;
-      enable[UNIT_A]          = 1'b1;
-      wait_active(UNIT_B, took);
-      run_traffic(400);
+    for (int unsigned glitch = 0; glitch < 2; glitch++) begin
+      for (int unsigned phase = 0; phase < BYTES_PER_WORD; phase++) begin
+        special_word[UNIT_A]    = cut_expect;
+        special_repeat[UNIT_A]  = 64;
+        special_pending[UNIT_A] = 1'b1;
+        cut_words               = 0;
+        whole_words             = 0;
+        disabled_symbols        = 0;
+        saw_disabled            = 1'b0;
+        repeat (12) @(negedge clk);
+        while (!strobe[UNIT_A]) @(negedge clk);
+        cut_check = 1'b1;
+        repeat (4 + phase) @(negedge clk);
+        enable[UNIT_A] = 1'b0;
+        if (glitch != 0) begin
+          @(negedge clk);
+          enable[UNIT_A] = 1'b1;
+        end
+        repeat (40) @(negedge clk);
+        cut_check = 1'b0;
+        $display("  enable cleared (%0s) %0d cycles after a strobe: %0d whole, %0d cut words,",
+                 (glitch != 0) ? "one cycle" : "held", phase, whole_words, cut_words);
+        $display("  %0d symbols sent in DISABLED", disabled_symbols);
+        if (!saw_disabled || cut_words != 0 || disabled_symbols != 0 || whole_words == 0)
+          $fatal(1, "FAIL: disable at phase %0d cut a word or sent in DISABLED", phase);
+        special_pending[UNIT_A] = 1'b0;
+        enable[UNIT_A]          = 1'b1;
+        wait_active(UNIT_B, took);
+        run_traffic(400);
+      end
     end
 
     // A sleep after the lane's own ALIGN word left it out of the map is no health loss, even while
