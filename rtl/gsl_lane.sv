@@ -268,8 +268,19 @@ module gsl_lane
       started_sent_r <= started_sent_r + 1'b1;
   end
 
-  // Lane state machine
+  // Lane state machine, which leaves for DISABLED only between transmitted words. Once the
+  // enable has fallen the lane goes on to DISABLED, so a short clear never drops a row's word.
   logic lost;
+  logic tx_idle;
+  logic stop;
+  logic stopping_r;
+
+  assign stop = !i_enable || stopping_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == LS_DISABLED)) stopping_r <= 1'b0;
+    else if (!i_enable) stopping_r <= 1'b1;
+  end
 
   // Take no loss of signal after a good STANDBY, because the partner's transmitter may go quiet
   // right after that word
@@ -278,8 +289,8 @@ module gsl_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= LS_DISABLED;
-    end else if (!i_enable) begin
-      state_r <= LS_DISABLED;
+    end else if (stop) begin
+      if (tx_idle) state_r <= LS_DISABLED;
     end else begin
       unique case (state_r)
         LS_DISABLED: state_r <= LS_WAKING;
@@ -316,8 +327,31 @@ module gsl_lane
 
   assign o_partner_active = partner_active_r;
 
-  // Status, with one unhealthy event whether the bucket or the deskew loses the lane first
+  // Follow the map in this lane's own ALIGN words. The deskewed map changes only when the late
+  // lane brings the same row, up to the skew later than the STANDBY that follows on this lane.
+  logic [NUM_LANES-1:0] rx_align_map;
+  logic                 unmapped_r;
+  logic                 orderly_sleep_r;
+
+  assign rx_align_map = gsl_align_field(o_rx_word).map;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != LS_ACTIVE)) begin
+      unmapped_r      <= 1'b0;
+      orderly_sleep_r <= 1'b0;
+    end else begin
+      if (rx_align_valid) unmapped_r <= !rx_align_map[LANE_INDEX];
+      if (rx_standby_word && unmapped_r) orderly_sleep_r <= 1'b1;
+      else if (o_rx_healthy) orderly_sleep_r <= 1'b0;
+    end
+  end
+
+  // Status, with one unhealthy event whether the bucket or the deskew loses the lane first, and
+  // none for a sleep after the lane left the map
   logic health_before_r;
+  logic counted;
+
+  assign counted = i_rx_mapped && !orderly_sleep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,8 +359,8 @@ module gsl_lane
       o_unhealthy     <= 1'b0;
     end else begin
       health_before_r <= i_rx_health;
-      o_unhealthy     <= (health_before_r && !i_rx_health && i_rx_mapped) ||
-                         (over && !(health_before_r && i_rx_mapped));
+      o_unhealthy     <= (health_before_r && !i_rx_health && counted) ||
+                         (over && !(health_before_r && counted));
     end
   end
 
@@ -368,10 +402,11 @@ module gsl_lane
   end
 
   // Send only while the transmitter is awake and the lane initializes or is active. Stop one cycle
-  // before the standby request rises, so the symbols are zero once the PHY can acknowledge.
+  // before the standby request rises, so the symbols are zero once the PHY can acknowledge. The
+  // transmit path finishes the word it has started.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tx_on_r <= 1'b0;
-    else tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING);
+    else tx_on_r <= tx_awake_r && !tx_want && !standby_finish && (state_r >= LS_ALIGNING) && !stop;
   end
 
   // Transmit path
@@ -387,6 +422,7 @@ module gsl_lane
       .i_own_word     (own_word_r),
       .i_standby      (standby_pending_r),
       .o_standby_done (standby_done),
+      .o_idle         (tx_idle),
       .o_phy_tx_symbol(o_phy_tx_symbol),
       .o_phy_tx_k     (o_phy_tx_k)
   );
@@ -399,6 +435,10 @@ module gsl_lane
   ) == LS_DISABLED && $past(
       tx_ack_r == tx_req_r
   ) |-> tx_req_r);
+  // Nothing sent in DISABLED
+  a_disabled_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == LS_DISABLED |-> o_phy_tx_symbol == '0 && !o_phy_tx_k);
   // Requests change only while the acknowledge equals them
   a_tx_four_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_req_r != $past(
