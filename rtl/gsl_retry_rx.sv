@@ -95,22 +95,32 @@ module gsl_retry_rx
   logic   [      SEQ_W-1:0] frame_num;
   logic                     sif_pol;
   logic   [      SEQ_W-1:0] sif_num;
+  logic                     frame_end;
+  logic                     rx_error;
+  logic                     sif_valid;
+  logic                     retry_valid;
   logic                     accept;
   logic                     sif_reports_good;
   logic                     error;
   logic                     switch_now;
   logic                     recover;
 
+  // Take no event once the link has left UP
+  assign frame_end        = i_link_up && i_frame_end;
+  assign rx_error         = i_link_up && i_rx_error;
+  assign sif_valid        = i_link_up && i_sif_valid;
+  assign retry_valid      = i_link_up && i_retry_valid;
+
   assign expected         = last_good_r + 1'b1;
   assign frame_pol        = i_frame_seq[SEQ_POL_BIT];
   assign frame_num        = i_frame_seq[SEQ_W-1:0];
   assign sif_pol          = i_sif_seq[SEQ_POL_BIT];
   assign sif_num          = i_sif_seq[SEQ_W-1:0];
-  assign sif_reports_good = i_sif_valid && (sif_pol == q_r) && (sif_num == last_good_r);
+  assign sif_reports_good = sif_valid && (sif_pol == q_r) && (sif_num == last_good_r);
 
   // Accept a good frame with polarity Q and the next sequence number
-  assign accept = i_link_up && i_frame_end && i_frame_ok && !i_frame_violation &&
-                  (frame_pol == q_r) && (frame_num == expected);
+  assign accept = frame_end && i_frame_ok && !i_frame_violation && (frame_pol == q_r) &&
+                  (frame_num == expected);
 
   // Classify the word against the state
   always_comb begin
@@ -119,23 +129,22 @@ module gsl_retry_rx
     recover    = 1'b0;
     if (state_r == ST_NORMAL) begin
       // A frame not accepted, another SIF or any RETRY is an error
-      error = (i_frame_end && !accept) || (i_sif_valid && !sif_reports_good) || i_retry_valid ||
-              i_rx_error;
+      error = (frame_end && !accept) || (sif_valid && !sif_reports_good) || retry_valid || rx_error;
     end else begin
       // Words with the old polarity are discarded, errors count only after the switch
-      if (i_frame_end && i_frame_ok && (frame_pol == q_r)) begin
+      if (frame_end && i_frame_ok && (frame_pol == q_r)) begin
         switch_now = 1'b1;
         recover    = accept;
         error      = !accept;
-      end else if (i_frame_end && !i_frame_ok) begin
+      end else if (frame_end && !i_frame_ok) begin
         error = state_r == ST_SWITCHED;
-      end else if (i_sif_valid && (sif_pol == q_r)) begin
+      end else if (sif_valid && (sif_pol == q_r)) begin
         switch_now = 1'b1;
         recover    = sif_reports_good;
         error      = !sif_reports_good;
-      end else if (i_retry_valid && (i_retry_pol == q_r)) begin
+      end else if (retry_valid && (i_retry_pol == q_r)) begin
         switch_now = 1'b1;
-      end else if (i_rx_error) begin
+      end else if (rx_error) begin
         error = state_r == ST_SWITCHED;
       end
     end
@@ -379,6 +388,14 @@ module gsl_retry_rx
   )) && (last_good_r == $past(
       last_good_r
   )));
+
+  a_frozen_while_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_link_up && !i_restart && !i_resume |=> $stable(
+      q_r
+  ) && $stable(
+      last_good_r
+  ) && !o_nack_event);
 
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -219,6 +219,13 @@ module tb_retry_rx;
         end
       end
 
+      // Take no event once the link has left UP
+      if (!link_up) begin
+        error_action = 1'b0;
+        switch_now   = 1'b0;
+        recover      = 1'b0;
+      end
+
       if (accept) begin
         m_g = m_g + 1;
         accepted_count++;
@@ -689,6 +696,33 @@ module tb_retry_rx;
     expect_true(last_good == 8'h7F && !error_state && !nack_req && !ack_req, "restart state");
     send_frame(1'b0, 7'd0);
     expect_true(last_good == 8'h00, "frame 0 accepted after restart");
+
+    // Words that arrive once the link has left UP are neither taken nor errors
+    $display("[%0d] test: words after the link left UP", cycle);
+    t1 = episode_count;
+    link_up = 1'b0;
+    send_frame(1'b0, 7'd1);
+    expect_true(last_good == 8'h00 && !frame_accept, "next frame not accepted while down");
+    send_frame(1'b0, 7'd5);
+    send_frame(1'b0, 7'd1, 1'b0);
+    send_sif(1'b1, 7'd3);
+    send_retry(1'b0);
+    send_error();
+    @(negedge clk);
+    clear_inputs();
+    frame_end       = 1'b1;
+    frame_ok        = 1'b1;
+    frame_seq       = {1'b0, 7'd1};
+    frame_violation = 1'b1;
+    @(negedge clk);
+    clear_inputs();
+    step(2);
+    expect_true(
+        episode_count == t1 && last_good == 8'h00 && !error_state && !nack_req, $sformatf(
+        "no error action while down (%0d episodes, last good %h)", episode_count - t1, last_good));
+    link_up = 1'b1;
+    send_frame(1'b0, 7'd1);
+    expect_true(last_good == 8'h01 && !error_state, "frame 1 accepted once up again");
 
     // Link-up with resume: keep Q and G, drop the frame in progress, withdraw a NACK that
     // has not gone out, and return to NORMAL. The NACK waits for the framer, then has gone
