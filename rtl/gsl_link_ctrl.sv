@@ -358,9 +358,11 @@ module gsl_link_ctrl
     end
 
     // Send a request before an answer, so the partner learns a new toggle first. In UP only
-    // answers are sent. A withdrawn word leaves the request low for a cycle.
+    // answers are sent. A withdrawn word leaves the request low for a cycle. Form no word in
+    // the cycle that leaves UP, because the retry receiver still takes the words in flight
+    // then, and its last good field settles only once the link is down.
     if (!req_r || i_init_sent) begin
-      if (state_nxt == ST_INIT) begin
+      if (state_nxt == ST_INIT && state_r != ST_UP) begin
         form_word = send_now_nxt || ack_now_nxt || (timer_r == '0 && !sent_now);
         form_ack  = !send_now_nxt && (ack_now_nxt || seen_nxt);
       end else if (state_nxt == ST_UP && state_r == ST_UP) begin

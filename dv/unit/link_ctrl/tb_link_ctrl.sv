@@ -126,6 +126,8 @@ module tb_link_ctrl;
   bit                             resume_prev    [2];
   bit                             resync_prev    [2];
   bit                             link_up_prev   [2];
+  bit                             check_good     [2];
+  logic        [ SEQ_FIELD_W-1:0] good_expected  [2];
 
   function automatic void fail(input string msg);
     $display("FAIL: cycle %0d phase %s: %s", cycle, phase, msg);
@@ -189,6 +191,15 @@ module tb_link_ctrl;
     if (trace) begin
       $display("[%0d] %s sends INIT %03h%s", cycle, side ? "B" : "A", field,
                (block[side] || (block_ack[side] && field[INIT_ACK_BIT])) ? " (blocked)" : "");
+    end
+    if (check_good[side] && field[SEQ_FIELD_W-1:0] !== good_expected[side]) begin
+      fail($sformatf(
+           "side %0d INIT %03h carries last good %02h, expected %02h",
+           side,
+           field,
+           field[SEQ_FIELD_W-1:0],
+           good_expected[side]
+           ));
     end
     last_sent_cycle[side] = cycle;
     last_sent_field[side] = field;
@@ -505,6 +516,7 @@ module tb_link_ctrl;
       block_ack[side] = 1'b0;
       drop_next[side] = '{0, 0};
       tb_fresh[side] = 1'b1;
+      check_good[side] = 1'b0;
     end
     new_good_values();
 
@@ -874,6 +886,29 @@ module tb_link_ctrl;
       if (timeouts == timeouts_before) fail("no INIT time-out with a silent side");
     end
     loss_percent = 0;
+
+    // The retry receiver's field changes at the end of the cycle that leaves UP, by the error
+    // action of a credit violation or a frame accepted then. Every INIT of the exchange must
+    // carry the changed field.
+    for (int n = 0; n < 4; n++) begin
+      int side;
+      int sent_before;
+      side = n % 2;
+      latency = $urandom_range(60, 1);
+      wait_cycles($urandom_range(60, 10));
+      phase = (n < 2) ? "INIT field after a credit violation" : "INIT field after a soft reset";
+      sent_before = sent_count[side];
+      good_expected[side] = last_good[side] ^ 8'h81;
+      check_good[side] = 1'b1;
+      if (n < 2) pulse_violation(side);
+      else pulse_soft_reset(side);
+      last_good[side] = good_expected[side];
+      expect_up(phase, expected_decision());
+      check_good[side] = 1'b0;
+      if (sent_count[side] == sent_before) fail("no INIT sent");
+      $display("[%0d] %s: %0d INIT words carried %02h", cycle, phase,
+               sent_count[side] - sent_before, good_expected[side]);
+    end
 
     $display("[%0d] %0d scenarios, restarts %0d/%0d resumes %0d/%0d resyncs %0d/%0d", cycle,
              scenario_count, restarts[0], restarts[1], resumes[0], resumes[1], resyncs[0],
