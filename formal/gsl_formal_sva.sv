@@ -60,7 +60,7 @@ module gsl_retry_rx_sva
   end
 
   // Note the sender's switch seen in the error state
-  assign switch_seen = o_error_state &&
+  assign switch_seen = o_error_state && i_link_up &&
                        ((i_retry_valid && (i_retry_pol == o_polarity)) ||
                         (i_frame_end && i_frame_ok && (i_frame_seq[SEQ_POL_BIT] == o_polarity)) ||
                         (i_sif_valid && (i_sif_seq[SEQ_POL_BIT] == o_polarity)));

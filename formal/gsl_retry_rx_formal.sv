@@ -136,7 +136,7 @@ module gsl_retry_rx_formal
   logic quiet_r;
   logic quiet;
 
-  assign switch_seen = error_state &&
+  assign switch_seen = error_state && i_link_up &&
                        ((i_retry_valid && (i_retry_pol == polarity)) ||
                         (i_frame_end && i_frame_ok && (i_frame_seq[SEQ_POL_BIT] == polarity)) ||
                         (i_sif_valid && (i_sif_seq[SEQ_POL_BIT] == polarity)));
