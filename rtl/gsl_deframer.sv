@@ -122,6 +122,7 @@ module gsl_deframer
   logic                           wr_valid_r;
   logic                           frame_start_r;
   logic                           frame_end_r;
+  logic                           data_end_r;
   logic                           frame_ok_r;
   logic                           frame_abort_r;
   logic                           rx_error_r;
@@ -355,6 +356,7 @@ module gsl_deframer
       wr_valid_r              <= 1'b0;
       frame_start_r           <= 1'b0;
       frame_end_r             <= 1'b0;
+      data_end_r              <= 1'b0;
       frame_ok_r              <= 1'b0;
       frame_abort_r           <= 1'b0;
       rx_error_r              <= 1'b0;
@@ -373,6 +375,7 @@ module gsl_deframer
       wr_valid_r              <= wr_valid;
       frame_start_r           <= frame_start;
       frame_end_r             <= frame_end;
+      data_end_r              <= frame_end && !bcast_r;
       frame_ok_r              <= frame_ok;
       frame_abort_r           <= frame_abort;
       rx_error_r              <= rx_error;
@@ -400,35 +403,38 @@ module gsl_deframer
     if (bc_capture) bc_data_r[DATA_W*count_r[0]+:DATA_W] <= class_word_r.d;
   end
 
+  // Pass on nothing but INIT and the abort of a data frame once the link has left UP. A word
+  // classified in the last cycle of UP comes out in the first cycle after it, so the outputs
+  // are gated with the link state of that cycle, and a data frame ending then is aborted.
   assign o_wr_valid              = wr_valid_r;
   assign o_wr_vc                 = frame_vc_r;
   assign o_wr_word               = out_word_r;
   assign o_frame_start           = frame_start_r;
-  assign o_frame_end             = frame_end_r;
+  assign o_frame_end             = frame_end_r && i_link_up;
   assign o_frame_ok              = frame_ok_r;
-  assign o_frame_abort           = frame_abort_r;
+  assign o_frame_abort           = frame_abort_r || (data_end_r && !i_link_up);
   assign o_frame_seq             = out_word_r.d[15:8];
   assign o_frame_vc              = frame_vc_r;
   assign o_frame_bcast           = frame_bcast_r;
   assign o_bc_data               = bc_data_r;
   assign o_bc_field              = bc_field_r;
-  assign o_rx_error              = rx_error_r;
-  assign o_sif_valid             = sif_valid_r;
+  assign o_rx_error              = rx_error_r && i_link_up;
+  assign o_sif_valid             = sif_valid_r && i_link_up;
   assign o_sif_seq               = out_word_r.d[23:16];
-  assign o_retry_valid           = retry_valid_r;
+  assign o_retry_valid           = retry_valid_r && i_link_up;
   assign o_retry_pol             = out_word_r.d[16];
-  assign o_ack_valid             = ack_valid_r;
+  assign o_ack_valid             = ack_valid_r && i_link_up;
   assign o_ack_seq               = out_word_r.d[23:16];
-  assign o_nack_valid            = nack_valid_r;
+  assign o_nack_valid            = nack_valid_r && i_link_up;
   assign o_nack_field            = out_word_r.d[23:16];
-  assign o_fct_valid             = fct_valid_r;
+  assign o_fct_valid             = fct_valid_r && i_link_up;
   assign o_fct_vc                = out_word_r.d[10:8];
   assign o_fct_count             = out_word_r.d[23:16];
   assign o_init_valid            = init_valid_r;
   assign o_init_field            = gsl_ctrl_field(out_word_r);
-  assign o_frame_crc_error       = frame_crc_error_r;
-  assign o_frame_structure_error = frame_structure_error_r;
-  assign o_ctrl_crc_error        = ctrl_crc_error_r;
+  assign o_frame_crc_error       = frame_crc_error_r && i_link_up;
+  assign o_frame_structure_error = frame_structure_error_r && i_link_up;
+  assign o_ctrl_crc_error        = ctrl_crc_error_r && i_link_up;
 
 `ifndef SYNTHESIS
   // Frame boundaries seen at the outputs
@@ -465,7 +471,7 @@ module gsl_deframer
 
   a_ok_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_frame_ok |-> o_frame_end && !o_frame_crc_error && !o_rx_error)
+    frame_ok_r |-> frame_end_r && !frame_crc_error_r && !rx_error_r)
   else $error("frame reported good with an error");
 
   a_count_range :
@@ -487,6 +493,13 @@ module gsl_deframer
       }
   ))
   else $error("one word produced two results");
+
+  a_quiet_outside_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_link_up |-> !(o_frame_end || o_rx_error || o_sif_valid || o_retry_valid || o_ack_valid ||
+                     o_nack_valid || o_fct_valid || o_frame_crc_error ||
+                     o_frame_structure_error || o_ctrl_crc_error))
+  else $error("word other than INIT passed on outside UP");
 
   a_quiet_before_link_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(

@@ -1163,6 +1163,29 @@ module tb_framer;
     return e;
   endfunction
 
+  // Pass on only INIT and aborts once the link has left UP. A word classified in the last
+  // cycle of UP comes out after it, and a data frame that ends then is aborted.
+  int ends_cut;
+
+  function automatic expect_t gate_outside_up(input expect_t e, input bit up);
+    if (up) return e;
+    if (e.frame_end && !e.bcast) begin
+      e.abort = 1'b1;
+      ends_cut++;
+    end
+    e.frame_end       = 1'b0;
+    e.rx_error        = 1'b0;
+    e.sif             = 1'b0;
+    e.retry           = 1'b0;
+    e.ack             = 1'b0;
+    e.nack            = 1'b0;
+    e.fct             = 1'b0;
+    e.crc_error       = 1'b0;
+    e.structure_error = 1'b0;
+    e.ctrl_crc_error  = 1'b0;
+    return e;
+  endfunction
+
   // Compare the deframer outputs with the expectation
   task automatic check_deframer(input expect_t e);
     if (o_wr_valid !== e.wr) fail($sformatf("write valid %b, expected %b", o_wr_valid, e.wr));
@@ -1315,6 +1338,7 @@ module tb_framer;
       col_open = 1'b0;
     end else begin
       // Deframer pipeline of the reference
+      s2 = gate_outside_up(s2, link_up);
       check_deframer(s2);
       check_accepted();
       if (pending_detect >= 0 && s2_index > pending_deadline) begin
@@ -1580,6 +1604,26 @@ module tb_framer;
     last_progress_cycle = cycle;
     wait_frames(20);
     report("link toggle");
+
+    // Link lost as an end word is classified, so its end comes out after link-up fell
+    phase = "link lost at a frame end";
+    ends_cut = 0;
+    for (int n = 0; n < 6; n++) begin
+      wait_cycles($urandom_range(200, 50));
+      @(negedge clk);
+      while (!(u_deframer.class_valid_r && u_deframer.class_kind_r == WK_END &&
+               32'(u_deframer.state_r) == 1 && !u_deframer.bcast_r)) begin
+        @(negedge clk);
+      end
+      @(negedge clk);
+      link_up = 1'b0;
+      wait_cycles($urandom_range(100, 20));
+      link_up = 1'b1;
+    end
+    last_progress_cycle = cycle;
+    wait_frames(20);
+    $display("[%0d] %0d frame ends after link loss turned into aborts", cycle, ends_cut);
+    if (ends_cut == 0) fail("no frame end cut by link loss");
 
     // Corrupted, errored and dropped words
     phase = "corrupt";
