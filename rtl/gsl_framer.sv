@@ -43,6 +43,7 @@ module gsl_framer
 );
 
   localparam int unsigned IDLE_COUNT_W = $clog2(SIF_INTERVAL_WORDS + 1);
+  localparam gsl_word_t IDLE_WORD = gsl_ctrl_word(CW_IDLE, '0);
 
   typedef enum logic [2:0] {
     SEL_RETRY,
@@ -58,6 +59,8 @@ module gsl_framer
   // Output word and frame state
   gsl_word_t                       word_r;
   gsl_word_t                       word_nxt;
+  logic                            word_init_r;
+  logic                            word_init_nxt;
   logic                            in_frame_r;
   logic                            in_frame_nxt;
   logic                            resend_due_r;
@@ -187,11 +190,20 @@ module gsl_framer
     idle_open_nxt  = idle_open_r;
     idle_count_nxt = idle_count_r;
     busy_nxt       = busy_r;
+    word_init_nxt  = word_init_r;
     retry_owed_nxt = i_nack_taken || (retry_owed_r && !o_retry_sent);
 
+    // Replace a waiting word chosen while the link was up, so that no FCT or frame word goes
+    // out after the lanes return. An INIT has already been reported as sent and is kept.
+    if (!i_link_up && !word_init_r) begin
+      word_nxt = IDLE_WORD;
+      busy_nxt = 1'b0;
+    end
+
     if (i_pull) begin
-      word_nxt = ctrl_word;
-      busy_nxt = !(select inside {SEL_IDLE, SEL_FILL});
+      word_nxt      = ctrl_word;
+      word_init_nxt = (select == SEL_INIT);
+      busy_nxt      = !(select inside {SEL_IDLE, SEL_FILL});
       unique case (select)
         SEL_RETRY: begin
           in_frame_nxt   = 1'b0;
@@ -241,7 +253,8 @@ module gsl_framer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_r       <= gsl_ctrl_word(CW_IDLE, '0);
+      word_r       <= IDLE_WORD;
+      word_init_r  <= 1'b0;
       in_frame_r   <= 1'b0;
       resend_due_r <= 1'b0;
       crc_r        <= CRC16_INIT;
@@ -251,6 +264,7 @@ module gsl_framer
       retry_owed_r <= 1'b0;
     end else begin
       word_r       <= word_nxt;
+      word_init_r  <= word_init_nxt;
       in_frame_r   <= in_frame_nxt;
       resend_due_r <= resend_due_nxt;
       crc_r        <= crc_nxt;
@@ -428,6 +442,14 @@ module gsl_framer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_link_up |-> !(o_frame_ready || o_retry_sent || o_nack_sent || o_ack_sent || o_fct_sent))
   else $error("link word other than INIT or idle sent before link up");
+
+  a_down_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_up && !$past(
+      i_link_up
+  ) && i_pull |-> out_is_idle || (out_is_ctrl && gsl_ctrl_type(
+      o_word
+  ) == CW_INIT))
+  else $error("word other than INIT or IDLE sent while the link is down");
 
   a_idle_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -836,6 +836,15 @@ module tb_framer;
     endcase
   endfunction
 
+  bit up_prev;
+  int down_pulls;
+
+  // IDLE and INIT are the only words that may go out while the link is down
+  function automatic bit down_word_ok(input gsl_word_t word);
+    return word == ref_ctrl(4'd0, 12'h0) ||
+        (word.k == 4'b0001 && word.d[7:0] == 8'hBC && word.d[15:12] == 4'd8);
+  endfunction
+
   // Framer reference step at a sampling edge
   task automatic model_framer_step();
     tag_e      sel;
@@ -915,6 +924,18 @@ module tb_framer;
       if (sel inside {T_RETRY, T_NACK, T_ACK, T_FCT, T_INIT}) ctrl_sent[sel]++;
     end
     if (nack_taken) m_retry_owed = 1'b1;
+
+    // A word chosen while the link was up never goes out after the link is down
+    if (pull && !link_up && !up_prev && !down_word_ok(fr_word)) begin
+      fail($sformatf("word %h taken while the link is down", fr_word));
+    end
+    if (pull && !link_up) down_pulls++;
+    up_prev = link_up;
+    if (!pull && !link_up && m_last_tag != T_INIT) begin
+      m_word = ref_ctrl(4'd0, 12'h0);
+      m_last_tag = T_SIF;
+    end
+
     if (!link_up) begin
       m_in_frame = 1'b0;
       m_resend_due = 1'b0;
@@ -1336,6 +1357,7 @@ module tb_framer;
       w_idle_count = 0;
       m_last_tag = T_SIF;
       col_open = 1'b0;
+      up_prev = link_up;
     end else begin
       // Deframer pipeline of the reference
       s2 = gate_outside_up(s2, link_up);
@@ -1624,6 +1646,29 @@ module tb_framer;
     wait_frames(20);
     $display("[%0d] %0d frame ends after link loss turned into aborts", cycle, ends_cut);
     if (ends_cut == 0) fail("no frame end cut by link loss");
+
+    // Pulls stop with a frame or control word waiting, the link goes down, and the pulls
+    // resume before link-up. Only IDLE and INIT may go out while the link is down.
+    phase = "pulls stop across link loss";
+    down_pulls = 0;
+    for (int n = 0; n < 6; n++) begin
+      wait_cycles($urandom_range(200, 50));
+      do begin
+        @(negedge clk);
+        #1;
+      end while (pull || !(m_last_tag inside {T_START, T_DATA, T_END, T_FCT, T_ACK, T_NACK}));
+      pull_on = 1'b0;
+      link_up = 1'b0;
+      wait_cycles($urandom_range(300, 30));
+      pull_on = 1'b1;
+      wait_cycles($urandom_range(100, 20));
+      link_up = 1'b1;
+    end
+    last_progress_cycle = cycle;
+    wait_frames(20);
+    $display("[%0d] %0d pulls while the link was down", cycle, down_pulls);
+    if (down_pulls == 0) fail("no pull while the link was down");
+    report("pulls stop across link loss");
 
     // Corrupted, errored and dropped words
     phase = "corrupt";
