@@ -1113,8 +1113,10 @@ Resume
 ~~~~~~
 
 A resume happens at link-up when neither side is fresh. The sender takes the
-partner's last good field ``{Q, G}`` from its INIT, which does not change while
-the partner is in INIT. It releases frames up to G if G lies in its window, sets
+partner's last good field ``{Q, G}`` from its INIT. The field is the partner's Q
+and G after every word that its receiver took before the link left UP, a credit
+violation's error action included, so it is the same in every INIT of the
+exchange. The sender releases frames up to G if G lies in its window, sets
 P to Q and resends every frame after G, without a RETRY because the partner's
 receiver has dropped its frame in progress at link-up. The
 receiver keeps Q and G and returns to NORMAL, because every word of the old
