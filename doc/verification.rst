@@ -1209,7 +1209,10 @@ Every unit test runs on seed 1.
        specification's worked words, INIT only before link-up, clean traffic
        on one to four lanes with embedded control words, heavy control
        traffic, a source running dry inside frames, link loss, flipped,
-       errored, dropped and repeated words, and reset in mid-traffic. RETRY
+       errored, dropped and repeated words, and reset in mid-traffic. The
+       link is also dropped as an end word is classified, whose end must come
+       out as an abort, and with the pulls stopped and a frame or control word
+       waiting, after which only IDLE and INIT may be taken. RETRY
        must be followed by a start word. No SIF may go out from a processed
        NACK (``i_nack_taken``) until its RETRY, ``o_busy`` is checked on every
        pull, and broadcast frames, resent ones included, are checked at the
@@ -1237,7 +1240,9 @@ Every unit test runs on seed 1.
        or of another exchange must be ignored, and a new request must start a
        new handshake. The two protocol model counterexamples, in which a
        time-out falls between an answer and the partner's answer, must end
-       with both sides restarted the same number of times. A lost last
+       with both sides restarted the same number of times. After a credit
+       violation or a soft reset whose last good field changes one cycle
+       later, every INIT of the exchange must carry the changed field. A lost last
        acknowledge must be recovered by the side that is up, with no time-out
        at the other side. A time-out must come after 16 intervals and keep the
        toggle, and a side that enters INIT twice without going up must keep
@@ -1292,7 +1297,7 @@ Every unit test runs on seed 1.
    * - ``dv/unit/retry_rx``
      - ACK by count, timer and SIF, NACK repeat and its stop at the switch,
        RETRY then SIF, the 48-cycle hold-off, errors in each state, link
-       down, restart, resume, random traffic with faults against a model, and
+       down with every kind of word offered and none taken, restart, resume, random traffic with faults against a model, and
        single upsets of the tripled registers
      - I1, I2, R1, R2, R13
    * - ``dv/unit/retry_tx``
@@ -1449,7 +1454,7 @@ does not reach one of them fails.
        double-bit drop in each queue
    * - ``dv/unit/framer``
      - INIT before link-up, the worked frames on the wire, an IDLE inside a
-       frame, a repeated end word, a waiting ACK moved and a NACK withdrawn,
+       frame, a frame end cut by link loss, a pull while the link is down, a repeated end word, a waiting ACK moved and a NACK withdrawn,
        every corruption that must be detected is detected, a SIF falling due
        between a processed NACK and its RETRY, and a resent broadcast frame
        accepted
@@ -1458,8 +1463,9 @@ does not reach one of them fails.
        receive standby request after STANDBY, ten wakes, one unhealthy event,
        two damaged SKIP words passed as errors and data checked in every run
    * - ``dv/unit/link_ctrl``
-     - An INIT time-out, one with a side kept silent under random loss, and
-       an INIT with the resync bit after each violation
+     - An INIT time-out, one with a side kept silent under random loss, an
+       INIT with the resync bit after each violation, and an INIT sent after
+       each of the four changed last good fields
    * - ``dv/unit/mac``
      - Grants to the top priority, two grants after two releases, 406 grants
        across the FCT wrap and 150 grants in random traffic
