@@ -652,7 +652,9 @@ Before the link is up the framer sends only INIT and IDLE words, and no SIF,
 because a partner that has already gone up would take the last-sent value of
 the previous link as an error. The first idle word after link-up is an SIF.
 The first word after block reset is IDLE. Frames
-and the other link control words wait for the link to come up.
+and the other link control words wait for the link to come up. A word chosen
+while the link was up goes out only if it is taken in the first cycle after the
+link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 
 Retry protocol
@@ -967,8 +969,9 @@ its own exchange toggle T and the partner's toggle of the last handshake that
 went up, PT, which may be unset. Block reset clears T and leaves PT unset.
 Entering INIT flips T if a handshake has gone up with the current T, clears the
 handshake flags (partner seen, partner fresh, acknowledge received,
-acknowledge sent) and sends a request at once. A side that enters INIT twice
-without going up therefore keeps its toggle.
+acknowledge sent) and sends a request at once, or one cycle later when it
+leaves UP, so that the request carries the settled last good field. A side that
+enters INIT twice without going up therefore keeps its toggle.
 
 Every INIT word carries the sender's own T in bit 11. A side sends requests
 (acknowledge 0) until it has seen the partner, and acknowledges after that. An
@@ -1064,7 +1067,8 @@ finished handshake has arrived before the acknowledge that completed it.
 The lanes are up when the transmit map holds at least one usable lane and at
 least one lane of the partner's announced map is locked (see `Multi-lane`_).
 Outside UP the deframer passes on INIT words only and ignores every other word
-without counting errors. The resync bit of a request tells the partner that
+without counting errors. A frame whose words arrive as the link leaves UP is
+dropped. The resync bit of a request tells the partner that
 the handshake was started by a credit violation. It changes nothing else,
 because every link-up resynchronizes the credits.
 
