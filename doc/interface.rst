@@ -679,7 +679,9 @@ Before the link is up the framer sends only INIT and IDLE words, and no SIF,
 because a partner that has already gone up would take the last-sent value of
 the previous link as an error. The first idle word after link-up is an SIF.
 The first word after block reset is IDLE. Frames
-and the other link control words wait for the link to come up.
+and the other link control words wait for the link to come up. A word chosen
+while the link was up goes out only if it is taken in the first cycle after the
+link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 
 Retry protocol
@@ -996,8 +998,9 @@ its own exchange toggle T and the partner's toggle of the last handshake that
 went up, PT, which may be unset. Block reset clears T and leaves PT unset.
 Entering INIT flips T if a handshake has gone up with the current T, clears the
 handshake flags (partner seen, partner fresh, acknowledge received,
-acknowledge sent) and sends a request at once. A side that enters INIT twice
-without going up therefore keeps its toggle.
+acknowledge sent) and sends a request at once, or one cycle later when it
+leaves UP, so that the request carries the settled last good field. A side that
+enters INIT twice without going up therefore keeps its toggle.
 
 Every INIT word carries the sender's own T in bit 11. A side sends requests
 (acknowledge 0) until it has seen the partner, and acknowledges after that. An
@@ -1093,7 +1096,8 @@ finished handshake has arrived before the acknowledge that completed it.
 The lanes are up when the transmit map holds at least one usable lane and at
 least one lane of the partner's announced map is locked (see `Multi-lane`_).
 Outside UP the deframer passes on INIT words only and ignores every other word
-without counting errors. The resync bit of a request tells the partner that
+without counting errors. A frame whose words arrive as the link leaves UP is
+dropped. The resync bit of a request tells the partner that
 the handshake was started by a credit violation. It changes nothing else,
 because every link-up resynchronizes the credits.
 
@@ -1142,8 +1146,10 @@ Resume
 ~~~~~~
 
 A resume happens at link-up when neither side is fresh. The sender takes the
-partner's last good field ``{Q, G}`` from its INIT, which does not change while
-the partner is in INIT. It releases frames up to G if G lies in its window, sets
+partner's last good field ``{Q, G}`` from its INIT. The field is the partner's Q
+and G after every word that its receiver took before the link left UP, a credit
+violation's error action included, so it is the same in every INIT of the
+exchange. The sender releases frames up to G if G lies in its window, sets
 P to Q and resends every frame after G, without a RETRY because the partner's
 receiver has dropped its frame in progress at link-up. The
 receiver keeps Q and G and returns to NORMAL, because every word of the old
