@@ -38,6 +38,9 @@ module gsl_ml_tx
     input  gsl_word_t i_word,
     input  logic      i_busy,
 
+    // Retry transmitter
+    input logic i_nack_taken,
+
     // Status
     output logic [NUM_LANES-1:0] o_tx_map,
     output logic [          2:0] o_lane_count_now,
@@ -48,6 +51,8 @@ module gsl_ml_tx
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(BYTES_PER_WORD - 1);
   localparam int unsigned PERIOD_W = $clog2(ALIGN_PERIOD_ROWS);
   localparam int unsigned SKIP_W = $clog2(SKIP_PERIOD_ROWS);
+  localparam int unsigned RESEND_HOLD_ROWS = 8;
+  localparam int unsigned RESEND_HOLD_W = $clog2(RESEND_HOLD_ROWS + 1);
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
   typedef logic [LANE_W-1:0] lane_index_t;
@@ -135,6 +140,7 @@ module gsl_ml_tx
   lane_mask_t wanted_map;
   logic       align_row;
   logic       sleep_allowed;
+  logic       resend_hold;
 
   // Put no lane to sleep while a mapped lane is in its start guard, so a lane that the partner
   // never names can hand over to an awake lane without emptying the map
@@ -157,6 +163,7 @@ module gsl_ml_tx
       .i_lane_partner_active(i_lane_partner_active),
       .i_partner_health     (health),
       .i_partner_known      (sleep_allowed),
+      .i_wake_hold          (resend_hold),
       .o_usable             (usable),
       .o_intent             (intent),
       .o_waking             (waking),
@@ -211,12 +218,34 @@ module gsl_ml_tx
       i_word
   ) == CW_RETRY);
 
+  // Hold ALIGN and SKIP rows from a processed NACK until its RETRY is pulled, so none lands
+  // between the RETRY request and the resent SDF. The hold runs out after a few rows in case
+  // no RETRY follows, for example when the link goes down.
+  logic                     nack_taken_r;
+  logic [RESEND_HOLD_W-1:0] resend_rows_r;
+
+  assign resend_hold = nack_taken_r || (resend_rows_r != '0) || retry_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nack_taken_r  <= 1'b0;
+      resend_rows_r <= '0;
+    end else begin
+      nack_taken_r <= i_nack_taken;
+      if (nack_taken_r) resend_rows_r <= RESEND_HOLD_W'(RESEND_HOLD_ROWS);
+      else if (pull_retry) resend_rows_r <= '0;
+      else if (last_phase && (resend_rows_r != '0)) resend_rows_r <= resend_rows_r - 1'b1;
+    end
+  end
+
   // Plan the next row in the last phase
   lane_mask_t                       sent_health_r;
   lane_mask_t                       data_lanes_r;
   logic        [      PERIOD_W-1:0] period_r;
   logic        [         ROW_W-1:0] row_r;
   logic                             align_due;
+  logic                             join_due;
+  logic                             start_due;
   logic                             align_ready;
   logic        [        SKIP_W-1:0] skip_count_r;
   logic                             skip_ahead_r;
@@ -232,7 +261,11 @@ module gsl_ml_tx
 
   assign align_due = (period_r == '1) || (wanted_map != map_r) || (health_r != sent_health_r) ||
                      (intent_r != sent_intent_r);
-  assign align_ready = align_due && !retry_seen_r && !pull_retry;
+  // Send a join or the first row of a wake even in a hold, because the wake lead has no room
+  // for a held row. The resent SDF then follows the join.
+  assign join_due = (waking & wanted_map) != '0;
+  assign start_due = (intent_r & ~sent_intent_r & waking) != '0;
+  assign align_ready = align_due && (join_due || start_due || (!resend_hold && !pull_retry));
 
   // Put a SKIP row in front of an ALIGN row once 511 rows have gone, but never into a wake
   assign skip_block = (waking != '0) || ((intent_r & ~sent_intent_r) != '0) || joined_r;
@@ -279,7 +312,7 @@ module gsl_ml_tx
       lane_sched_r <= lane_sched_r >> LANE_W;
       if (pull_retry) retry_seen_r <= 1'b1;
       if (last_phase) begin
-        retry_seen_r <= 1'b0;
+        retry_seen_r <= (retry_seen_r || pull_retry) && (align_row || skip_row);
         pull_sched_r <= pull_plan;
         lane_sched_r <= lane_plan;
         data_lanes_r <= (align_row || skip_row) ? '0 : next_map;

@@ -28,6 +28,9 @@ module gsl_ml_wake
     input logic [NUM_LANES-1:0] i_partner_health,
     input logic                 i_partner_known,
 
+    // Resend under way
+    input logic i_wake_hold,
+
     output logic [NUM_LANES-1:0] o_usable,
     output logic [NUM_LANES-1:0] o_intent,
     output logic [NUM_LANES-1:0] o_waking,
@@ -95,11 +98,14 @@ module gsl_ml_wake
     end
     candidates = ((may_wake & ~withdrawn_r) != '0) ? (may_wake & ~withdrawn_r) : may_wake;
 
-    // With no usable lane every sleeping lane wakes, without an intent
+    // With no usable lane every sleeping lane wakes, without an intent. Start no wake with an
+    // intent during a resend, because its first ALIGN row would go between RETRY and the SDF.
     plain_wake = '0;
     lead_wake  = '0;
     if (usable == '0) begin
       plain_wake = i_lane_enable & sleep_r;
+    end else if (i_wake_hold) begin
+      lead_wake = '0;
     end else if (full_count) begin
       lead_wake = may_wake;
     end else if (have < LANE_COUNT_W'(i_lane_count)) begin

@@ -361,6 +361,7 @@ module gsl_top
       .o_pull               (framer_pull),
       .i_word               (framer_word),
       .i_busy               (framer_busy),
+      .i_nack_taken         (nack_taken),
       .o_tx_map             (tx_map),
       .o_lane_count_now     (lane_count_now),
       .o_tx_up              (tx_up)
