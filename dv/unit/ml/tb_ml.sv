@@ -63,6 +63,7 @@ module tb_ml;
   logic                       busy          [SIDES];
   logic                       count_fixed   [SIDES];
   logic       [          2:0] count_now     [SIDES];
+  logic                       nack_taken    [SIDES];
   logic       [  TIMER_W-1:0] window;
   logic       [  TIMER_W-1:0] dwell;
   logic       [          7:0] wake_lead;
@@ -96,6 +97,7 @@ module tb_ml;
         .o_pull               (pull[side]),
         .i_word               (source_word[side]),
         .i_busy               (busy[side]),
+        .i_nack_taken         (nack_taken[side]),
         .o_tx_map             (tx_map[side]),
         .o_lane_count_now     (count_now[side]),
         .o_tx_up              (tx_up[side])
@@ -134,33 +136,88 @@ module tb_ml;
     return (count % RETRY_EVERY) == 0;
   endfunction
 
+  // A test can put one extra RETRY, with its NACK, in front of the next counted word
+  logic force_retry[SIDES];
+  logic force_nack[SIDES];
+  int extra_retries[SIDES];
+
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
-      source_word[side] = is_retry_slot(source_count[side]) ?
+      source_word[side] = (force_retry[side] || is_retry_slot(source_count[side])) ?
           RETRY_WORD : '{k: 4'h0, d: source_count[side]};
     end
   end
 
   // The next pull after a RETRY comes in the same row or the next
-  longint unsigned retry_pull_cycle[SIDES];
-  logic            retry_pulled    [SIDES];
+  longint unsigned retry_pull_cycle [SIDES];
+  logic            retry_pulled     [SIDES];
   int unsigned     retries_pulled;
   int unsigned     align_deferred;
 
+  // A NACK is taken two words before each RETRY is pulled. From then until the word after the
+  // RETRY only a join row or the first row of a wake may come between two pulls, one row each.
+  int unsigned     exempt_rows      [SIDES];
+  longint unsigned nack_cycle       [SIDES];
+  logic            nack_armed       [SIDES];
+  int unsigned     joins_in_resend;
+  int unsigned     joins_after_retry[SIDES];
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_exempt
+    logic planned;
+
+    assign planned = g_side[side].u_ml_tx.last_phase && g_side[side].u_ml_tx.align_row &&
+                     (g_side[side].u_ml_tx.join_due || g_side[side].u_ml_tx.start_due);
+
+    // From the cycle after a NACK until the word after its RETRY, plan no other ALIGN or SKIP row
+    always @(posedge clk) begin
+      if (rst_n && nack_armed[side] && cycle > nack_cycle[side] &&
+          !(pull[side] && retry_pulled[side]) &&
+          g_side[side].u_ml_tx.last_phase && !g_side[side].u_ml_tx.skip_ahead_r &&
+          (g_side[side].u_ml_tx.align_row || g_side[side].u_ml_tx.skip_row) &&
+          !g_side[side].u_ml_tx.join_due && !g_side[side].u_ml_tx.start_due)
+        $fatal(
+            1,
+            "FAIL: side %0d, ALIGN or SKIP row planned %0d cycles after a NACK",
+            side,
+            cycle - nack_cycle[side]
+        );
+      if (rst_n && planned && g_side[side].u_ml_tx.join_due && g_side[side].u_ml_tx.pull_retry)
+        joins_after_retry[side] <= joins_after_retry[side] + 1;
+      if (!rst_n) exempt_rows[side] <= 0;
+      else if (pull[side]) exempt_rows[side] <= planned ? 1 : 0;
+      else if (planned) exempt_rows[side] <= exempt_rows[side] + 1;
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++)
+    nack_taken[side] = rst_n && (force_nack[side] || (pull[side] && !force_retry[side] &&
+                                                       is_retry_slot(source_count[side] + 2)));
+  end
+
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
+      if (rst_n && nack_taken[side]) begin
+        nack_cycle[side] <= cycle;
+        nack_armed[side] <= 1'b1;
+      end
       if (!rst_n) begin
         retry_pulled[side] <= 1'b0;
+        nack_armed[side]   <= 1'b0;
       end else if (pull[side]) begin
-        if (retry_pulled[side] && cycle - retry_pull_cycle[side] > 4)
+        int unsigned limit;
+        limit = 4 * (1 + int'(exempt_rows[side]));
+        if (retry_pulled[side] && cycle - retry_pull_cycle[side] > limit)
           $fatal(
               1,
               "FAIL: side %0d, word after RETRY pulled %0d cycles later",
               side,
               cycle - retry_pull_cycle[side]
           );
+        if (retry_pulled[side] && exempt_rows[side] != 0) joins_in_resend <= joins_in_resend + 1;
         retry_pulled[side]     <= (source_word[side] == RETRY_WORD);
         retry_pull_cycle[side] <= cycle;
+        if (retry_pulled[side] && source_word[side] != RETRY_WORD) nack_armed[side] <= 1'b0;
         if (source_word[side] == RETRY_WORD) retries_pulled <= retries_pulled + 1;
       end
     end
@@ -172,6 +229,7 @@ module tb_ml;
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
       if (!rst_n) source_count[side] <= 32'h1000_0000 * (side + 1);
+      else if (pull[side] && force_retry[side]) force_retry[side] <= 1'b0;
       else if (pull[side]) source_count[side] <= source_count[side] + 1;
     end
   end
@@ -556,6 +614,10 @@ module tb_ml;
             $fatal(1, "FAIL: side %0d error word in a clean run at cycle %0d", side, cycle);
           errors_seen[side] <= errors_seen[side] + 1;
           synced[side]      <= 1'b0;
+        end else if (merged_word[side] == RETRY_WORD && extra_retries[1-side] > 0 && !is_retry_slot(
+                expect_data[side]
+            )) begin
+          extra_retries[1-side] <= extra_retries[1-side] - 1;
         end else if (merged_word[side] == RETRY_WORD) begin
           if (synced[side] && !is_retry_slot(expect_data[side]))
             $fatal(1, "FAIL: side %0d RETRY in place of %h", side, expect_data[side]);
@@ -834,6 +896,21 @@ module tb_ml;
     part = int'(cycle - awake_cycle);
   endtask
 
+  // Put a RETRY, with its NACK, in the row before side A's next join
+  task automatic retry_before_join();
+    lane_mask_t grace_before;
+    grace_before = g_side[0].u_ml_tx.u_wake.grace_r;
+    while ((g_side[0].u_ml_tx.u_wake.grace_r & ~grace_before) == '0) begin
+      grace_before = g_side[0].u_ml_tx.u_wake.grace_r;
+      @(negedge clk);
+    end
+    force_retry[0]   = 1'b1;
+    force_nack[0]    = 1'b1;
+    extra_retries[0] = extra_retries[0] + 1;
+    @(negedge clk);
+    force_nack[0] = 1'b0;
+  endtask
+
   function automatic int unsigned lowest_lane(input lane_mask_t lanes);
     for (int lane = 0; lane < NUM_LANES; lane++) if (lanes[lane]) return lane;
     return 0;
@@ -893,6 +970,7 @@ module tb_ml;
     health_delay   = 0;
     max_wake       = 100;
     retries_pulled = 0;
+    joins_in_resend = 0;
     slips_on       = 1'b0;
     skip_gap_exact = 1'b0;
     skip_rows      = 0;
@@ -912,6 +990,10 @@ module tb_ml;
     for (int side = 0; side < SIDES; side++) begin
       stop[side]        = '0;
       flag[side]        = '0;
+      force_retry[side] = 1'b0;
+      force_nack[side]  = 1'b0;
+      extra_retries[side] = 0;
+      joins_after_retry[side] = 0;
       damage_skip[side] = '0;
       health_hide[side] = '0;
       lane_count[side]  = 3'd4;
@@ -1190,6 +1272,37 @@ module tb_ml;
     end
     strict = 1'b0;
 
+    // A RETRY in the row before the join, one lane. The join goes at once and the resent word
+    // follows it, so the wake takes no longer than one without a RETRY.
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
+    end
+    start_case("RETRY in the row before a join", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    for (int i = 0; i < 4; i++) begin
+      int unsigned part;
+      int unsigned lane;
+      int unsigned hits;
+      hits          = joins_after_retry[0];
+      lane_count[0] = 3'd2;
+      fork
+        measure_wake(lane, part);
+        retry_before_join();
+      join
+      wait_settled(5'b11111, took);
+      $display("  wake %0d with a RETRY before the join: lane %0d, PHY wake %0d, ack to data %0d",
+               i, lane, wake_draw[0][lane], part);
+      if (joins_after_retry[0] == hits) $fatal(1, "FAIL: the RETRY missed the row before the join");
+      if (part > WAKE_PART_LIMIT) $fatal(1, "FAIL: wake took %0d cycles past the PHY", part);
+      lane_count[0] = 3'd1;
+      wait_settled(5'b11111, took);
+    end
+    if (extra_retries[0] != 0)
+      $fatal(1, "FAIL: %0d extra RETRY words not received", extra_retries[0]);
+    strict = 1'b0;
+
     // Join guard, a lane that never locks is withdrawn after the guard and another lane wakes
     random_skews();
     start_case("join guard, lane never locks", 3'd1);
@@ -1319,6 +1432,8 @@ module tb_ml;
     $display("tb_ml: %0d RETRY words sent, %0d ALIGN rows held back a row behind one",
              retries_pulled, align_deferred);
     $display("tb_ml: %0d SKIP rows, %0d to %0d rows apart", skip_rows, skip_gap_min, skip_gap_max);
+    $display("tb_ml: %0d resends with a join or wake row between RETRY and the next word",
+             joins_in_resend);
     if (align_deferred == 0) $fatal(1, "FAIL: no ALIGN row was held back behind a RETRY");
     $display("tb_ml: throughput in words per cycle, lower of the two directions");
     for (int count = 1; count <= 4; count++) $display("  %0d lanes: %0.4f", count, rates[count]);
