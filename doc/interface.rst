@@ -638,8 +638,12 @@ SDF or SBF, and any control word that is waiting goes out after it, embedded in
 that frame. RETRY itself is held until the first word of the resent frame is
 ready, so nothing lies between RETRY and that SDF in the word stream. From the
 processing of a NACK until its RETRY has gone, the framer sends no SIF and
-fills any gap with IDLE words. An ALIGN row that falls due waits until the
-resent SDF has gone. When there is nothing to resend, or the first resend
+fills any gap with IDLE words. From the processing of a NACK until the resent
+SDF has gone, the multi-lane transmitter sends no SKIP row and no ALIGN row
+other than a join or the first row of a wake (see `Sleep and wake`_), and it
+starts no wake. Such a row goes at once, even between RETRY and the SDF, and an
+ALIGN row that falls due otherwise waits until the SDF has gone. When there is
+nothing to resend, or the first resend
 waits for credit after a resynchronization, RETRY goes at once and idle frames
 or new frames may follow it.
 
@@ -1845,7 +1849,8 @@ after ``o_phy_tx_standby_req[l]`` fell, and it ends in the cycle in which
 time from the fall of the request to the fall of the acknowledge is the PHY
 wake time and is not counted. The controller's part is 4 x ``wake_lead`` + 8
 to 4 x ``wake_lead`` + 11 cycles, depending on the row phase in which the
-acknowledge falls, so it is 60 to 63 cycles with the default lead.
+acknowledge falls, so it is 60 to 63 cycles with the default lead. A resend
+never delays the join.
 
 After a join, the transmitter ignores the lane's unhealthy bit in the partner's
 bitmap for ``join_guard`` rows, counted from the join row, which must exceed
@@ -1913,8 +1918,9 @@ are sent, every second periodic ALIGN row has a SKIP row in front of it. In a
 SKIP row every lane whose transmitter is awake sends SKIP, mapped or not,
 ACTIVE or still initializing, and no framer word is sent. A SKIP row is not
 counted as a row, so it carries no row index and does not move the ALIGN
-period. The SKIP row and its ALIGN row wait together while a RETRY waits for
-its SDF, and once the SKIP row has gone its ALIGN row follows at once.
+period. The SKIP row and its ALIGN row wait together from the processing of a
+NACK until its resent SDF has gone, and once the SKIP row has gone its ALIGN
+row follows at once.
 
 A SKIP row never delays a wake. None is placed in front of the ALIGN row that
 starts a wake, and none is sent during a waking lane's ``wake_lead`` rows or
@@ -2224,8 +2230,9 @@ the same cycle.
      - Priority order RETRY, NACK, ACK, FCT, INIT. The other waits.
    * - RETRY sent and another control word waiting
      - The resent SDF goes next and the other word follows it.
-   * - ALIGN row due and a RETRY waiting for its SDF
-     - The ALIGN row waits until the SDF has gone.
+   * - ALIGN row due between a NACK's processing and its resent SDF
+     - The ALIGN row waits until the SDF has gone, unless it is a join or the
+       first row of a wake, which goes at once.
    * - Map change and a periodic ALIGN row due
      - One ALIGN row carries the new map.
    * - Credit violation and a NACK episode
