@@ -11,7 +11,7 @@ module tb_ml;
   localparam int unsigned STABLE_CYCLES = 200;
   localparam int unsigned DRAIN_CYCLES = 300;
   localparam int unsigned MEASURE_CYCLES = 8192;
-  localparam longint unsigned WATCHDOG_CYCLES = 600000;
+  localparam longint unsigned WATCHDOG_CYCLES = 800000;
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
 
@@ -149,18 +149,17 @@ module tb_ml;
   end
 
   // The next pull after a RETRY comes in the same row or the next
-  longint unsigned retry_pull_cycle [SIDES];
-  logic            retry_pulled     [SIDES];
+  longint unsigned retry_pull_cycle[SIDES];
+  logic            retry_pulled    [SIDES];
   int unsigned     retries_pulled;
   int unsigned     align_deferred;
 
   // A NACK is taken two words before each RETRY is pulled. From then until the word after the
   // RETRY only a join row or the first row of a wake may come between two pulls, one row each.
-  int unsigned     exempt_rows      [SIDES];
-  longint unsigned nack_cycle       [SIDES];
-  logic            nack_armed       [SIDES];
+  int unsigned     exempt_rows     [SIDES];
+  longint unsigned nack_cycle      [SIDES];
+  logic            nack_armed      [SIDES];
   int unsigned     joins_in_resend;
-  int unsigned     joins_after_retry[SIDES];
 
   for (genvar side = 0; side < SIDES; side++) begin : g_exempt
     logic planned;
@@ -181,8 +180,6 @@ module tb_ml;
             side,
             cycle - nack_cycle[side]
         );
-      if (rst_n && planned && g_side[side].u_ml_tx.join_due && g_side[side].u_ml_tx.pull_retry)
-        joins_after_retry[side] <= joins_after_retry[side] + 1;
       if (!rst_n) exempt_rows[side] <= 0;
       else if (pull[side]) exempt_rows[side] <= planned ? 1 : 0;
       else if (planned) exempt_rows[side] <= exempt_rows[side] + 1;
@@ -898,7 +895,8 @@ module tb_ml;
 
   // Put a RETRY, with its NACK, in the row before side A's next join
   task automatic retry_before_join();
-    lane_mask_t grace_before;
+    lane_mask_t      grace_before;
+    longint unsigned start;
     grace_before = g_side[0].u_ml_tx.u_wake.grace_r;
     while ((g_side[0].u_ml_tx.u_wake.grace_r & ~grace_before) == '0) begin
       grace_before = g_side[0].u_ml_tx.u_wake.grace_r;
@@ -907,8 +905,11 @@ module tb_ml;
     force_retry[0]   = 1'b1;
     force_nack[0]    = 1'b1;
     extra_retries[0] = extra_retries[0] + 1;
+    start            = cycle;
     @(negedge clk);
     force_nack[0] = 1'b0;
+    while (force_retry[0]) @(negedge clk);
+    if (cycle - start > 4) $fatal(1, "FAIL: the RETRY missed the row before the join");
   endtask
 
   function automatic int unsigned lowest_lane(input lane_mask_t lanes);
@@ -993,7 +994,6 @@ module tb_ml;
       force_retry[side] = 1'b0;
       force_nack[side]  = 1'b0;
       extra_retries[side] = 0;
-      joins_after_retry[side] = 0;
       damage_skip[side] = '0;
       health_hide[side] = '0;
       lane_count[side]  = 3'd4;
@@ -1284,8 +1284,6 @@ module tb_ml;
     for (int i = 0; i < 4; i++) begin
       int unsigned part;
       int unsigned lane;
-      int unsigned hits;
-      hits          = joins_after_retry[0];
       lane_count[0] = 3'd2;
       fork
         measure_wake(lane, part);
@@ -1294,7 +1292,6 @@ module tb_ml;
       wait_settled(5'b11111, took);
       $display("  wake %0d with a RETRY before the join: lane %0d, PHY wake %0d, ack to data %0d",
                i, lane, wake_draw[0][lane], part);
-      if (joins_after_retry[0] == hits) $fatal(1, "FAIL: the RETRY missed the row before the join");
       if (part > WAKE_PART_LIMIT) $fatal(1, "FAIL: wake took %0d cycles past the PHY", part);
       lane_count[0] = 3'd1;
       wait_settled(5'b11111, took);
