@@ -38,8 +38,10 @@ module gsl_ml_tx
     input  gsl_word_t i_word,
     input  logic      i_busy,
 
-    // Retry transmitter
-    input logic i_nack_taken,
+    // NACK words received and the retry transmitter's processing of one
+    input logic [NUM_LANES-1:0] i_fast_nack_valid,
+    input logic                 i_nack_valid,
+    input logic                 i_nack_taken,
 
     // Status
     output logic [NUM_LANES-1:0] o_tx_map,
@@ -221,10 +223,14 @@ module gsl_ml_tx
   // Hold ALIGN and SKIP rows from a processed NACK until its RETRY is pulled, so none lands
   // between the RETRY request and the resent SDF. The hold runs out after a few rows in case
   // no RETRY follows, for example when the link goes down.
+  // The processing is registered here, so the row planned in its own cycle is held on any NACK
+  // word that arrives, taken from the lane and deframer flops to keep the path short.
+  logic                     nack_arrived;
   logic                     nack_taken_r;
   logic [RESEND_HOLD_W-1:0] resend_rows_r;
 
-  assign resend_hold = nack_taken_r || (resend_rows_r != '0) || retry_seen_r;
+  assign nack_arrived = (i_fast_nack_valid != '0) || i_nack_valid;
+  assign resend_hold  = nack_arrived || nack_taken_r || (resend_rows_r != '0) || retry_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -38,6 +38,8 @@ module gsl_ml_wake
 );
 
   localparam int unsigned HOLD_W = $clog2(HOLD_ROWS + 1);
+  localparam int unsigned JOIN_GAP_ROWS = 3;
+  localparam int unsigned JOIN_GAP_W = $clog2(JOIN_GAP_ROWS + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(NUM_LANES + 1);
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
@@ -76,6 +78,14 @@ module gsl_ml_wake
   assign o_intent   = (waking_r | ({NUM_LANES{full_count}} & settled & ~i_partner_health &
                                    ~grace_r & ~guarded & ~i_map & ~i_wanted_map)) & i_lane_enable;
 
+  // Wake one lane with an intent at a time, and not within three rows of the last join, so that
+  // at most one row of a wake falls between a NACK and its resent SDF
+  logic [JOIN_GAP_W-1:0] join_gap_r;
+  logic                  one_wake;
+
+  assign one_wake = ((waking_r | grace_r) & i_lane_enable & i_lane_active) == '0 &&
+                    (join_gap_r == JOIN_GAP_W'(JOIN_GAP_ROWS));
+
   // Pick lanes to wake and lanes to sleep at the end of a row
   lane_mask_t                    may_wake;
   lane_mask_t                    candidates;
@@ -104,10 +114,10 @@ module gsl_ml_wake
     lead_wake  = '0;
     if (usable == '0) begin
       plain_wake = i_lane_enable & sleep_r;
-    end else if (i_wake_hold) begin
+    end else if (i_wake_hold || !one_wake) begin
       lead_wake = '0;
     end else if (full_count) begin
-      lead_wake = may_wake;
+      lead_wake = may_wake & (~may_wake + 1'b1);
     end else if (have < LANE_COUNT_W'(i_lane_count)) begin
       lead_wake = candidates & (~candidates + 1'b1);
     end
@@ -135,6 +145,7 @@ module gsl_ml_wake
       withdrawn_r     <= '0;
       mapped_before_r <= '0;
       settle_r        <= '0;
+      join_gap_r      <= JOIN_GAP_W'(JOIN_GAP_ROWS);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lead_r[lane]  <= '0;
         guard_r[lane] <= '0;
@@ -143,6 +154,10 @@ module gsl_ml_wake
       end
     end else if (i_row_end) begin
       mapped_before_r <= i_map;
+
+      // Count rows since the last join
+      if (((grace_r & i_lane_enable) != '0) && i_align_row) join_gap_r <= '0;
+      else if (join_gap_r != JOIN_GAP_W'(JOIN_GAP_ROWS)) join_gap_r <= join_gap_r + 1'b1;
 
       // Count rows since the map last held no usable lane
       if ((i_map == '0) || (usable == '0)) settle_r <= '0;
@@ -205,6 +220,11 @@ module gsl_ml_wake
   a_one_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sleep_r & waking_r) == '0 && (sleep_r & grace_r) == '0 && (waking_r & grace_r) == '0);
+  // At most one lane wakes with an intent at a time
+  a_one_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      (waking_r | grace_r) & i_lane_enable & i_lane_active
+  ) <= 1);
   // Nothing sleeps while four lanes are wanted
   a_spare_awake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

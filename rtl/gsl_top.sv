@@ -361,6 +361,8 @@ module gsl_top
       .o_pull               (framer_pull),
       .i_word               (framer_word),
       .i_busy               (framer_busy),
+      .i_fast_nack_valid    (fast_nack_valid),
+      .i_nack_valid         (rx_nack_valid),
       .i_nack_taken         (nack_taken),
       .o_tx_map             (tx_map),
       .o_lane_count_now     (lane_count_now),

@@ -97,6 +97,8 @@ module tb_ml;
         .o_pull               (pull[side]),
         .i_word               (source_word[side]),
         .i_busy               (busy[side]),
+        .i_fast_nack_valid    ('0),
+        .i_nack_valid         (1'b0),
         .i_nack_taken         (nack_taken[side]),
         .o_tx_map             (tx_map[side]),
         .o_lane_count_now     (count_now[side]),
