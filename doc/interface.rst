@@ -638,11 +638,13 @@ SDF or SBF, and any control word that is waiting goes out after it, embedded in
 that frame. RETRY itself is held until the first word of the resent frame is
 ready, so nothing lies between RETRY and that SDF in the word stream. From the
 processing of a NACK until its RETRY has gone, the framer sends no SIF and
-fills any gap with IDLE words. From the processing of a NACK until the resent
-SDF has gone, the multi-lane transmitter sends no SKIP row and no ALIGN row
-other than a join or the first row of a wake (see `Sleep and wake`_), and it
-starts no wake. Such a row goes at once, even between RETRY and the SDF, and an
-ALIGN row that falls due otherwise waits until the SDF has gone. When there is
+fills any gap with IDLE words. In the rows that the multi-lane transmitter
+plans from the cycle in which a NACK is processed until the resent SDF has
+gone, it starts no SKIP row and no ALIGN row other than a join or the first
+row of a wake (see `Sleep and wake`_), and it starts no wake. Such a row goes at
+once, even between RETRY and the SDF, and an ALIGN row that falls due otherwise
+waits until the SDF has gone. A row planned before that cycle is sent as
+planned, and the ALIGN row behind a SKIP row follows it. When there is
 nothing to resend, or the first resend
 waits for credit after a resynchronization, RETRY goes at once and idle frames
 or new frames may follow it.
@@ -1815,7 +1817,10 @@ The transmitter wakes a lane in two cases. When fewer than m lanes are usable,
 counting the lanes already waking, it wakes the lowest-numbered enabled lane
 whose transmitter sleeps. A lane that the join guard has withdrawn is chosen
 only when no other sleeping lane is left. When the count is 4, it wakes every
-sleeping lane, so that the spare is awake.
+sleeping lane, so that the spare is awake. It wakes one lane at a time. A
+wake starts only while no other enabled, active lane is waking or waiting for
+its join, and no earlier than three rows after the last join, so that at most
+one row of a wake falls between a NACK and its resent SDF.
 
 To wake a lane, the transmitter drops its transmit standby request and sends an
 ALIGN row with the lane set in the wake intent. The partner's lane receivers

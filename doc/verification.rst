@@ -1464,10 +1464,11 @@ does not reach one of them fails.
      - Grants to the top priority, two grants after two releases, 406 grants
        across the FCT wrap and 150 grants in random traffic
    * - ``dv/unit/ml``
-     - An ALIGN row held back behind RETRY, the silent lane unlocked and
-       unmapped, lost and flagged words delivered as errors, the spare
-       promoted, at least six policy changes, and SKIP words both dropped and
-       repeated by the PHY model
+     - An ALIGN row held back behind RETRY, at least four joins sent between
+       RETRY and the next word with no wake past 60 cycles, the silent lane
+       unlocked and unmapped, lost and flagged words delivered as errors, the
+       spare promoted, at least six policy changes, and SKIP words both
+       dropped and repeated by the PHY model
    * - ``dv/unit/retry_rx``
      - 10,000 accepted frames, 100 episodes, a wait in the hold-off, a resume
        and 400 upsets in random traffic

@@ -1434,6 +1434,8 @@ module tb_ml;
     $display("tb_ml: %0d resends with a join or wake row between RETRY and the next word",
              joins_in_resend);
     if (align_deferred == 0) $fatal(1, "FAIL: no ALIGN row was held back behind a RETRY");
+    if (joins_in_resend < 4)
+      $fatal(1, "FAIL: only %0d joins between RETRY and the next word", joins_in_resend);
     $display("tb_ml: throughput in words per cycle, lower of the two directions");
     for (int count = 1; count <= 4; count++) $display("  %0d lanes: %0.4f", count, rates[count]);
     $display("PASS");
