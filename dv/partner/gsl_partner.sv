@@ -332,6 +332,12 @@ package gsl_partner_pkg;
     int                  stale_inits;
     bit                  block_down;
 
+    // Last good field of the INITs in the block's current exchange
+    bit                  block_init_known;
+    bit                  block_init_toggle;
+    logic         [ 7:0] block_init_field;
+    longint              block_init_cycle;
+
     // Sender
     bit                  polarity;
     int                  acked;
@@ -530,6 +536,7 @@ package gsl_partner_pkg;
       partner_toggle = 0;
       partner_toggle_set = 0;
       block_down = 1;
+      block_init_known = 0;
       clear_handshake();
       sender_restart();
       receiver_restart();
@@ -1581,6 +1588,12 @@ package gsl_partner_pkg;
         fault($sformatf(
               "the block sent %s word %09h before its acknowledging INIT", kind.name(), word));
       end
+      if (kind == PT_INIT) begin
+        check_block_init(field);
+      end else if (kind inside {PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT, PT_RETRY, PT_END,
+                                PT_DATA}) begin
+        block_init_known = 0;
+      end
       if (link_state != LINK_UP) begin
         if (kind == PT_INIT) init_received(field);
         return;
@@ -1619,6 +1632,37 @@ package gsl_partner_pkg;
         end
         default: receive_error(kind.name());
       endcase
+    endfunction
+
+    // The block keeps its toggle from one link-up to the next and its receiver takes no word
+    // outside UP, so every INIT with that toggle carries the same last good field
+    function void check_block_init(logic [11:0] field);
+      if (block_init_known && field[PT_INIT_TOGGLE] == block_init_toggle) begin
+        if (field[7:0] != block_init_field) begin
+          fault($sformatf(
+                "the block's INIT %03h carries {Q, G} = {%0d, %02h}, its INIT of cycle %0d in the same exchange {%0d, %02h}",
+                field,
+                field[7],
+                field[6:0],
+                block_init_cycle,
+                block_init_field[7],
+                block_init_field[6:0]
+                ));
+        end
+        return;
+      end
+      block_init_known = 1;
+      block_init_toggle = field[PT_INIT_TOGGLE];
+      block_init_field = field[7:0];
+      block_init_cycle = cycle;
+    endfunction
+
+    // An empty map leaves the block no lane that is up, so its link has left UP
+    function void block_map_empty(string where);
+      if (!block_down) begin
+        $display("[%0d] %s: block announced an empty map %s, its link is down", cycle, name, where);
+      end
+      block_down = 1;
     endfunction
 
     // Timers of the receiver
@@ -1793,6 +1837,8 @@ package gsl_partner_pkg;
               lanes[w].intent_seen = 1;
             end
           end
+
+          if (!merge_started && word.d[17:13] == '0) block_map_empty($sformatf("on lane %0d", l));
 
           // Follow the map from any lane while no mapped lane is merged
           if (!merge_started && word.d[17:13] != '0 && word.d[17:13] != rx_map) begin
@@ -1993,6 +2039,7 @@ package gsl_partner_pkg;
         if (align_row) begin
           if (align_field[9:5] == '0) begin
             $display("[%0d] %s: block's map is empty from row %0d", cycle, name, merge_row);
+            block_map_empty("in the merged stream");
             rx_map = '0;
             merge_started = 0;
             return;

@@ -2122,6 +2122,9 @@ task automatic run_test(string name);
     "partner_restart_retry_owed": test_restart_retry_owed();
     "partner_nack_retry_owed": test_nack_retry_owed();
     "partner_rx_full": test_rx_full();
+    "partner_soft_reset_in_flight": test_soft_reset_in_flight();
+    "partner_credit_violation_init": test_credit_violation_init();
+    "partner_lanes_cut_in_frame": test_lanes_cut_in_frame();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

@@ -538,6 +538,7 @@ module tb_partner;
   `include "gsl_partner_tests_lanes.svh"
   `include "gsl_partner_tests_cover.svh"
   `include "gsl_partner_tests_restart_drops.svh"
+  `include "gsl_partner_tests_link_restart.svh"
 
   // Pick the test
   initial begin
