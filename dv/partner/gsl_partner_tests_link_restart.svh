@@ -13,6 +13,7 @@ bit            port_init_log;
 logic   [11:0] port_inits            [$];
 longint        port_init_cycles      [$];
 bit            port_init_window_bad;
+bit            port_init_flipped;
 longint        nack_irq_cycle;
 int            init_check_hold;
 
@@ -54,7 +55,7 @@ always @(negedge clk) begin
 
       // Log the INITs of an exchange and check the first one against the partner's sender
       if (port_init_log && kind == PT_INIT) begin
-        if (port_inits.size() == 0 && (field[7] != partner.polarity || pt_distance(
+        if (port_inits.size() == 0 && (field[7] != (partner.polarity ^ port_init_flipped) || pt_distance(
                 partner.acked, int'(field[6:0])
             ) > pt_distance(
                 partner.acked, partner.highest
@@ -136,7 +137,10 @@ function automatic void check_exchange(string label);
   end
 endfunction
 
-task automatic start_init_log();
+// Log the block's INITs from now on. The polarity in them is the partner's, flipped when the
+// block's receiver has started a NACK episode.
+task automatic start_init_log(bit flipped);
+  port_init_flipped = flipped;
   port_inits.delete();
   port_init_cycles.delete();
   port_init_window_bad = 0;
@@ -181,7 +185,7 @@ task automatic test_soft_reset_in_flight();
     end
 
     // Write the soft reset and follow the exchange it starts
-    start_init_log();
+    start_init_log(0);
     apb_write(REG_CTRL, 32'h3);
     written = cycle;
     $display("[%0d] soft reset %0d of 50 written, partner sent %0d frames", cycle, round,
@@ -266,8 +270,9 @@ task automatic test_credit_violation_init();
     require(partner.credit(0) == 0, "VC 0 got credit back with its sink stalled");
   end
 
-  // Send one more frame on VC 0 and follow the exchange it starts
-  start_init_log();
+  // Send one more frame on VC 0 and follow the exchange it starts. The violation's error
+  // action flips Q before the field is taken.
+  start_init_log(1);
   partner.overrun_vc = 0;
   start = cycle;
   while (partner.resumes == 0) begin
@@ -303,6 +308,7 @@ task automatic test_lanes_cut_in_frame();
   partner.tx_map = 5'h0F;
   latency = 10;
   max_skew = int'($urandom % 33);
+  errors_expected = 1;
   foreach (source[vc]) source[vc].gap_percent = 0;
   start_link();
 
