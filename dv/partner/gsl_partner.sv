@@ -250,6 +250,7 @@ package gsl_partner_pkg;
     logic           [4:0] tx_map;
     bit                   sleep_unmapped;
     int                   standby_hold_rows;
+    int                   standby_after_rows;
     int                   max_frame;
     int                   ack_frames;
     int                   ack_timer;
@@ -287,6 +288,7 @@ package gsl_partner_pkg;
     int                   skip_rows_sent;
     int                   tx_map_changes;
     bit                   joined_last_row;
+    int                   rows_since_remap;
 
     // Multi-lane receive
     bit                   health_known;
@@ -465,6 +467,7 @@ package gsl_partner_pkg;
       tx_map = 5'h0F;
       sleep_unmapped = 0;
       standby_hold_rows = 0;
+      standby_after_rows = 0;
       max_frame = PT_FRAME_WORDS;
       ack_frames = 4;
       ack_timer = 256;
@@ -501,6 +504,7 @@ package gsl_partner_pkg;
       map_announced = '0;
       rows_since_skip = 0;
       joined_last_row = 0;
+      rows_since_remap = 0;
       wake_intent = '0;
       rx_map = '0;
       merge_started = 0;
@@ -1699,6 +1703,7 @@ package gsl_partner_pkg;
 
     function bit may_sleep(int l);
       if (!sleep_unmapped || map_announced != tx_map || tx_map[l] || lanes[l].waking) return 0;
+      if (rows_since_remap < standby_after_rows) return 0;
       if (!auto_map) return 1;
       return health_known && count_lanes(map_announced) >= lane_target && l != spare_lane();
     endfunction
@@ -2137,6 +2142,7 @@ package gsl_partner_pkg;
       end
       row_count++;
       rows_since_skip++;
+      rows_since_remap++;
 
       // Plan the map, or start striping once every fixed mapped lane is active
       active = active_lanes();
@@ -2191,7 +2197,10 @@ package gsl_partner_pkg;
         endcase
       end
       if (align_row) begin
-        if (map_announced != tx_map) tx_map_changes++;
+        if (map_announced != tx_map) begin
+          tx_map_changes++;
+          rows_since_remap = 0;
+        end
         align_wanted = 0;
         rows_since_align = 0;
         health_sent = rx_health;

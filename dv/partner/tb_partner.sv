@@ -187,6 +187,12 @@ module tb_partner;
   logic          [4:0]      partner_tx_ack;
   logic          [4:0]      partner_rx_ack;
 
+  // Symbols as they reach the partner, registered for the lane event monitor
+  logic          [4:0][7:0] partner_in_symbol;
+  logic          [4:0]      partner_in_k;
+  logic          [4:0]      partner_in_error;
+  logic          [4:0]      partner_in_valid;
+
   // Word offsets of the block's VC streams after a restart
   int                       partner_notices_seen;
   bit                       offsets_known        [  PT_VCS];
@@ -295,6 +301,10 @@ module tb_partner;
                   rx_k, rx_error, rx_valid, tx_ack, rx_ack, detect);
     phy_tx_standby_ack <= tx_ack;
     partner_rx_ack = rx_ack;
+    partner_in_symbol <= rx_value;
+    partner_in_k <= rx_k;
+    partner_in_error <= rx_error;
+    partner_in_valid <= rx_valid;
     if (skip_damage_out >= 0 && phy_out.lanes[skip_damage_out].entered &&
         36'(phy_out.lanes[skip_damage_out].entered_word) == PT_SKIP_WORD) begin
       $display("[%0d] SKIP damaged on lane %0d toward the partner", cycle, skip_damage_out);
@@ -538,6 +548,7 @@ module tb_partner;
   `include "gsl_partner_tests_lanes.svh"
   `include "gsl_partner_tests_cover.svh"
   `include "gsl_partner_tests_restart_drops.svh"
+  `include "gsl_partner_tests_lane_events.svh"
 
   // Pick the test
   initial begin
