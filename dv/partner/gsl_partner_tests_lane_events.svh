@@ -281,6 +281,8 @@ endfunction
 // The spare is disabled and enabled again, 16 times, while four lanes carry traffic. A lane
 // that is disabled may finish its word or stop, but must never leave a good word behind. A cut
 // ALIGN word with an empty map and no health would take every lane out of the partner's use.
+// The spare's PHY transmitter takes 4 to 12 cycles to enter standby, drawn per disable, so the
+// symbols that follow a cut still reach the partner, as they do with a slow PHY.
 task automatic test_spare_disable();
   logic   [ 4:0] tx_map;
   logic   [ 4:0] rx_map;
@@ -294,6 +296,7 @@ task automatic test_spare_disable();
   int            excused;
   int            cuts;
   int            good_cuts;
+  int            sleep_cycles;
   max_skew = int'($urandom % 33);
   start_auto(4);
   start_link();
@@ -311,7 +314,10 @@ task automatic test_spare_disable();
     cuts = sum_lanes(cut_words);
     good_cuts = sum_lanes(cut_good_words);
     sleeps = tap[4].silent_sleeps;
-    $display("[%0d] round %0d: LANE_ENABLE 0F", cycle, round);
+    sleep_cycles = 4 + int'($urandom % 9);
+    phy_out.lanes[4].sleep_delay = sleep_cycles;
+    $display("[%0d] round %0d: LANE_ENABLE 0F, the PHY enters standby in %0d cycles", cycle, round,
+             sleep_cycles);
     apb_write(REG_LANE_ENABLE, 32'h0F);
     start = cycle;
     while (!phy_tx_standby_ack[4]) begin
@@ -365,7 +371,8 @@ task automatic test_skewed_sleep(int skew);
   logic   [31:0] status;
   logic   [31:0] value;
   longint        start;
-  int            losses [PT_LANES];
+  int            losses    [PT_LANES];
+  longint        irq_cycle;
   latency = 6;
   skews_fixed = 1;
   foreach (out_skew[l]) begin
@@ -393,14 +400,20 @@ task automatic test_skewed_sleep(int skew);
   partner.standby_hold_rows = 1;
   partner.standby_after_rows = 2;
   partner.lane_target = 1;
-  wait_maps(5'h0F, 5'h01, 20000, "partner on lane 0");
+
+  // Watch the interrupt status while the lanes sleep and settle
+  irq_cycle = -1;
   start = cycle;
-  while (phy_rx_standby_ack[4:1] != 4'hF) begin
-    @(posedge clk);
-    give_up(start, 20000, "the block's receivers of lanes 1 to 4 did not sleep");
+  while (cycle - start < 3000) begin
+    read_irq(status);
+    if (status[IRQ_LANE_UNHEALTHY] && irq_cycle < 0) begin
+      irq_cycle = cycle;
+      $display("[%0d] irq_lane_unhealthy seen set, partner map %05b, block receivers asleep %05b",
+               cycle, partner.map_announced, phy_rx_standby_ack);
+    end
   end
-  $display("[%0d] block receivers of lanes 1 to 4 asleep", cycle);
-  repeat (2000) @(posedge clk);
+  wait_maps(5'h0F, 5'h01, 20000, "partner on lane 0");
+  require(phy_rx_standby_ack[4:1] == 4'hF, "the block's receivers of lanes 1 to 4 did not sleep");
 
   for (int l = 0; l < PT_LANES; l++) begin
     apb_read(REG_LANE_HEALTH_LOSSES + 12'(LANE_COUNTER_STRIDE * l), value);
@@ -421,7 +434,8 @@ endtask
 // Lane count fixed at 1 with the block streaming 200 to 1,000-byte packets. The partner is set
 // to refuse the next frame, and 0 to 120 cycles later LANE_COUNT is written with 102 so lane 1
 // wakes. The controller's part of each of 160 wakes must be 60 to 63 cycles with the default
-// lead, and never more than 64, and every NACK must still be answered within 24 cycles.
+// lead, and never more than 64, and every NACK must still be answered within 24 cycles. The
+// PHY wake time is drawn from 64 to 67 cycles, so the acknowledge falls in every row phase.
 task automatic test_wake_after_nack();
   localparam int WAKES = 160;
   longint start;
@@ -438,6 +452,7 @@ task automatic test_wake_after_nack();
   int     responses;
   int     used;
   keep_loading = 0;
+  phy_out.set_wake_range(64, 67);
   start_one_lane();
   foreach (source[vc]) source[vc].error_percent = 0;
   keep_loading = 1;
