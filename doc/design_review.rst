@@ -588,3 +588,51 @@ given.
      - Not fixed yet. ``make synth`` lists them, and the SDC gives each its
        budget and reason.
      - ``make synth`` through-path report
+   * - 44
+     - With the link-down gates in the deframer, the retry receiver and the
+       framer, a word chosen at the last pull of UP can still go out in the
+       first cycle after it, and an SDF or data word classified then reaches
+       the VC receive buffer before its abort, so two sentences of the
+       specification were untrue for that cycle.
+     - Minor
+     - The specification states both under Framer word order and Link
+       start-up. The protocol is not affected, because a partner still in UP
+       takes such a word before the INIT behind it and a partner in INIT drops
+       it.
+     - ``dv/unit/framer`` link-down phases, partner
+       ``partner_lanes_cut_in_frame``
+   * - 45
+     - A block reset asserted while a lane sends a word cuts the word after
+       its comma, and the partner decodes a good ALIGN word with map 00.
+     - Minor
+     - Not fixed. The same reset raises every standby request and restarts
+       the link, so the partner's link goes down whether or not it decodes
+       the cut word. Every other path that stops a transmitter now waits for
+       the end of the word.
+     - None beyond ``partner_reset``, listed in the known issues
+   * - 46
+     - In a skewed orderly sleep, a sleeping lane whose own ALIGN word of the
+       row that unmaps it fails its CRC-4 counts a health loss when it
+       sleeps.
+     - Minor
+     - Not fixed. The lane has also counted a word error, and the
+       specification names the last good ALIGN word on the lane as the one
+       that decides.
+     - ``dv/unit/lane`` orderly sleep case, listed in the known issues
+   * - 47
+     - The multi-lane transmitter registered the NACK's processing, so a SKIP
+       row, or an ALIGN row planned in the processing cycle, still fell
+       between the NACK and its resent SDF, and a join behind it gave 25
+       cycles from the NACK to the SDF on one lane.
+     - Target miss
+     - The row planned in the cycle in which a NACK word arrives from a lane
+       or the deframer is held as well, and the specification states the
+       rule in rows planned from that cycle.
+     - ``dv/unit/ml`` hold check, top ``nack_latency``
+   * - 48
+     - Two or three lanes that join within one NACK window each put a row
+       without data ahead of the resent SDF, 25 and 29 cycles on one lane.
+     - Target miss
+     - Lanes wake with an intent one at a time, and not within three rows of
+       the last join, so at most one such row falls in a NACK window.
+     - ``dv/unit/ml`` join count check, partner ``partner_wake_after_nack``
