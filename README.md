@@ -107,7 +107,7 @@ is kept current.
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the shipped build, with the waivers and their reasons in the RTL and `rtl/gsl_lint.vlt`, and a check that every SystemVerilog file is in the format of `verible-format.flags` |
 | `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test` | Every unit test, the back-to-back tests and the link partner tests, each on a fixed seed from random initial state with assertions on |
+| `test` | Every unit test, the back-to-back tests, the link partner tests and a few back-to-back tests built with the smallest broadcast time unit and stamp (`narrow`), each on a fixed seed from random initial state with assertions on |
 | `coverage` | Merges the coverage of every test and fails below 90% of the RTL's lines or branches, on a cover point of `dv/cover` that its test does not hit, or on data it cannot read (see `doc/verification.rst`) |
 | `formal` | Runs the SymbiYosys proofs of `formal/` (see `doc/formal.rst`) |
 | `mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
