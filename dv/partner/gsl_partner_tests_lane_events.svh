@@ -101,7 +101,8 @@ always @(negedge clk) begin
   if (event_watch) begin
     for (int l = 0; l < PT_LANES; l++) begin
 
-      // Silence ends a held word and any word in progress
+      // Silence ends a held word and any word in progress. The zero symbols that a lane sends
+      // after its last word until its PHY sleeps are no word.
       if (partner_in_valid[l] !== 1'b1) begin
         if (event_held[l]) begin
           cut_words[l]++;
@@ -109,7 +110,7 @@ always @(negedge clk) begin
           $display("[%0d] lane monitor: lane %0d fell silent after the cut word %s", cycle, l,
                    describe_word(event_held_word[l]));
         end
-        if (event_position[l] > 0) begin
+        if (event_position[l] > 0 && event_word[l] != '0) begin
           cut_words[l]++;
           $display("[%0d] lane monitor: lane %0d fell silent after %0d symbols of a word", cycle,
                    l, event_position[l]);
