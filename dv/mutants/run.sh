@@ -9,6 +9,38 @@ out=build/mutants
 mkdir -p "$out"
 : > "$out/results.tsv"
 jobs=${JOBS:-2}
+limit=${MUTANT_TIMEOUT:-1200}
+
+# Give a run's verdict from its log alone. Only the test's own verdict lines count, the
+# optional [time] prefix being Verilator's, so no summary text can decide it.
+verdict() {
+  if grep -qE '^(\[[^]]*\] )?(FAIL|%Error|%Fatal)\b' "$1"; then echo killed
+  elif grep -qE '^PASS\b' "$1"; then echo survived
+  else echo no-verdict; fi
+}
+
+# Build a unit test on the RTL copy in a folder and run it on its seed
+run_test() {
+  local dir=$1 test=$2 seed
+  seed=$(awk -v u="$test" '$1 == u { print $2 }' dv/tests/cases/unit_seeds.txt | grep . || echo 1)
+
+  # Build unoptimized, because GCC takes minutes on the largest testbench classes at -O1
+  sed "s#^rtl/#$dir/rtl/#" "dv/unit/$test/files.f" > "$dir/files.f"
+  verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 1 -CFLAGS -O0 \
+    -I"$dir/rtl" -f "$dir/files.f" "dv/unit/$test/tb_$test.sv" --top-module "tb_$test" \
+    -Mdir "$dir/obj" > "$dir/build.log" 2>&1 || { echo no-build; return; }
+  timeout "$limit" "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$dir/run.log" 2>&1
+  [[ $? -eq 124 ]] && { echo time-out; return; }
+  verdict "$dir/run.log"
+}
+
+# Run a test on the unmutated RTL; it must survive, or no kill means anything
+baseline() {
+  local dir="$out/base-$1"
+  rm -rf "$dir"; mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  printf 'base-%s\t%s\n' "$1" "$(run_test "$dir" "$1")" >> "$out/results.tsv"
+}
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -29,50 +61,60 @@ run_one() {
   awk -v n="$line" -v t="$indent$new" 'NR == n { print t; next } { print }' "$dir/$file" > "$dir/tmp" \
     && mv "$dir/tmp" "$dir/$file"
 
-  # Build and run the unit test on the copy, unoptimized because GCC takes minutes on the
-  # largest testbench classes at -O1
-  sed "s#^rtl/#$dir/rtl/#" "dv/unit/$test/files.f" > "$dir/files.f"
-  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 1 -CFLAGS -O0 \
-      -I"$dir/rtl" -f "$dir/files.f" "dv/unit/$test/tb_$test.sv" --top-module "tb_$test" \
-      -Mdir "$dir/obj" > "$dir/build.log" 2>&1; then
-    printf '%s\tno-build\n' "$id" >> "$out/results.tsv"; return
-  fi
-  "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$(awk -v u="$test" '$1 == u { print $2 }' dv/tests/cases/unit_seeds.txt | grep . || echo 1)" \
-    > "$dir/run.log" 2>&1
-  if grep -q '^PASS' "$dir/run.log" && ! grep -qi 'assert\|fatal\|FAIL' "$dir/run.log"; then
-    # Prove a survivor equivalent where an eqy script is given for it
-    if [[ -f "dv/mutants/eqy/$id.eqy" ]]; then
-      sed "s#MUTANT#$dir#g" "dv/mutants/eqy/$id.eqy" > "$dir/$id.eqy"
-      if eqy -f -d "$dir/eqy" "$dir/$id.eqy" > "$dir/eqy.log" 2>&1 && grep -q 'DONE (PASS' "$dir/eqy.log"; then
-        printf '%s\tequivalent\n' "$id" >> "$out/results.tsv"; return
-      fi
+  local result; result=$(run_test "$dir" "$test")
+
+  # Prove a survivor equivalent where an eqy script is given for it
+  if [[ "$result" == survived && -f "dv/mutants/eqy/$id.eqy" ]]; then
+    sed "s#MUTANT#$dir#g" "dv/mutants/eqy/$id.eqy" > "$dir/$id.eqy"
+    if eqy -f -d "$dir/eqy" "$dir/$id.eqy" > "$dir/eqy.log" 2>&1 && grep -q 'DONE (PASS' "$dir/eqy.log"; then
+      result=equivalent
     fi
-    printf '%s\tsurvived\n' "$id" >> "$out/results.tsv"
-  else
-    printf '%s\tkilled\n' "$id" >> "$out/results.tsv"
   fi
+  printf '%s\t%s\n' "$id" "$result" >> "$out/results.tsv"
 }
 
-ids=" $* "
-while IFS=$'\t' read -r id unit class file line old new test; do
-  [[ "$id" == M* ]] || continue
-  [[ "$ids" == "  " || "$ids" == *" $id "* ]] || continue
-  echo "mutant $id ($unit, $file:$line): running"
-  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
-  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
-done < "$table"
-wait
+# Pick the rows to run
+rows=$(awk -F'\t' -v ids="$*" 'BEGIN { n = split(ids, list, " "); for (i in list) want[list[i]] = 1 }
+  $1 ~ /^M/ && (n == 0 || $1 in want)' "$table")
+[[ -n "$rows" ]] || { echo "mutants: no rows to run"; exit 1; }
 
-# Summarize, failing on an unwaived survivor and on a row that no longer applies
-sort -o "$out/results.tsv" "$out/results.tsv"
+# Run each of their tests on the unmutated RTL first
+for test in $(cut -f8 <<< "$rows" | sort -u); do
+  echo "baseline $test: running"
+  baseline "$test" < /dev/null &
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
+done
+wait
 status=0
 while IFS=$'\t' read -r id result; do
+  echo "$id: $result"
+  [[ "$result" == survived ]] || status=1
+done < "$out/results.tsv"
+[[ $status -eq 0 ]] || { echo "mutants: a test does not pass on the unmutated RTL, so no mutant is run"; exit 1; }
+: > "$out/results.tsv"
+
+# Run the mutants
+while IFS=$'\t' read -r id unit class file line old new test; do
+  echo "mutant $id ($unit, $file:$line): running"
+  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
+done <<< "$rows"
+wait
+
+# Summarize, failing on an unwaived survivor and on any run without a verdict of its own
+sort -o "$out/results.tsv" "$out/results.tsv"
+while IFS=$'\t' read -r id result; do
   echo "mutant $id: $result"
-  if [[ "$result" == survived ]] && ! grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then status=1; fi
-  if [[ "$result" == no-build || "$result" == line-gone ]]; then
-    echo "mutant $id: takes its row out of the table, it is no test of the design"
-    status=1
-  fi
+  case $result in
+    killed | equivalent) ;;
+    survived) grep -q "^$id"$'\t' "$waivers" 2>/dev/null || status=1 ;;
+    no-build | line-gone)
+      echo "mutant $id: takes its row out of the table, it is no test of the design"
+      status=1 ;;
+    *)
+      echo "mutant $id: no verdict from its test ($result), which is no kill"
+      status=1 ;;
+  esac
 done < "$out/results.tsv"
 [[ -s "$out/results.tsv" ]] || { echo "mutants: no results"; exit 1; }
 exit $status
