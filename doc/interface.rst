@@ -167,7 +167,8 @@ master holds TVALID and its payload stable until the transfer.
      - out
      - 1
      - The VC transmit buffer can take the beat. It is low while the buffer is
-       full, and it does not depend on the link being up.
+       full, so a VC whose words are not being sent takes 253 one-word beats
+       before it falls. It does not depend on the link being up.
    * - ``i_vc_tx_tdata[v]``
      - in
      - 32
@@ -317,6 +318,32 @@ APB4
      - out
      - 1
      - High in the access phase of an access to an unmapped address.
+
+Pin timing
+~~~~~~~~~~
+
+The layout is timed with these budgets at every pin of the block except
+``i_clk``, in picoseconds from the rising edge of ``i_clk`` at the block's
+flops. Your logic must meet them at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Budget
+     - Value
+   * - Input arrival, latest
+     - 500 ps after the edge
+   * - Input arrival, earliest (hold)
+     - 50 ps after the edge
+   * - Output required, latest (setup)
+     - 500 ps before the next edge
+   * - Output held, at least
+     - 20 ps after the edge
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 4 fF
 
 
 Link words
@@ -638,8 +665,14 @@ SDF or SBF, and any control word that is waiting goes out after it, embedded in
 that frame. RETRY itself is held until the first word of the resent frame is
 ready, so nothing lies between RETRY and that SDF in the word stream. From the
 processing of a NACK until its RETRY has gone, the framer sends no SIF and
-fills any gap with IDLE words. An ALIGN row that falls due waits until the
-resent SDF has gone. When there is nothing to resend, or the first resend
+fills any gap with IDLE words. In the rows that the multi-lane transmitter
+plans from the cycle in which a NACK is processed until the resent SDF has
+gone, it starts no SKIP row and no ALIGN row other than a join or the first
+row of a wake (see `Sleep and wake`_), and it starts no wake. Such a row goes at
+once, even between RETRY and the SDF, and an ALIGN row that falls due otherwise
+waits until the SDF has gone. A row planned before that cycle is sent as
+planned, and the ALIGN row behind a SKIP row follows it. When there is
+nothing to resend, or the first resend
 waits for credit after a resynchronization, RETRY goes at once and idle frames
 or new frames may follow it.
 
@@ -652,7 +685,9 @@ Before the link is up the framer sends only INIT and IDLE words, and no SIF,
 because a partner that has already gone up would take the last-sent value of
 the previous link as an error. The first idle word after link-up is an SIF.
 The first word after block reset is IDLE. Frames
-and the other link control words wait for the link to come up.
+and the other link control words wait for the link to come up. A word chosen
+while the link was up goes out only if it is taken in the first cycle after the
+link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 
 Retry protocol
@@ -778,7 +813,9 @@ number and goes out after the resend as a first transmission with the new P.
 A NACK can also be processed in the cycle a RETRY goes out, or after that RETRY
 and before the resent SDF or SBF. The RETRY on the wire then carries the
 polarity from before the flip, so the NACK is owed a RETRY of its own with the
-new P, and that RETRY goes out right in front of the first resent frame. The
+new P. That RETRY goes out right in front of the first resent frame. When the
+first resend waits for credit after a resynchronization, it goes at once like
+the first one, and the resent frames follow later with no RETRY in front. The
 partner's receiver discards the earlier RETRY because its polarity is old.
 The retransmission starts within the time given in `Numbers`_, measured from the
 last symbol of the NACK at the PHY receive port to the first symbol of the
@@ -967,8 +1004,9 @@ its own exchange toggle T and the partner's toggle of the last handshake that
 went up, PT, which may be unset. Block reset clears T and leaves PT unset.
 Entering INIT flips T if a handshake has gone up with the current T, clears the
 handshake flags (partner seen, partner fresh, acknowledge received,
-acknowledge sent) and sends a request at once. A side that enters INIT twice
-without going up therefore keeps its toggle.
+acknowledge sent) and sends a request at once, or one cycle later when it
+leaves UP, so that the request carries the settled last good field. A side that
+enters INIT twice without going up therefore keeps its toggle.
 
 Every INIT word carries the sender's own T in bit 11. A side sends requests
 (acknowledge 0) until it has seen the partner, and acknowledges after that. An
@@ -1004,8 +1042,8 @@ finished handshake has arrived before the acknowledge that completed it.
      - INIT
    * - INIT
      - INIT received that is not stale
-     - Set partner seen, note its fresh bit in partner fresh and keep its last
-       good field and toggle. If the toggle differs from the one taken
+     - Set partner seen, set partner fresh if its fresh bit is set, and keep
+       its last good field and toggle. If the toggle differs from the one taken
        before, clear acknowledge sent. If the word is an acknowledge whose
        echo equals T, set acknowledge received. Answer a request, or any word
        while acknowledge sent is clear, at once with an acknowledge.
@@ -1064,7 +1102,8 @@ finished handshake has arrived before the acknowledge that completed it.
 The lanes are up when the transmit map holds at least one usable lane and at
 least one lane of the partner's announced map is locked (see `Multi-lane`_).
 Outside UP the deframer passes on INIT words only and ignores every other word
-without counting errors. The resync bit of a request tells the partner that
+without counting errors. A frame whose words arrive as the link leaves UP is
+dropped. The resync bit of a request tells the partner that
 the handshake was started by a credit violation. It changes nothing else,
 because every link-up resynchronizes the credits.
 
@@ -1113,8 +1152,10 @@ Resume
 ~~~~~~
 
 A resume happens at link-up when neither side is fresh. The sender takes the
-partner's last good field ``{Q, G}`` from its INIT, which does not change while
-the partner is in INIT. It releases frames up to G if G lies in its window, sets
+partner's last good field ``{Q, G}`` from its INIT. The field is the partner's Q
+and G after every word that its receiver took before the link left UP, a credit
+violation's error action included, so it is the same in every INIT of the
+exchange. The sender releases frames up to G if G lies in its window, sets
 P to Q and resends every frame after G, without a RETRY because the partner's
 receiver has dropped its frame in progress at link-up. The
 receiver keeps Q and G and returns to NORMAL, because every word of the old
@@ -1179,9 +1220,9 @@ holds while the sink is stalled.
 The receiver sends an FCT with a VC's count whenever the count changes. A count
 of zero after a wrap is sent and taken like any other. It sends
 the latest count again when none has gone for that VC for the FCT refresh
-interval, so a lost FCT cannot stall the link. The refresh timers are
-staggered by the FCT refresh stagger, so they never fall due together. FCTs are
-idempotent and never resent by retry.
+interval, so a lost FCT cannot stall the link. Each VC's refresh timer starts
+from the FCT refresh stagger at block reset and restarts whenever an FCT of that
+VC goes out. FCTs are idempotent and never resent by retry.
 
 The sender's credit for a VC is its latest FCT count minus the frames it has
 granted on that VC, modulo 256, and a VC is eligible only with a credit from 1
@@ -1293,7 +1334,9 @@ priority ``vc_priority`` (0 to 7, 7 highest), then the whole-word part of the
 bandwidth credit counter (higher wins). The whole-word part is the counter
 rounded down to a whole word, so ``-8000`` (half a word below zero) counts as
 -1. VCs equal in both go round-robin, in VC order starting after the VC last
-granted at that priority.
+granted at that priority. The decision is pipelined, so a grant compares
+counters that do not yet hold the data words that the framer took in the five
+cycles before the grant.
 
 Pacing and retry slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1581,7 +1624,7 @@ partner's lane has come and finds lanes that are crossed between the two ends.
      - ALIGNING
    * - any
      - 
-     - ``lane_enable`` cleared
+     - ``lane_enable`` cleared, taken once the word being sent has gone
      - DISABLED
 
 Once a lane has received a good STANDBY word, a fall of signal detect or of
@@ -1599,13 +1642,20 @@ three cases:
   PHY has acknowledged the standby if it has not yet.
 * No lane of the partner's announced map is healthy (see `Recovery when no
   lane is left`_).
-* Signal detect rises again after it fell.
+* Signal detect rises again after it fell. The request falls in the fourth
+  cycle after the edge that samples signal detect high, or once the PHY has
+  acknowledged the standby if it has not yet. A receiver woken this way stays
+  awake until a good STANDBY word arrives on its lane, even if the signal falls
+  again before any word has arrived.
 
-The block's own transmitter sends one more word after STANDBY. Its symbols are
-zero from the next cycle on, and its transmit standby request rises two cycles
-later. When the transmit acknowledge falls again, the transmitter starts with
-byte 0 of a whole word, in the first row that begins four or more cycles after
-the first cycle with the acknowledge low.
+The block's own transmitter sends one more word after STANDBY, not counting a
+SKIP word in between. Its symbols are zero from the next cycle on, and its
+transmit standby request rises two cycles later. When a SKIP row falls right
+after that word, the lane still sends its SKIP word, and the zero symbols and
+the request follow the SKIP word instead, four cycles later. When the transmit
+acknowledge falls again, the transmitter starts with byte 0 of a whole word, in
+the first row that begins four or more cycles after the first cycle with the
+acknowledge low.
 
 A LANE_STATE word whose lane number differs from the receiving lane's number
 shows a crossed lane. It is counted as an alignment error and does not let the
@@ -1739,7 +1789,10 @@ redundant lanes. When the spare
 cannot be used either, the map shrinks to the usable lanes, for example to three
 lanes (degraded operation), and striping continues over them. Words lost during
 a change are recovered by retry. A lane that becomes usable again rejoins the
-map at an ALIGN row, and the spare returns to being the spare.
+map at an ALIGN row, and the spare returns to being the spare. With a lane
+count of 1 to 3, a lane that becomes able to carry data again while the map
+already holds m lanes is put to sleep instead, and the map keeps the lane that
+stood in for it.
 
 Lane-count policy
 ~~~~~~~~~~~~~~~~~
@@ -1773,7 +1826,10 @@ which a model of the policy needs:
   change. A decision that comes too early is dropped, not delayed.
 * A ``lane_window`` of 0 stops the policy and holds the count.
 * Setting ``lane_count_fixed``, or lowering ``lane_count`` below the current
-  count, changes the count in the next cycle, without waiting for the dwell.
+  count, changes the count in the next cycle, without waiting for the dwell. A
+  read of ``lane_count_now`` whose setup phase is up to three cycles after the
+  write's access phase still shows the old count, and one four cycles after
+  shows the new count.
 
 A lane that is neither mapped nor the hot spare is put to sleep. The spare is
 kept awake only when four lanes are mapped, so with a count of 4 no lane
@@ -1794,13 +1850,15 @@ no usable lane or an empty map, no STANDBY word is sent, because the partner's
 receivers stay awake until they have deskewed a map that holds a lane and drop
 a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
 word has arrived on the lane since the lane became ACTIVE, because only a
-partner lane in ACTIVE sends those and acts on a STANDBY. The lane sends one
-more word after it. A SKIP row may fall between the STANDBY word and that word,
-and a SKIP word does not count as it. When the partner's lane receives
+partner lane in ACTIVE sends those and acts on a STANDBY. The words that follow
+STANDBY are given in `Lane state machine`_. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
-counts no errors and reports the lane unhealthy, which is expected. It keeps
-the words already in its deskew FIFO, so rows that another lane of the map
-delivers up to 32 cycles later still merge.
+counts no errors and reports the lane unhealthy, which is expected. That fall
+of health is not counted as a health loss when the last good ALIGN word on the
+lane before its STANDBY word left the lane out of the map, even while the
+deskewed map still holds the lane. The receiver keeps the words already in its
+deskew FIFO, so rows that another lane of the map delivers up to 32 cycles
+later still merge.
 
 A transmitter that has been put to sleep stays asleep for at least 12 rows
 before it is woken with an intent. Because of these two holds, a wake intent
@@ -1811,7 +1869,10 @@ The transmitter wakes a lane in two cases. When fewer than m lanes are usable,
 counting the lanes already waking, it wakes the lowest-numbered enabled lane
 whose transmitter sleeps. A lane that the join guard has withdrawn is chosen
 only when no other sleeping lane is left. When the count is 4, it wakes every
-sleeping lane, so that the spare is awake.
+sleeping lane, so that the spare is awake. It wakes one lane at a time. A
+wake starts only while no other enabled, active lane is waking or waiting for
+its join, and no earlier than three rows after the last join, so that at most
+one row of a wake falls between a NACK and its resent SDF.
 
 To wake a lane, the transmitter drops its transmit standby request and sends an
 ALIGN row with the lane set in the wake intent. The partner's lane receivers
@@ -1845,7 +1906,8 @@ after ``o_phy_tx_standby_req[l]`` fell, and it ends in the cycle in which
 time from the fall of the request to the fall of the acknowledge is the PHY
 wake time and is not counted. The controller's part is 4 x ``wake_lead`` + 8
 to 4 x ``wake_lead`` + 11 cycles, depending on the row phase in which the
-acknowledge falls, so it is 60 to 63 cycles with the default lead.
+acknowledge falls, so it is 60 to 63 cycles with the default lead. A resend
+never delays the join.
 
 After a join, the transmitter ignores the lane's unhealthy bit in the partner's
 bitmap for ``join_guard`` rows, counted from the join row, which must exceed
@@ -1913,8 +1975,9 @@ are sent, every second periodic ALIGN row has a SKIP row in front of it. In a
 SKIP row every lane whose transmitter is awake sends SKIP, mapped or not,
 ACTIVE or still initializing, and no framer word is sent. A SKIP row is not
 counted as a row, so it carries no row index and does not move the ALIGN
-period. The SKIP row and its ALIGN row wait together while a RETRY waits for
-its SDF, and once the SKIP row has gone its ALIGN row follows at once.
+period. The SKIP row and its ALIGN row wait together from the processing of a
+NACK until its resent SDF has gone, and once the SKIP row has gone its ALIGN
+row follows at once.
 
 A SKIP row never delays a wake. None is placed in front of the ALIGN row that
 starts a wake, and none is sent during a waking lane's ``wake_lead`` rows or
@@ -2105,7 +2168,8 @@ broadcasts and broadcasts being judged are lost and not counted.
      - Low
      - Low
    * - ``i_tick``
-     - Ignored
+     - Ignored, except that a tick sampled by the edge that first samples
+       ``i_rst_n`` high is counted
      - Counted
    * - APB ``pready``
      - Low, no access completes
@@ -2224,8 +2288,9 @@ the same cycle.
      - Priority order RETRY, NACK, ACK, FCT, INIT. The other waits.
    * - RETRY sent and another control word waiting
      - The resent SDF goes next and the other word follows it.
-   * - ALIGN row due and a RETRY waiting for its SDF
-     - The ALIGN row waits until the SDF has gone.
+   * - ALIGN row due between a NACK's processing and its resent SDF
+     - The ALIGN row waits until the SDF has gone, unless it is a join or the
+       first row of a wake, which goes at once.
    * - Map change and a periodic ALIGN row due
      - One ALIGN row carries the new map.
    * - Credit violation and a NACK episode
@@ -2308,6 +2373,9 @@ values.
    * - VC transmit and receive buffer
      - 256 words per VC
      - fixed
+   * - Words a VC transmit buffer takes from its port
+     - 253
+     - fixed
    * - Data words per data frame
      - 1 to 64
      - fixed
@@ -2336,7 +2404,8 @@ values.
      - 1,024 cycles per VC
      - fixed
    * - FCT refresh stagger
-     - VC v's timer starts at v x 128 cycles after reset
+     - VC v's timer starts at v x 128 cycles at reset, so it first falls due
+       1,024 - v x 128 cycles after reset
      - fixed
    * - SIF interval
      - 64 IDLE words
@@ -2399,7 +2468,7 @@ values.
      - 0 units
      - ``bc_min_interval``
    * - Broadcast time-out
-     - 1,024 units
+     - 1,024 units, at most 2^(``BC_STAMP_W`` - 2)
      - ``bc_timeout``
    * - Broadcast grant interval
      - 64 cycles

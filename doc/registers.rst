@@ -159,7 +159,7 @@ Register map
    * - ``080``
      - STATUS
      - RO
-     - ``0000_0000``
+     - ``0000_0002``
      - Link status
    * - ``084``
      - LANE_STATUS
@@ -264,7 +264,11 @@ Configuration
 ~~~~~~~~~~~~~
 
 Bit ranges are given as high:low. The units that read each field are described
-in the sections the field names lead to.
+in the sections the field names lead to. The rules by which ``lane_count``,
+``sched_slots`` and ``vc_max_frame`` store another value than the one written
+apply to the field as the write leaves it after the byte strobes. Only
+``sched_slots`` spans two bytes, so a one-byte write that would leave 257 to
+511 there also stores 256.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +420,8 @@ in the sections the field names lead to.
      - ``bc_timeout``
      - 1,024
      - Age of a channel, in broadcast time units, after which a broadcast from
-       either port is accepted
+       either port is accepted. The reset value is 2^(``BC_STAMP_W`` - 2) when
+       that is less than 1,024.
    * - BCAST_RATE
      - 15:0
      - ``bc_tx_interval``
@@ -560,8 +565,7 @@ leaves the bit set, so no interrupt is lost.
      - The link left the up state.
    * - 2
      - ``irq_lane_unhealthy``
-     - A lane of the receive map lost its receive health, or a lane reported
-       itself unhealthy.
+     - A lane's receive health loss was counted in LANE_HEALTH_LOSSES.
    * - 3
      - ``irq_ecc_double``
      - A double-bit ECC error in a VC buffer, in the retry buffer, in the
@@ -706,13 +710,21 @@ it.
      - Frames with a bad CRC-16
    * - ``284``
      - STRUCTURE_ERRORS
-     - Frame structure errors
+     - Frame structure errors and control words of an unknown type (12 to
+       15). Data words and an end word that follow an error are skipped
+       without counting, up to the next end word, SDF, SBF, SIF or RETRY. An
+       SIF inside a frame ends the frame, so the next data word of that frame
+       counts once more.
    * - ``288``
      - CTRL_CRC_ERRORS
      - Control words with a bad CRC-8
    * - ``28C``
      - NACKS_SENT
-     - NACK episodes started by the receiver
+     - NACK episodes started by the receiver. A good frame, SIF or RETRY that
+       the receiver treats as an error (a skipped sequence number, another
+       polarity in NORMAL, an SIF that reports a frame not received, a RETRY
+       in NORMAL) counts only here, and not in FRAME_CRC_ERRORS,
+       STRUCTURE_ERRORS or CTRL_CRC_ERRORS.
    * - ``290``
      - NACKS_RECEIVED
      - NACKs processed by the sender

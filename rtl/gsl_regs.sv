@@ -3,7 +3,9 @@
 module gsl_regs
   import gsl_pkg::*;
   import gsl_regs_pkg::*;
-(
+#(
+    parameter int unsigned BC_STAMP_W = BC_STAMP_W_DEFAULT
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,6 +31,11 @@ module gsl_regs
     input  gsl_ecc_report_t [ECC_REPORTS-1:0] i_ecc_report,
     output logic                              o_irq
 );
+
+  // Cap the broadcast time-out at the filter's limit, a quarter of the stamp range
+  localparam int unsigned BC_TIMEOUT_LIMIT = 2 ** (BC_STAMP_W - 2);
+  localparam int unsigned BC_TIMEOUT_RESET =
+      (BC_TIMEOUT_DEFAULT < BC_TIMEOUT_LIMIT) ? BC_TIMEOUT_DEFAULT : BC_TIMEOUT_LIMIT;
 
   // Reset configuration
   function automatic gsl_cfg_t cfg_reset_value();
@@ -56,7 +63,7 @@ module gsl_regs
     cfg.sched_slots         = 9'(SCHEDULE_ENTRIES);
     cfg.sched_table         = '1;
     cfg.bc_min_interval     = TIMER_W'(BC_MIN_INTERVAL_DEFAULT);
-    cfg.bc_timeout          = TIMER_W'(BC_TIMEOUT_DEFAULT);
+    cfg.bc_timeout          = TIMER_W'(BC_TIMEOUT_RESET);
     cfg.bc_tx_interval      = TIMER_W'(BC_TX_INTERVAL_DEFAULT);
     for (int vc = 0; vc < NUM_VC; vc++) begin
       cfg.vc_priority[vc]  = '0;
@@ -104,8 +111,6 @@ module gsl_regs
   logic              [                 IRQ_W-1:0] irq_clear;
   logic                                           irq_r;
   logic                                           link_up_r;
-  logic              [             NUM_LANES-1:0] lane_healthy_r;
-  logic              [             NUM_LANES-1:0] rx_map_r;
   logic              [                NUM_VC-1:0] babbling_r;
 
   gsl_ecc_report_t   [           ECC_REPORTS-1:0] ecc_report_r;
@@ -588,8 +593,7 @@ module gsl_regs
     irq_set                       = '0;
     irq_set[IRQ_LINK_UP]          = i_status.link_up && !link_up_r;
     irq_set[IRQ_LINK_DOWN]        = !i_status.link_up && link_up_r;
-    irq_set[IRQ_LANE_UNHEALTHY]   = (|i_events.lane_unhealthy) ||
-                                    (|(lane_healthy_r & ~i_status.lane_rx_healthy & rx_map_r));
+    irq_set[IRQ_LANE_UNHEALTHY]   = |i_events.lane_unhealthy;
     irq_set[IRQ_ECC_DOUBLE]       = (|i_events.vc_tx_ecc_double) || (|i_events.vc_rx_ecc_double) || i_events.retry_ecc_double ||
                                     i_events.bc_ecc_double || ecc_queue_double;
     irq_set[IRQ_ECC_SINGLE]       = (|i_events.vc_tx_ecc_single) || (|i_events.vc_rx_ecc_single) || i_events.retry_ecc_single ||
@@ -619,8 +623,6 @@ module gsl_regs
       irq_enable_r   <= '0;
       irq_r          <= 1'b0;
       link_up_r      <= 1'b0;
-      lane_healthy_r <= '0;
-      rx_map_r       <= '0;
       babbling_r     <= '0;
     end else begin
       cfg_r          <= cfg_nxt;
@@ -628,8 +630,6 @@ module gsl_regs
       irq_enable_r   <= irq_enable_nxt;
       irq_r          <= |(irq_status_nxt & irq_enable_nxt);
       link_up_r      <= i_status.link_up;
-      lane_healthy_r <= i_status.lane_rx_healthy;
-      rx_map_r       <= i_status.rx_map;
       babbling_r     <= i_status.vc_babbling;
     end
   end

@@ -258,7 +258,9 @@ module gsl_top
   gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report;
 
   // Register block
-  gsl_regs u_regs (
+  gsl_regs #(
+      .BC_STAMP_W(BC_STAMP_W)
+  ) u_regs (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_apb_psel   (i_apb_psel),
@@ -361,6 +363,9 @@ module gsl_top
       .o_pull               (framer_pull),
       .i_word               (framer_word),
       .i_busy               (framer_busy),
+      .i_fast_nack_valid    (fast_nack_valid),
+      .i_nack_valid         (rx_nack_valid),
+      .i_nack_taken         (nack_taken),
       .o_tx_map             (tx_map),
       .o_lane_count_now     (lane_count_now),
       .o_tx_up              (tx_up)

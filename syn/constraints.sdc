@@ -26,10 +26,24 @@ set reference_cell [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 
 set reference_pin [get_pins -of_objects $reference_cell -filter "direction == input && name == CLK"]
 
 # Budget the block pins, in picoseconds against the clock edge
+# An input may change 50 ps after the edge at the earliest. An output must hold its value for
+# 20 ps after the edge, so its minimum output delay is negative. A block input is driven by a
+# two-strength buffer and a block output drives 4 fF, about the load the flow assumes for a net.
+set block_input_hold 50
+set block_output_hold 20
+set block_output_load 4
+set block_input_cell BUFx2_ASAP7_75t_R
 set_input_delay -max 500 -clock $clk_name -reference_pin $reference_pin $block_inputs
-set_input_delay -min 50 -clock $clk_name -reference_pin $reference_pin $block_inputs
+set_input_delay -min $block_input_hold -clock $clk_name -reference_pin $reference_pin $block_inputs
 set_output_delay -max 500 -clock $clk_name -reference_pin $reference_pin $block_outputs
-set_output_delay -min 50 -clock $clk_name -reference_pin $reference_pin $block_outputs
+set_output_delay -min [expr {-$block_output_hold}] -clock $clk_name -reference_pin $reference_pin \
+  $block_outputs
+if {[llength $block_inputs] > 0} {
+  set_driving_cell -lib_cell $block_input_cell -pin Y $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_load $block_output_load $block_outputs
+}
 
 # Budget the ports between units
 # By default a unit may spend 35% of the cycle from its flops to an output and 60% from an input
@@ -89,6 +103,14 @@ foreach port $unit_outputs {
 #   Nearly every input reaches every output. A pair needs a flop unless its output goes back
 #   to the unit that drives its input, as a request does to its own o_*_sent and i_pull does
 #   to o_busy.
+#
+# gsl_deframer drops the events of a word classified in the last cycle of UP, which leave its
+# registers in the first cycle after it, with the link state of that cycle, a flop of link
+# control. The times of these ports have not yet been taken from make synth. This path needs a
+# flop.
+#   i_link_up to o_frame_end, o_frame_abort, o_rx_error, o_sif_valid, o_retry_valid,
+#   o_ack_valid, o_nack_valid, o_fct_valid, o_frame_crc_error, o_frame_structure_error and
+#   o_ctrl_crc_error
 #
 # gsl_mac withdraws a grant that meets a tick at the port and reports the credit without it, so
 # no grant ever meets a tick. The tick comes from a pin of the block.

@@ -250,6 +250,7 @@ package gsl_partner_pkg;
     logic           [4:0] tx_map;
     bit                   sleep_unmapped;
     int                   standby_hold_rows;
+    int                   standby_after_rows;
     int                   max_frame;
     int                   ack_frames;
     int                   ack_timer;
@@ -287,6 +288,7 @@ package gsl_partner_pkg;
     int                   skip_rows_sent;
     int                   tx_map_changes;
     bit                   joined_last_row;
+    int                   rows_since_remap;
 
     // Multi-lane receive
     bit                   health_known;
@@ -331,6 +333,12 @@ package gsl_partner_pkg;
     int                  init_abandoned;
     int                  stale_inits;
     bit                  block_down;
+
+    // Last good field of the INITs in the block's current exchange
+    bit                  block_init_known;
+    bit                  block_init_toggle;
+    logic         [ 7:0] block_init_field;
+    longint              block_init_cycle;
 
     // Sender
     bit                  polarity;
@@ -465,6 +473,7 @@ package gsl_partner_pkg;
       tx_map = 5'h0F;
       sleep_unmapped = 0;
       standby_hold_rows = 0;
+      standby_after_rows = 0;
       max_frame = PT_FRAME_WORDS;
       ack_frames = 4;
       ack_timer = 256;
@@ -501,6 +510,7 @@ package gsl_partner_pkg;
       map_announced = '0;
       rows_since_skip = 0;
       joined_last_row = 0;
+      rows_since_remap = 0;
       wake_intent = '0;
       rx_map = '0;
       merge_started = 0;
@@ -530,6 +540,7 @@ package gsl_partner_pkg;
       partner_toggle = 0;
       partner_toggle_set = 0;
       block_down = 1;
+      block_init_known = 0;
       clear_handshake();
       sender_restart();
       receiver_restart();
@@ -1581,6 +1592,12 @@ package gsl_partner_pkg;
         fault($sformatf(
               "the block sent %s word %09h before its acknowledging INIT", kind.name(), word));
       end
+      if (kind == PT_INIT) begin
+        check_block_init(field);
+      end else if (kind inside {PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT, PT_RETRY, PT_END,
+                                PT_DATA}) begin
+        block_init_known = 0;
+      end
       if (link_state != LINK_UP) begin
         if (kind == PT_INIT) init_received(field);
         return;
@@ -1619,6 +1636,37 @@ package gsl_partner_pkg;
         end
         default: receive_error(kind.name());
       endcase
+    endfunction
+
+    // The block keeps its toggle from one link-up to the next and its receiver takes no word
+    // outside UP, so every INIT with that toggle carries the same last good field
+    function void check_block_init(logic [11:0] field);
+      if (block_init_known && field[PT_INIT_TOGGLE] == block_init_toggle) begin
+        if (field[7:0] != block_init_field) begin
+          fault($sformatf(
+                "the block's INIT %03h carries {Q, G} = {%0d, %02h}, its INIT of cycle %0d in the same exchange {%0d, %02h}",
+                field,
+                field[7],
+                field[6:0],
+                block_init_cycle,
+                block_init_field[7],
+                block_init_field[6:0]
+                ));
+        end
+        return;
+      end
+      block_init_known = 1;
+      block_init_toggle = field[PT_INIT_TOGGLE];
+      block_init_field = field[7:0];
+      block_init_cycle = cycle;
+    endfunction
+
+    // An empty map leaves the block no lane that is up, so its link has left UP
+    function void block_map_empty(string where);
+      if (!block_down) begin
+        $display("[%0d] %s: block announced an empty map %s, its link is down", cycle, name, where);
+      end
+      block_down = 1;
     endfunction
 
     // Timers of the receiver
@@ -1699,6 +1747,7 @@ package gsl_partner_pkg;
 
     function bit may_sleep(int l);
       if (!sleep_unmapped || map_announced != tx_map || tx_map[l] || lanes[l].waking) return 0;
+      if (rows_since_remap < standby_after_rows) return 0;
       if (!auto_map) return 1;
       return health_known && count_lanes(map_announced) >= lane_target && l != spare_lane();
     endfunction
@@ -1793,6 +1842,8 @@ package gsl_partner_pkg;
               lanes[w].intent_seen = 1;
             end
           end
+
+          if (!merge_started && word.d[17:13] == '0) block_map_empty($sformatf("on lane %0d", l));
 
           // Follow the map from any lane while no mapped lane is merged
           if (!merge_started && word.d[17:13] != '0 && word.d[17:13] != rx_map) begin
@@ -1993,6 +2044,7 @@ package gsl_partner_pkg;
         if (align_row) begin
           if (align_field[9:5] == '0) begin
             $display("[%0d] %s: block's map is empty from row %0d", cycle, name, merge_row);
+            block_map_empty("in the merged stream");
             rx_map = '0;
             merge_started = 0;
             return;
@@ -2137,6 +2189,7 @@ package gsl_partner_pkg;
       end
       row_count++;
       rows_since_skip++;
+      rows_since_remap++;
 
       // Plan the map, or start striping once every fixed mapped lane is active
       active = active_lanes();
@@ -2191,7 +2244,10 @@ package gsl_partner_pkg;
         endcase
       end
       if (align_row) begin
-        if (map_announced != tx_map) tx_map_changes++;
+        if (map_announced != tx_map) begin
+          tx_map_changes++;
+          rows_since_remap = 0;
+        end
         align_wanted = 0;
         rows_since_align = 0;
         health_sent = rx_health;

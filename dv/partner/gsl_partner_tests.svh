@@ -2118,10 +2118,17 @@ task automatic run_test(string name);
     "partner_skip_damage": test_skip_damage();
     "partner_skip_damage_one_lane": test_skip_damage_one_lane();
     "partner_skip_damage_waking": test_skip_damage_waking();
+    "partner_spare_disable": test_spare_disable();
+    "partner_skewed_sleep": test_skewed_sleep(32);
+    "partner_aligned_sleep": test_skewed_sleep(0);
+    "partner_wake_after_nack": test_wake_after_nack();
     "partner_load_steps": test_load_steps();
     "partner_restart_retry_owed": test_restart_retry_owed();
     "partner_nack_retry_owed": test_nack_retry_owed();
     "partner_rx_full": test_rx_full();
+    "partner_soft_reset_in_flight": test_soft_reset_in_flight();
+    "partner_credit_violation_init": test_credit_violation_init();
+    "partner_lanes_cut_in_frame": test_lanes_cut_in_frame();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
