@@ -77,6 +77,13 @@ link in that window::
 A test named in ``dv/known_failures.txt`` is reported as a known failure
 with its reason and does not stop ``make``. Once it passes, ``make`` fails
 until you take it off the list.
+An entry may name one suite, as in ``narrow/bcast_accept``.
+
+The narrow suite builds the back-to-back bench with an 8-cycle broadcast time
+unit and a 10-bit stamp, the smallest the specification allows, and runs the
+tests of ``dv/tests/cases/narrow_tests.txt``. With this stamp the reset value
+of ``bc_timeout`` is 256 units, and the filter's limit assertions run from
+the first cycle after reset.
 
 Requirement labels
 ------------------
@@ -1008,6 +1015,56 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        deliver every word once the sink is released. It holds 193 to 200
        words after a short first frame and 256 after a whole one
      - I3, I1
+   * - ``partner_soft_reset_in_flight``
+     - 51
+     - Four lanes at 20 cycles of latency. The partner streams 200 to
+       300-byte packets to the block while ``link_soft_reset`` is written 50
+       times. Every INIT of an exchange must carry one last good field, and no
+       word that arrives after the link left UP may start a NACK episode or
+       count as a frame or control error
+     - RST, I1
+   * - ``partner_credit_violation_init``
+     - 52
+     - VC 0's sink is stalled until the partner's credit on it has stood at
+       zero for 2,000 cycles, then the partner sends one more frame on it.
+       Every INIT of the exchange that the violation starts must carry the
+       field after the violation's error action
+     - I3, R5
+   * - ``partner_lanes_cut_in_frame``
+     - 53
+     - The block streams 200 to 400-byte packets on every VC at 10 cycles of
+       latency, and every lane is cut in both directions in the middle of a
+       block frame for 50 to 400 cycles, 12 times. The block may send only
+       INIT and IDLE words until its link is up again
+     - I1
+   * - ``partner_spare_disable``
+     - 51
+     - Four lanes with traffic and lane 4 the spare. ``LANE_ENABLE`` is
+       written with ``0F`` and back 16 times, with a spare PHY that takes 4
+       to 12 cycles to enter standby. No cut word may decode as a good word
+       at the partner, and the partner's link must stay up
+     - C3
+   * - ``partner_skewed_sleep``
+     - 52
+     - Latency 6 cycles, and the partner's lanes 1 to 4 arrive 32 cycles
+       before lane 0. The partner lowers its lane count to 1 with an ALIGN row
+       and STANDBY two rows later. ``LANE_HEALTH_LOSSES`` must stay 0 and
+       ``irq_lane_unhealthy`` clear
+     - T4
+   * - ``partner_aligned_sleep``
+     - 53
+     - The same with no skew
+     - T4
+   * - ``partner_wake_after_nack``
+     - 54
+     - Lane count fixed at 1, 200 to 1,000-byte packets and a PHY wake time of
+       64 to 67 cycles. The partner refuses a frame, and ``LANE_COUNT`` is
+       written with ``102`` 0 to 120 cycles later, 160 times. Each wake's
+       controller part must be 60 to 63 cycles and each NACK answered within
+       24 cycles. The wakes take 60 to 63 cycles, 9 of them with a RETRY in
+       the 16 cycles before the join, and the worst NACK response is 18
+       cycles
+     - T3, T4, R7
 
 Requirements and their top-level tests
 --------------------------------------
