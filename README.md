@@ -127,9 +127,9 @@ committed, from random initial state with assertions on.
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes | `make test`, top `nack_latency` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, and 18 cycles worst over 160 NACKs that each meet a wake | `make test`, top `nack_latency` and partner `partner_wake_after_nack` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
-| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 20 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack` |
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
 | A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 355 and mean 225 cycles on one lane, worst 94 and mean 60 on four | `make test`, top `bcast_wait` |
@@ -138,46 +138,41 @@ committed, from random initial state with assertions on.
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,207 of 3,219), 98.8% of branches (1,326 of 1,342), 71 of 71 cover points hit | `make coverage` |
 | Time of the CI test command on 8 cores, with 81 mutant rows (74 killed, 3 proved equivalent by eqy, 4 survivors waived with their reasons in `dv/mutants/waivers.tsv`) | at most 30 minutes | 23 min 34 s, on the commit before the last documentation changes | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +53 ps (+651 ps at the fast corner) | `make synth` |
-| Worst hold slack, same netlist before placement and hold repair | at least 0 | −17 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 202,457 cells and 42 register-file macros | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −17 ps (+648 ps at the fast corner), in the multi-lane transmitter's lane-count policy | `make synth` |
+| Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
+| Synthesized size | reported | 208,412 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from the netlist of commit `ddc3e20`, and the
-gate-level figures from that of the earlier commit `a589f14`. The later
-changes have not been synthesized, laid out or run at gate level: the
-register block's setup-phase write decode, ECC capture and restart drop
-counter, the start guard and the registered receive wake, the broadcast
-unit's registered link request, filter table policy and ECC report, the VC
-buffers' receive credit count and ECC reports, and the retry transmitter's
-timing changes, ECC report and restart drop count.
+The synthesis figures come from the netlist of commit `ba34d88`, whose RTL is
+the RTL as committed. The gate-level figures come from the netlist of the
+earlier commit `a589f14`, and `make gate` has not run on a later netlist.
 
-Cells of each unit, from `make synth` of commit `ddc3e20`, with each VC buffer
+Cells of each unit, from `make synth` of commit `ba34d88`, with each VC buffer
 kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
-| Lane units (5) | 5,355 |
-| Multi-lane | 23,794 |
-| Framer | 864 |
-| Deframer | 1,240 |
-| Retry transmitter | 9,940 and 8 macros |
-| Retry receiver | 717 |
-| Link control | 520 |
-| MAC | 18,149 |
-| VC buffers (both banks) | 88,841 and 32 macros |
-| Broadcast unit without its filter | 12,640 |
-| Broadcast filter | 5,006 and 2 macros |
-| Registers and statistics | 35,330 |
-| Block | 202,457 and 42 macros |
+| Lane units (5) | 5,321 |
+| Multi-lane | 24,368 |
+| Framer | 858 |
+| Deframer | 1,245 |
+| Retry transmitter | 10,381 and 8 macros |
+| Retry receiver | 734 |
+| Link control | 496 |
+| MAC | 18,504 |
+| VC buffers (both banks) | 90,370 and 32 macros |
+| Broadcast unit without its filter | 12,899 |
+| Broadcast filter | 5,122 and 2 macros |
+| Registers and statistics | 38,053 |
+| Block | 208,412 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `ddc3e20` there are 95 such port
-pairs, 55 of them between two other units (34 through the framer, 8 through
-the retry transmitter, 5 through the retry receiver, 4 through the VC receive
-bank and 4 through the multi-lane receiver's wake, the last since registered).
-The SDC gives each its budget and reason.
+leaves it towards another without a flop. At `ba34d88` there are 104 such port
+pairs, 63 of them between two other units (37 through the framer, 11 through
+the deframer's link-down gates, 6 through the retry transmitter, 5 through the
+retry receiver and 4 through the VC receive bank). The SDC gives each its
+reason.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
