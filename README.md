@@ -216,21 +216,25 @@ These units have not passed yet. Their best figures are:
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). Five of them have had the RTL change that removes their failing path, which has not been laid out. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine. |
-| 55 combinational paths cross a unit between two other units without a flop (34 through the framer's requests and sent flags, 8 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept, 4 through the VC receive bank's frame violation and FCT request, and the 4 of the multi-lane receiver's wake, since registered). | `make synth` lists them and the SDC gives each its budget and reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
-| `make synth` and `make gate` have not run on this RTL. | The last synthesis is of `ddc3e20` and the last gate-level run of `a589f14`. |
+| 63 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 11 through the deframer's link-down gates, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. The deframer's gates drop the events of a word classified in the last cycle of UP, and a flop there would let those events through. Design review row 43. |
+| `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
 | `ecc_capture_bcast_table` fails: it waits for the broadcast that finds the uncorrectable table entry to reach the other side, which the specification now rejects. | The test predates the filter's new rule. `bcast_table_upset` and the broadcast unit test check the rule, and the unit test checks the filter's capture report. Listed in `dv/known_failures.txt`. |
 | `partner_load_steps` fails at 89.06% of the block's transmit direction in its full-load window, against 92.19% with the receive credit change alone. | The loss after the start guard and the retry transmitter's timing changes were merged has not been traced. Goodput on a settled link is 94.23%. Listed in `dv/known_failures.txt`. |
 | `make gate` has not run on the RTL changes after `a589f14` (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
-| Hold slack is negative before placement (−17 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
+| Hold slack is negative before placement (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
-| The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. |
+| The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. The narrow suite runs three back-to-back tests with an 8-cycle unit and a 10-bit stamp. |
 | One restart per reset rests on the start guard at both ends. The link partner model keeps no start guard, and its reset tests keep a fixed map, so only the block's side of the rule is tested against it. Above a one-way channel latency of about 190 cycles at 32 cycles of skew the default join guard ends before the partner's first healthy report can return, and a reset can again restart the link twice. | The specification makes the guard a rule that a link partner must follow. `restart_per_reset` checks both ends back to back, and `partner_bcast_flood_reset` restarted once after each reset on all 30 seeds of the start guard's change before the other changes were merged, and `partner_bcast_flood_reset_strict` passes on its two seeds after the merge. No reset test runs above 190 cycles of channel latency. |
 | In 12 of 30 seeds the link stays in INIT for about 1,024 extra cycles after the block's reset, until the partner's INIT time-out. | The link partner model drops the block's request when it arrives in the cycle the partner's lanes come up, before its state machine leaves DOWN. The specification allows this, but a real partner probably would not behave so. Changing the order would affect every partner test. |
 | The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
 | A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
+| A block reset asserted while a lane sends a word cuts the word after its comma, so the partner can decode a good ALIGN word with map 00. | The same reset raises every standby request and restarts the link, so the partner's link goes down whether or not it decodes the word. Every other path that stops a transmitter waits for the end of its word. Design review row 45. |
+| In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
+| Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
+| `narrow/bcast_accept` fails in the narrow suite: at the 8-cycle time unit the reference model finds the outcome of the test's first repeat open where the test expects a rejection, and a later broadcast is not judged within 20,000 cycles. | The test's cycle margins were chosen for the 16-cycle unit of the back-to-back suite. The failure has not been traced further. `narrow/one_lane` and `narrow/bcast_age_wrap` pass, and the filter's limit assertions run in all three. Listed in `dv/known_failures.txt`. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
