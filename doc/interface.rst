@@ -1791,8 +1791,8 @@ lanes (degraded operation), and striping continues over them. Words lost during
 a change are recovered by retry. A lane that becomes usable again rejoins the
 map at an ALIGN row, and the spare returns to being the spare. With a lane
 count of 1 to 3, a lane that becomes able to carry data again while the map
-already holds m lanes is put to sleep instead, and the map keeps the lane that
-stood in for it.
+already holds as many lanes as the count is put to sleep instead, and the map
+keeps the lane that stood in for it.
 
 Lane-count policy
 ~~~~~~~~~~~~~~~~~
