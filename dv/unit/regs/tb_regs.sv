@@ -1208,14 +1208,7 @@ module tb_regs;
         status.link_up = 1'b0;
         shadow[12'h0A0] |= 32'h2;
       end
-      2: begin
-        @(negedge clk);
-        status.rx_map = 5'b00100;
-        status.lane_rx_healthy = 5'b00110;
-        @(negedge clk);
-        status.lane_rx_healthy = 5'b00010;
-        shadow[12'h0A0] |= 32'h4;
-      end
+      2: pulse.lane_unhealthy[$urandom_range(NUM_LANES - 1)] = 1'b1;
       3: begin
         if ($urandom_range(1) == 0) pulse.vc_tx_ecc_double[$urandom_range(7)] = 1'b1;
         else pulse.vc_rx_ecc_double[$urandom_range(7)] = 1'b1;
@@ -1342,15 +1335,15 @@ module tb_regs;
       apb_write(12'h0A0, 32'h1FFF, 4'hF, 1'b0);
     end
 
-    // Lane health lost outside the receive map raises nothing
+    // Lane health lost without a lane event raises nothing, on a mapped or an unmapped lane
     @(negedge clk);
-    status.rx_map = 5'b00001;
-    status.lane_rx_healthy = 5'b00011;
+    status.rx_map = 5'b00101;
+    status.lane_rx_healthy = 5'b00111;
     @(negedge clk);
     status.lane_rx_healthy = 5'b00001;
     @(negedge clk);
     @(negedge clk);
-    check_read(12'h0A0, "health lost on an unmapped lane");
+    check_read(12'h0A0, "health lost without a lane event");
 
     // A lane that reports itself unhealthy raises the lane interrupt
     pulse = '0;
