@@ -1707,6 +1707,14 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - M31 to M36
      - 3, 3
 
+Each run is judged by its test's own verdict. It survives when a line of its
+log begins with PASS and no line begins with FAIL, ``%Error`` or ``%Fatal``,
+and it is killed when such a line appears, the cycle watchdog's included. A
+build error, a run without a verdict or a wall-clock time-out is neither, and
+``make mutants`` fails on it. Before the mutants, every test that the table
+names is run on the unmutated RTL with the same build options and seed, and
+``make mutants`` stops unless each survives there.
+
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
 ``make mutants`` fails on any other survivor. Every mutant in the table above
