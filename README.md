@@ -176,35 +176,36 @@ reason.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
-named. The VC buffers were laid out one VC at a time, and the lane as lane 0.
-These units passed, with every net routed, no router DRC violation and no
-negative slack at either corner:
+named. The RTL of each unit at the commit named is the RTL as committed, and the
+constraints are those committed, with block outputs that must hold 20 ps
+after the edge, a 4 fF output load and a BUFx2 input driver. The VC buffers
+were laid out one VC at a time, and the lane as lane 0. These units passed,
+with every net routed, no router DRC violation and no negative slack at
+either corner, the block outputs included:
 
-| Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Unrouted nets |
-|---|---|---|---|---|---|---|
-| `gsl_retry_rx` | filter redesign | 884 | +10 / +135 ps | +48 / +8 ps | 0 | 0 |
-| `gsl_framer` | filter redesign | 1,089 | +82 / +238 ps | +49 / +10 ps | 0 | 0 |
-| `gsl_deframer` | `17fbbbd` | 1,762 | +6 / +92 ps | +49 / 0 ps | 0 | 0 |
-| `gsl_lane` | `7a64247`, earlier budgets | 1,575 | +125 / +238 ps | +26 / +7 ps | 0 | 0 |
-| `gsl_link_ctrl` | `7a64247`, earlier budgets | 657 | +104 / +205 ps | +49 / +8 ps | 0 | 0 |
-| `gsl_vc_rx`, one VC and 2 macros | `17fbbbd` | 2,943 | +14 / +122 ps | +56 / +4 ps | 0 | 0 |
-| `gsl_ml_tx` | `945f8da`, budgets of `a589f14` | 5,609 | +262 / +386 ps | +48 / +8 ps | 0 | 0 |
+| Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Block output hold slack, slow / fast | Router DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|
+| `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
+| `gsl_lane` | `4ca3c77`, budgets of `051c992` | 1,565 | +205 / +302 ps | +21 / +8 ps | +95 / +9 ps | 0 | 0 |
+| `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
+| `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
+| `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
+| `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
 
-The retry receiver and the framer passed on their second run, after the first
-missed setup at the slow corner by 60 ps and 45 ps. The lane and link control
-layouts took the budgets of an earlier `make synth` of the same unit RTL.
-Timed by hand with OpenSTA against the budgets of `17fbbbd` (not a make
-target), they keep positive setup slack (+160 and +60 ps slow) and the same
-hold slack. The VC receive buffer changed after its layout. The multi-lane
-transmitter passed on its second run (55 minutes on one core), after the first
-was stopped in detailed route.
+The budgets of `051c992` come from a synthesis of the block before the
+link, lane and wake changes, whose ports they share. The multi-lane
+transmitter's three new NACK inputs are not in them and took the default
+split of the constraints. The multi-lane receiver, the MAC, the retry
+transmitter and the VC transmit buffer were not laid out again, and their
+figures below predate the block outputs' hold requirement.
 
-These units have not passed yet. Their best figures are:
+These units have not passed. Their best figures are:
 
 | Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
 |---|---|---|---|---|
-| `gsl_bc` with its filter | `17fbbbd` | 17,563 and 2 macros | first | −12.8 ps setup slow after clock tree synthesis, from `i_rx_valid` through the slot and channel select to the filter's valid bits; stopped in global route. The link request is now registered before the select, not yet laid out |
-| `gsl_regs` with `gsl_stats` | `17fbbbd` | 35,330 | first | −110 ps setup slow after placement and about −40 ps during clock tree repair, from `i_apb_paddr` through the read multiplexer and byte merge into every configuration flop; stopped. Writes now decode the address in the setup phase, so no address bit reaches a configuration flop, not yet laid out |
+| `gsl_deframer` | `b06d1ad`, budgets of `ba34d88` | 1,245 | second | Setup +6 / +54 ps and hold +28 ps slow, but −11.7 ps hold fast on the path from `i_link_up` through the link-down gate to `o_frame_end` (−0.1 ps to `o_nack_valid`), every net routed, no router DRC violation, 1,700 cells after layout. The first run, with budgets of `051c992` that predate the gate, missed setup by 371 ps on the same path. A combinational path from an input to an output has no flop at which hold can be repaired |
+| `gsl_bc` with its filter | `b8be0e2`, budgets of `051c992` | 18,232 and 2 macros | first | +106 ps setup slow after global route, with no negative slack; detailed route had not finished when the work stopped (`make pnr UNIT=gsl_bc` on two threads of a loaded machine, over 1 h 30 min). The earlier run's failing path through the link request is now registered |
+| `gsl_regs` with `gsl_stats` | `4ca3c77`, budgets of `051c992` | 38,115 | first | +0.2 ps setup slow after global route (+1.1 ps after clock tree synthesis), with no negative slack; detailed route had not finished when the work stopped (`make pnr UNIT=gsl_regs` on two threads of a loaded machine). Writes decode the address in the setup phase, which removed the earlier run's −110 ps path |
 | `gsl_ml_rx` | `7a64247`, earlier budgets | about 19,300 | first | −143 ps setup slow after clock tree synthesis, on the path from the lane words straight through the unit to `o_lane_rx_wake`; stopped. That output is now a flop, not yet laid out |
 | `gsl_mac` | `ddc3e20` | 18,149 (20,374 after layout) | second | −5.7 ps setup slow after detailed route, every net routed, no router DRC violation, hold +45 / +5 ps, setup +124 ps fast (`make pnr UNIT=gsl_mac`, 2 h 44 min on three threads of a loaded machine). The first run reached +1.6 ps after global route and was stopped in detailed route. The MAC's credit check has since taken the retry transmitter's late outstanding count last, which moved its worst path from +50 to +105 ps when the unit was synthesized alone against the same budgets (by hand with the flow's synthesis and OpenSTA, not a make target) |
 | `gsl_retry_tx` | `e4e09b4` | 10,129 and 8 macros | second | −0.7 ps setup slow after global route; stopped in detailed route. The first run had −22.9 ps and 540 router violations at half of its first iteration. Two timing changes since give +55 to +80 ps on the worst path with the unit synthesized alone (by hand, not a make target), not yet laid out |
@@ -215,7 +216,7 @@ These units have not passed yet. Their best figures are:
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Six units have not passed `make pnr`: the broadcast unit, the registers, the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). Five of them have had the RTL change that removes their failing path, which has not been laid out. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. An output straight from a flop gets no allowance for its output buffer. Budgets moved by up to 144 ps between two syntheses of nearly the same RTL. The runs took two to three times their expected time on a loaded machine. |
+| Seven units have not passed `make pnr`: the deframer (−11.7 ps hold at the fast corner on its second run), the broadcast unit and the registers (detailed route not finished, no negative slack after global route), the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The MAC and the VC transmit buffer have block pins and were not laid out with the block outputs' hold requirement and the pins' load and driver. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The deframer's link-down gates make a combinational path from `i_link_up` to its event outputs, and a path from an input to an output has no flop at which the flow repairs hold. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The runs took two to three times their expected time on a loaded machine. |
 | 63 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 11 through the deframer's link-down gates, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. The deframer's gates drop the events of a word classified in the last cycle of UP, and a flop there would let those events through. Design review row 43. |
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
@@ -235,6 +236,6 @@ These units have not passed yet. Their best figures are:
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
 | `narrow/bcast_accept` fails in the narrow suite: at the 8-cycle time unit the reference model finds the outcome of the test's first repeat open where the test expects a rejection, and a later broadcast is not judged within 20,000 cycles. | The test's cycle margins were chosen for the 16-cycle unit of the back-to-back suite. The failure has not been traced further. `narrow/one_lane` and `narrow/bcast_age_wrap` pass, and the filter's limit assertions run in all three. Listed in `dv/known_failures.txt`. |
-| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Seven units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
