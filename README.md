@@ -136,7 +136,7 @@ committed, from random initial state with assertions on.
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
-| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,207 of 3,219), 98.8% of branches (1,326 of 1,342), 71 of 71 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,209 of 3,221), 98.8% of branches (1,338 of 1,354), 71 of 71 cover points hit | `make coverage` |
 | Time of the CI test command on 8 cores, with 81 mutant rows (74 killed, 3 proved equivalent by eqy, 4 survivors waived with their reasons in `dv/mutants/waivers.tsv`) | at most 30 minutes | 23 min 34 s, on the commit before the last documentation changes | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −17 ps (+648 ps at the fast corner), in the multi-lane transmitter's lane-count policy | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
