@@ -1717,17 +1717,15 @@ names is run on the unmutated RTL with the same build options and seed, and
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Every mutant in the table above
-was killed in its last run except four equivalent ones. eqy proves M29 (a
-length compare in the MAC), M22 (a loop bound one past the last lane
-statistic, which no address selects) and M63 (a reset value in the link
-control) equivalent, and M22 also keeps its waiver. M26, a loop bound one past
-the end of an array where the extra pass changes nothing, is waived. The rows
-of the broadcast unit, the registers, the retry transmitter, the framer, the
-MAC and the VC buffers, and M46 to M51, M61 and M62, were last run unit by
-unit against their own tests, not in one run of the whole table. M18 and M19
-have left the table, because their link control lines were removed when the
-INIT handshake was rewritten.
+``make mutants`` fails on any other survivor. Of the 90 rows, 83 were killed
+in their last run. eqy proves M29 (a length compare in the MAC), M22 (a loop
+bound one past the last lane statistic, which no address selects) and M63 (a
+reset value in the link control) equivalent. M26, M74, M82 and M87 survive
+and are waived with their reasons. The last run of the whole table judged 81
+rows by the verdict rule above, and the nine rows of the register unit test
+(M20 to M23, M43 to M45, M80 and M81) ran on their own after that test was
+updated. M18 and M19 have left the table, because their link control lines
+were removed when the INIT handshake was rewritten.
 
 Coverage
 --------
