@@ -138,7 +138,7 @@ committed, from random initial state with assertions on.
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,209 of 3,221), 98.8% of branches (1,338 of 1,354), 71 of 71 cover points hit | `make coverage` |
 | Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 90 rows: 83 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). 81 rows ran in one run of `make mutants`, the nine register rows in a second run after the register unit test was updated | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | not measured on this commit. `make lint elab test coverage formal` took 34 min 33 s on a clean clone of the final RTL on a machine loaded by layouts and a mutant run, and the commit before these changes took 23 min 34 s in CI | `.ci/run` |
+| Time of the CI test command on 8 cores | at most 30 minutes | not measured on this commit. `make lint elab test coverage formal` took 34 min 33 s on a clean clone of the final RTL on a machine loaded by layouts and a mutant run, and the CI run of the last landing took 26 min 58 s | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −17 ps (+648 ps at the fast corner), in the multi-lane transmitter's lane-count policy | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 208,412 cells and 42 register-file macros | `make synth` |
