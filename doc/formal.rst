@@ -170,8 +170,8 @@ MAC
      - The newest grant, while it can still be cancelled, is counted as
        outstanding
    * - ``a_credit_model``, ``a_grant_credit``
-     - Each VC's credit equals its latest FCT count minus the frames granted
-       since link-up and not cancelled (with the frames charged at a
+     - Each VC's credit equals its latest FCT count taken while the link was
+       up minus the frames granted since link-up and not cancelled (with the frames charged at a
        resynchronization), and a VC grant goes only to an enabled VC whose
        credit was 1 to 127
    * - ``a_bcast_waiting``

@@ -162,7 +162,7 @@ module gsl_mac_sva
     end
   end
 
-  // Model each VC's credit from the FCTs and the grants seen at the port
+  // Model each VC's credit from the FCTs taken while up and the grants seen at the port
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
       grant_here[vc]   = o_grant_valid && !o_grant_bcast && (o_grant_vc == VC_W'(vc));
@@ -181,7 +181,7 @@ module gsl_mac_sva
         fct_r[vc]     <= '0;
         charged_r[vc] <= FCT_COUNT_W'(i_vc_outstanding[vc]) + FCT_COUNT_W'(grant_here[vc]);
       end else begin
-        if (i_fct_valid && (i_fct_vc == VC_W'(vc))) fct_r[vc] <= i_fct_count;
+        if (i_fct_valid && i_link_up && (i_fct_vc == VC_W'(vc))) fct_r[vc] <= i_fct_count;
         charged_r[vc] <= charged_r[vc] + FCT_COUNT_W'(grant_here[vc]) -
                          FCT_COUNT_W'(i_cancel_valid && (i_cancel_vc == VC_W'(vc)));
       end

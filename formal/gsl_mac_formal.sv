@@ -150,7 +150,7 @@ module gsl_mac_formal
                                 (i_cancel_vc == newest_vc_r) && !i_restart && !i_resync));
   end
 
-  // Model each VC's credit from the FCTs and the grants seen at the port
+  // Model each VC's credit from the FCTs taken while up and the grants seen at the port
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] fct_r;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] charged_r;
   logic [NUM_VC-1:0][FCT_COUNT_W-1:0] credit_model;
@@ -176,7 +176,7 @@ module gsl_mac_formal
         fct_r[vc]     <= '0;
         charged_r[vc] <= FCT_COUNT_W'(i_vc_outstanding[vc]) + FCT_COUNT_W'(grant_here[vc]);
       end else begin
-        if (i_fct_valid && (i_fct_vc == VC_W'(vc))) fct_r[vc] <= i_fct_count;
+        if (i_fct_valid && i_link_up && (i_fct_vc == VC_W'(vc))) fct_r[vc] <= i_fct_count;
         charged_r[vc] <= charged_r[vc] + FCT_COUNT_W'(grant_here[vc]) -
                          FCT_COUNT_W'(i_cancel_valid && (i_cancel_vc == VC_W'(vc)));
       end

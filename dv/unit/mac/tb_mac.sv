@@ -565,7 +565,7 @@ module tb_mac;
     decision_none_waiting = pending_len.size() == 0 || open_mode != 0;
 
     // Apply this cycle's one-shot inputs
-    if (fct_request) fct_model[fct_request_vc] = FCT_COUNT_W'(fct_request_count);
+    if (fct_request && link_up) fct_model[fct_request_vc] = FCT_COUNT_W'(fct_request_count);
     fct_request = 1'b0;
     if (start_request && charged_left[start_request_vc] != 0) begin
       if (!next_covered(start_request_vc)) fail("test started a charged frame without cover");
@@ -988,6 +988,7 @@ module tb_mac;
   task automatic test_round_robin();
     int unsigned low;
     int unsigned high;
+    int unsigned credit_order[NUM_VC] = '{1, 2, 5, 6, 0, 3, 4, 7};
     $display("test round robin: equal shares within one priority level");
     reset_block();
 
@@ -998,9 +999,12 @@ module tb_mac;
       write_words(vc, VC_BUF_DEPTH, 1'b0);
       saturate[vc] = 1'b1;
     end
+
+    // Raise the link before the FCTs, which are taken only while it is up, and give the upper
+    // level its credit first
+    link_up = 1'b1;
     for (int round = 0; round < 40; round++) begin
-      for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 100);
-      link_up = 1'b1;
+      foreach (credit_order[n]) give_credit(credit_order[n], 100);
       step(1000);
     end
     low  = grants_per_vc[1];
@@ -1128,6 +1132,15 @@ module tb_mac;
     // The link going down stops grants
     link_up = 1'b0;
     expect_no_grant(200, "link down");
+
+    // Check that an FCT arriving while the link is down is not taken
+    begin
+      automatic logic [FCT_COUNT_W-1:0] credit_before = tx_credit[6];
+      send_fct(6, (fct_model[6] + 8'd40) % 256);
+      step(2);
+      if (tx_credit[6] !== credit_before) fail("FCT taken while the link was down");
+      $display("  FCT while the link was down left the credit at %0d", credit_before);
+    end
     link_up = 1'b1;
     quiet();
   endtask
