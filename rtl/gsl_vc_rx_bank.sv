@@ -80,13 +80,14 @@ module gsl_vc_rx_bank
   assign o_frame_violation = i_frame_start ? (vc_frame_start && start_violation) :
                                              (frame_active_r && frame_violation_r);
 
-  // Flag the credit violation once the frame ends
+  // Flag the credit violation once the frame ends. A frame that ends after the link has left
+  // UP is not accepted and rewinds, so it is not reported either.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_violation_r <= '0;
     end else begin
       credit_violation_r <= '0;
-      if (frame_active_r && frame_violation_r && i_frame_end && !i_restart) begin
+      if (frame_active_r && frame_violation_r && i_frame_end && i_link_up && !i_restart) begin
         credit_violation_r[frame_vc_r] <= 1'b1;
       end
     end
@@ -174,6 +175,11 @@ module gsl_vc_rx_bank
   a_violation_rejected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_end && o_frame_violation |-> !i_frame_accept);
+
+  a_no_violation_outside_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_link_up
+  ) |-> o_credit_violation == '0);
 
   a_write_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
