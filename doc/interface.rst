@@ -1102,8 +1102,14 @@ finished handshake has arrived before the acknowledge that completed it.
 The lanes are up when the transmit map holds at least one usable lane and at
 least one lane of the partner's announced map is locked (see `Multi-lane`_).
 Outside UP the deframer passes on INIT words only and ignores every other word
-without counting errors. A frame whose words arrive as the link leaves UP is
-dropped. The resync bit of a request tells the partner that
+without counting errors. A word that the deframer takes in the last cycle of UP
+reaches the other units in the first cycle after it, so each of them applies
+the link state to the deframer's events itself. Once the link has left UP, no
+frame is accepted, no error, SIF, RETRY, ACK, NACK or FCT is taken and no
+credit violation is reported. A frame whose end arrives then is dropped and its
+receive buffer rewinds. The statistics still count a CRC-16, structure or CRC-8
+error of a word taken in the last cycle of UP, because that word arrived while
+the link was up. The resync bit of a request tells the partner that
 the handshake was started by a credit violation. It changes nothing else,
 because every link-up resynchronizes the credits.
 

@@ -1268,8 +1268,9 @@ Every unit test runs on seed 1.
        traffic, a source running dry inside frames, link loss, flipped,
        errored, dropped and repeated words, and reset in mid-traffic. The
        link is also dropped as an end word is classified, whose end must come
-       out as an abort, and with the pulls stopped and a frame or control word
-       waiting, after which only IDLE and INIT may be taken. RETRY
+       out unchanged after the link state has fallen, and with the pulls
+       stopped and a frame or control word waiting, after which only IDLE and
+       INIT may be taken. RETRY
        must be followed by a start word. No SIF may go out from a processed
        NACK (``i_nack_taken``) until its RETRY, ``o_busy`` is checked on every
        pull, and broadcast frames, resent ones included, are checked at the
@@ -1511,7 +1512,7 @@ does not reach one of them fails.
        double-bit drop in each queue
    * - ``dv/unit/framer``
      - INIT before link-up, the worked frames on the wire, an IDLE inside a
-       frame, a frame end cut by link loss, a pull while the link is down, a repeated end word, a waiting ACK moved and a NACK withdrawn,
+       frame, a frame end passed on after link loss, a pull while the link is down, a repeated end word, a waiting ACK moved and a NACK withdrawn,
        every corruption that must be detected is detected, a SIF falling due
        between a processed NACK and its RETRY, and a resent broadcast frame
        accepted
@@ -1725,7 +1726,8 @@ and are waived with their reasons. The last run of the whole table judged 81
 rows by the verdict rule above, and the nine rows of the register unit test
 (M20 to M23, M43 to M45, M80 and M81) ran on their own after that test was
 updated. M18 and M19 have left the table, because their link control lines
-were removed when the INIT handshake was rewritten.
+were removed when the INIT handshake was rewritten. M91 has left it
+because the deframer's link-down gate on its line was removed.
 
 Coverage
 --------

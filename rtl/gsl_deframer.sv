@@ -122,7 +122,6 @@ module gsl_deframer
   logic                           wr_valid_r;
   logic                           frame_start_r;
   logic                           frame_end_r;
-  logic                           data_end_r;
   logic                           frame_ok_r;
   logic                           frame_abort_r;
   logic                           rx_error_r;
@@ -356,7 +355,6 @@ module gsl_deframer
       wr_valid_r              <= 1'b0;
       frame_start_r           <= 1'b0;
       frame_end_r             <= 1'b0;
-      data_end_r              <= 1'b0;
       frame_ok_r              <= 1'b0;
       frame_abort_r           <= 1'b0;
       rx_error_r              <= 1'b0;
@@ -375,7 +373,6 @@ module gsl_deframer
       wr_valid_r              <= wr_valid;
       frame_start_r           <= frame_start;
       frame_end_r             <= frame_end;
-      data_end_r              <= frame_end && !bcast_r;
       frame_ok_r              <= frame_ok;
       frame_abort_r           <= frame_abort;
       rx_error_r              <= rx_error;
@@ -403,38 +400,38 @@ module gsl_deframer
     if (bc_capture) bc_data_r[DATA_W*count_r[0]+:DATA_W] <= class_word_r.d;
   end
 
-  // Pass on nothing but INIT and the abort of a data frame once the link has left UP. A word
-  // classified in the last cycle of UP comes out in the first cycle after it, so the outputs
-  // are gated with the link state of that cycle, and a data frame ending then is aborted.
+  // Drive the outputs from the event flops. An event of a word classified in the last cycle of
+  // UP leaves in the first cycle after it, and each consumer drops it with its own link state,
+  // so no path runs from link control through this unit.
   assign o_wr_valid              = wr_valid_r;
   assign o_wr_vc                 = frame_vc_r;
   assign o_wr_word               = out_word_r;
   assign o_frame_start           = frame_start_r;
-  assign o_frame_end             = frame_end_r && i_link_up;
+  assign o_frame_end             = frame_end_r;
   assign o_frame_ok              = frame_ok_r;
-  assign o_frame_abort           = frame_abort_r || (data_end_r && !i_link_up);
+  assign o_frame_abort           = frame_abort_r;
   assign o_frame_seq             = out_word_r.d[15:8];
   assign o_frame_vc              = frame_vc_r;
   assign o_frame_bcast           = frame_bcast_r;
   assign o_bc_data               = bc_data_r;
   assign o_bc_field              = bc_field_r;
-  assign o_rx_error              = rx_error_r && i_link_up;
-  assign o_sif_valid             = sif_valid_r && i_link_up;
+  assign o_rx_error              = rx_error_r;
+  assign o_sif_valid             = sif_valid_r;
   assign o_sif_seq               = out_word_r.d[23:16];
-  assign o_retry_valid           = retry_valid_r && i_link_up;
+  assign o_retry_valid           = retry_valid_r;
   assign o_retry_pol             = out_word_r.d[16];
-  assign o_ack_valid             = ack_valid_r && i_link_up;
+  assign o_ack_valid             = ack_valid_r;
   assign o_ack_seq               = out_word_r.d[23:16];
-  assign o_nack_valid            = nack_valid_r && i_link_up;
+  assign o_nack_valid            = nack_valid_r;
   assign o_nack_field            = out_word_r.d[23:16];
-  assign o_fct_valid             = fct_valid_r && i_link_up;
+  assign o_fct_valid             = fct_valid_r;
   assign o_fct_vc                = out_word_r.d[10:8];
   assign o_fct_count             = out_word_r.d[23:16];
   assign o_init_valid            = init_valid_r;
   assign o_init_field            = gsl_ctrl_field(out_word_r);
-  assign o_frame_crc_error       = frame_crc_error_r && i_link_up;
-  assign o_frame_structure_error = frame_structure_error_r && i_link_up;
-  assign o_ctrl_crc_error        = ctrl_crc_error_r && i_link_up;
+  assign o_frame_crc_error       = frame_crc_error_r;
+  assign o_frame_structure_error = frame_structure_error_r;
+  assign o_ctrl_crc_error        = ctrl_crc_error_r;
 
 `ifndef SYNTHESIS
   // Frame boundaries seen at the outputs
@@ -494,19 +491,14 @@ module gsl_deframer
   ))
   else $error("one word produced two results");
 
+  // Every event but INIT and an abort comes from a word classified while the link was up
   a_quiet_outside_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_link_up |-> !(o_frame_end || o_rx_error || o_sif_valid || o_retry_valid || o_ack_valid ||
-                     o_nack_valid || o_fct_valid || o_frame_crc_error ||
-                     o_frame_structure_error || o_ctrl_crc_error))
-  else $error("word other than INIT passed on outside UP");
-
-  a_quiet_before_link_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
       i_link_up
   ) |-> !(o_wr_valid || o_frame_start || o_frame_end || o_rx_error || o_sif_valid ||
-          o_retry_valid || o_ack_valid || o_nack_valid || o_fct_valid))
-  else $error("dispatch other than INIT before link up");
+          o_retry_valid || o_ack_valid || o_nack_valid || o_fct_valid || o_frame_crc_error ||
+          o_frame_structure_error || o_ctrl_crc_error))
+  else $error("event of a word classified outside UP");
 `endif
 
 endmodule

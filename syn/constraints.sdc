@@ -104,14 +104,6 @@ foreach port $unit_outputs {
 #   to the unit that drives its input, as a request does to its own o_*_sent and i_pull does
 #   to o_busy.
 #
-# gsl_deframer drops the events of a word classified in the last cycle of UP, which leave its
-# registers in the first cycle after it, with the link state of that cycle, a flop of link
-# control. The times of these ports have not yet been taken from make synth. This path needs a
-# flop.
-#   i_link_up to o_frame_end, o_frame_abort, o_rx_error, o_sif_valid, o_retry_valid,
-#   o_ack_valid, o_nack_valid, o_fct_valid, o_frame_crc_error, o_frame_structure_error and
-#   o_ctrl_crc_error
-#
 # gsl_mac withdraws a grant that meets a tick at the port and reports the credit without it, so
 # no grant ever meets a tick. The tick comes from a pin of the block.
 #   i_tick 500 to o_grant_valid 691 and to o_tx_credit 1006

@@ -1184,28 +1184,8 @@ module tb_framer;
     return e;
   endfunction
 
-  // Pass on only INIT and aborts once the link has left UP. A word classified in the last
-  // cycle of UP comes out after it, and a data frame that ends then is aborted.
-  int ends_cut;
-
-  function automatic expect_t gate_outside_up(input expect_t e, input bit up);
-    if (up) return e;
-    if (e.frame_end && !e.bcast) begin
-      e.abort = 1'b1;
-      ends_cut++;
-    end
-    e.frame_end       = 1'b0;
-    e.rx_error        = 1'b0;
-    e.sif             = 1'b0;
-    e.retry           = 1'b0;
-    e.ack             = 1'b0;
-    e.nack            = 1'b0;
-    e.fct             = 1'b0;
-    e.crc_error       = 1'b0;
-    e.structure_error = 1'b0;
-    e.ctrl_crc_error  = 1'b0;
-    return e;
-  endfunction
+  // Frame ends of words classified in the last cycle of UP, seen after it
+  int ends_after_up;
 
   // Compare the deframer outputs with the expectation
   task automatic check_deframer(input expect_t e);
@@ -1360,8 +1340,8 @@ module tb_framer;
       up_prev = link_up;
     end else begin
       // Deframer pipeline of the reference
-      s2 = gate_outside_up(s2, link_up);
       check_deframer(s2);
+      if (o_frame_end && !link_up) ends_after_up++;
       check_accepted();
       if (pending_detect >= 0 && s2_index > pending_deadline) begin
         fail($sformatf(
@@ -1627,9 +1607,9 @@ module tb_framer;
     wait_frames(20);
     report("link toggle");
 
-    // Link lost as an end word is classified, so its end comes out after link-up fell
+    // Link lost as an end word is classified, so its end comes out unchanged after link-up fell
     phase = "link lost at a frame end";
-    ends_cut = 0;
+    ends_after_up = 0;
     for (int n = 0; n < 6; n++) begin
       wait_cycles($urandom_range(200, 50));
       @(negedge clk);
@@ -1644,8 +1624,8 @@ module tb_framer;
     end
     last_progress_cycle = cycle;
     wait_frames(20);
-    $display("[%0d] %0d frame ends after link loss turned into aborts", cycle, ends_cut);
-    if (ends_cut == 0) fail("no frame end cut by link loss");
+    $display("[%0d] %0d frame ends passed on after link loss", cycle, ends_after_up);
+    if (ends_after_up == 0) fail("no frame end passed on after link loss");
 
     // Pulls stop with a frame or control word waiting, the link goes down, and the pulls
     // resume before link-up. Only IDLE and INIT may go out while the link is down.
