@@ -95,11 +95,11 @@ module gsl_mac
     logic                       after_last;
   } key_t;
 
-  logic                                            fct_take;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] fct_count_r;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] granted_r;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] credit;
   logic [         NUM_VC-1:0]                      credit_positive;
+  logic                                            fct_take;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] fct_count_now;
   logic [         NUM_VC-1:0][    FCT_COUNT_W-1:0] credit_now;
   logic [         NUM_VC-1:0]                      credit_ready;
@@ -191,8 +191,9 @@ module gsl_mac
       .o_babbling    (o_vc_babbling)
   );
 
-  // Take an FCT only while the link is up. The deframer passes on the FCT of a word classified
-  // in the last cycle of UP, which arrives after link control has left UP.
+  // Keep an FCT only while the link is up. The deframer's events of a word classified in the
+  // last cycle of UP leave its registers in the first cycle after it. The bypass needs no gate,
+  // because eligibility already requires the link.
   assign fct_take = i_fct_valid && i_link_up;
 
   // Credit per VC. Eligibility takes an FCT in its own cycle to shorten the credit loop of
@@ -201,7 +202,7 @@ module gsl_mac
     for (int vc = 0; vc < NUM_VC; vc++) begin
       credit[vc]          = fct_count_r[vc] - granted_r[vc];
       credit_positive[vc] = (credit[vc] != '0) && !credit[vc][FCT_COUNT_W-1];
-      fct_count_now[vc]   = (fct_take && i_fct_vc == VC_W'(vc)) ? i_fct_count : fct_count_r[vc];
+      fct_count_now[vc]   = (i_fct_valid && i_fct_vc == VC_W'(vc)) ? i_fct_count : fct_count_r[vc];
       credit_now[vc]      = fct_count_now[vc] - granted_r[vc];
       credit_ready[vc]    = (credit_now[vc] != '0) && !credit_now[vc][FCT_COUNT_W-1];
     end

@@ -946,6 +946,11 @@ module tb_mac;
       if (tx_credit[vc] !== 8'd0 || vc_credit_ok[vc] !== 1'b1) fail("credit after reset");
     end
     if (grant_valid !== 1'b0) fail("grant after reset");
+
+    // Drop an FCT that arrives while the link is down
+    give_credit(3, 5);
+    step(2);
+    if (tx_credit[3] !== 8'd0) fail("FCT kept while the link was down");
     link_up = 1'b1;
     give_credit(5, 1);
     write_words(5, 64, 1'b0);
@@ -988,7 +993,6 @@ module tb_mac;
   task automatic test_round_robin();
     int unsigned low;
     int unsigned high;
-    int unsigned credit_order[NUM_VC] = '{1, 2, 5, 6, 0, 3, 4, 7};
     $display("test round robin: equal shares within one priority level");
     reset_block();
 
@@ -999,12 +1003,12 @@ module tb_mac;
       write_words(vc, VC_BUF_DEPTH, 1'b0);
       saturate[vc] = 1'b1;
     end
-
-    // Raise the link before the FCTs, which are taken only while it is up, and give the upper
-    // level its credit first
-    link_up = 1'b1;
+    // Credit every VC before any is enabled, because FCTs count only while the link is up
+    link_up   = 1'b1;
+    vc_enable = '0;
     for (int round = 0; round < 40; round++) begin
-      foreach (credit_order[n]) give_credit(credit_order[n], 100);
+      for (int vc = 0; vc < NUM_VC; vc++) give_credit(vc, 100);
+      vc_enable = '1;
       step(1000);
     end
     low  = grants_per_vc[1];
@@ -1132,15 +1136,6 @@ module tb_mac;
     // The link going down stops grants
     link_up = 1'b0;
     expect_no_grant(200, "link down");
-
-    // Check that an FCT arriving while the link is down is not taken
-    begin
-      automatic logic [FCT_COUNT_W-1:0] credit_before = tx_credit[6];
-      send_fct(6, (fct_model[6] + 8'd40) % 256);
-      step(2);
-      if (tx_credit[6] !== credit_before) fail("FCT taken while the link was down");
-      $display("  FCT while the link was down left the credit at %0d", credit_before);
-    end
     link_up = 1'b1;
     quiet();
   endtask
