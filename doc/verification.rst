@@ -1726,8 +1726,10 @@ and are waived with their reasons. The last run of the whole table judged 81
 rows by the verdict rule above, and the nine rows of the register unit test
 (M20 to M23, M43 to M45, M80 and M81) ran on their own after that test was
 updated. M18 and M19 have left the table, because their link control lines
-were removed when the INIT handshake was rewritten. M91 has left it
-because the deframer's link-down gate on its line was removed.
+were removed when the INIT handshake was rewritten. M91 mutated a link-down
+gate at the deframer's outputs. Those gates moved to the units that take the
+deframer's events, so M91 now mutates the MAC's gate on the FCT and runs the
+MAC unit test.
 
 Coverage
 --------
