@@ -81,7 +81,9 @@ that word on the lane.
      - out
      - 8
      - Transmit symbol, one per cycle while the lane transmitter is awake. It
-       is zero while the transmitter is in standby or waking.
+       is zero while the transmitter is in standby or waking, and in reset
+       except for the comma that marks a word cut by the reset (see
+       `Block reset`_).
    * - ``o_phy_tx_k[l]``
      - out
      - 1
@@ -2150,7 +2152,8 @@ broadcasts and broadcasts being judged are lost and not counted.
      - During reset
      - First cycle after reset
    * - PHY transmit symbol and K
-     - Zero
+     - Zero, except the comma ``BC`` with K set in the first cycle on a lane
+       whose word the reset cut
      - Zero, until the lane's transmitter is awake
    * - PHY standby requests
      - High
@@ -2181,6 +2184,14 @@ broadcasts and broadcasts being judged are lost and not counted.
    * - ``o_irq``
      - Low
      - Low
+
+A reset can meet a lane in the middle of a word. Zero symbols after an ALIGN
+comma would make a good ALIGN word with a zero field, whose CRC-4 is zero, so
+the lane sends the comma ``BC`` with K set in place of the word's next byte, in
+the cycle after the first edge that samples ``i_rst_n`` low. The partner takes
+a comma in byte 1, 2 or 3 as an alignment error. The standby requests rise in
+the same cycle, so every PHY sends that comma before its acknowledge rises. A
+reset that meets a lane between words sends zero only.
 
 Link soft reset
 ~~~~~~~~~~~~~~~

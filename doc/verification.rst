@@ -1280,7 +1280,9 @@ Every unit test runs on seed 1.
        and its CRC-8 and code-error checks, ALIGN CRC-4, misplaced commas,
        crossed lanes, the leaky-bucket error counter, loss of signal, partner
        restart, the transmit standby handshake, a far end quiet right after
-       STANDBY, and reset under traffic. Ten sleeps and wakes with random PHY
+       STANDBY, and a reset held one and six cycles at each phase of an ALIGN
+       word, which must send the bytes before it, the comma BC and then zero
+       symbols only. Ten sleeps and wakes with random PHY
        delays must each ask for the receive wake within 3 cycles of the wake
        intent and align with no error counted. A mapped lane that loses its
        health must raise one unhealthy event and an unmapped one none. Twenty
@@ -1573,7 +1575,11 @@ bind file of the formal properties. The back-to-back testbench also binds
    * - ``a_tx_open_after_reset``
      - Every VC ``TREADY`` is high in the first cycle after reset
    * - ``a_tx_zero_asleep``
-     - A lane sends zero symbols while its transmitter sleeps or is in reset
+     - A lane sends zero symbols while its transmitter sleeps or is in reset,
+       after the first cycle of the reset
+   * - ``a_tx_cut_marked``
+     - In the first cycle of a reset a lane sends zero or the comma BC with K
+       set
    * - ``a_rx_hold``
      - A receive beat is held until it is taken
    * - ``a_apb_ready``, ``a_apb_quiet``, ``a_apb_ready_in_access``

@@ -70,9 +70,18 @@ module gsl_lane_tx
   // Serialize, byte 0 in the cycle after the strobe, zero between words
   logic [REST_BYTES-1:0][SYMBOL_W-1:0] rest_data_r;
   logic [REST_BYTES-1:0]               rest_k_r;
+  logic                                rest_due;
 
+  assign rest_due = sending_r && !i_row_strobe;
+
+  // Send a comma in place of the next byte of a word that the block reset cuts. The partner takes
+  // a comma after byte 0 as an alignment error, where zero symbols after an ALIGN comma would make
+  // a good word with a zero field.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !(start || (sending_r && !i_row_strobe))) begin
+    if (!i_rst_n) begin
+      o_phy_tx_symbol <= rest_due ? COMMA_CTRL : '0;
+      o_phy_tx_k      <= rest_due;
+    end else if (!(start || rest_due)) begin
       o_phy_tx_symbol <= '0;
       o_phy_tx_k      <= 1'b0;
     end else if (start) begin
@@ -118,6 +127,10 @@ module gsl_lane_tx
   // A started word goes out whole
   a_whole_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> sending_r [* 4]);
+  // A word cut by the reset carries a comma in its next byte, and zero follows
+  a_cut_marked :
+  assert property (@(posedge i_clk) !i_rst_n && rest_due |=>
+    o_phy_tx_k && (o_phy_tx_symbol == COMMA_CTRL) ##1 !o_phy_tx_k && (o_phy_tx_symbol == '0));
 `endif
 
 endmodule

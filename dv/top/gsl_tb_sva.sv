@@ -31,9 +31,11 @@ module gsl_tb_sva (
   // Track the cycle after a reset edge, from the second edge on
   bit   armed = 1'b0;
   logic was_reset;
+  logic was_reset_before;
   always_ff @(posedge i_clk) begin
     armed <= 1'b1;
     was_reset <= !i_rst_n;
+    was_reset_before <= was_reset;
   end
 
   // Ports stay closed through reset
@@ -66,12 +68,20 @@ module gsl_tb_sva (
         o_bc_rx_tvalid
     );
 
-  // Transmit lanes send zero while asleep, waking or in reset
+  // Transmit lanes send zero while asleep, waking or in reset. The first cycle of a reset may
+  // carry the comma BC that marks a word cut by it.
   for (genvar lane = 0; lane < 5; lane++) begin : g_lane
     a_tx_zero_asleep :
-    assert property (@(posedge i_clk) armed && (was_reset || i_phy_tx_standby_ack[lane]) |->
+    assert property (@(posedge i_clk) armed &&
+                       ((was_reset && was_reset_before) || i_phy_tx_standby_ack[lane]) |->
                        o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane])
     else $error("lane %0d sends a symbol while its transmitter sleeps", lane);
+
+    a_tx_cut_marked :
+    assert property (@(posedge i_clk) armed && was_reset && !was_reset_before |->
+                       (o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane]) ||
+                       (o_phy_tx_symbol[lane] == 8'hBC && o_phy_tx_k[lane]))
+    else $error("lane %0d sends a symbol other than the cut comma as reset starts", lane);
   end
 
   // Receive streams hold a beat until it is taken

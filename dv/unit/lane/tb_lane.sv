@@ -15,6 +15,8 @@ module tb_lane;
   localparam int unsigned UNIT_C = 2;
   localparam int unsigned LANE_AB = 2;
   localparam int unsigned LANE_C = 3;
+  localparam int unsigned RESET_WATCH = 16;
+  localparam int unsigned RESET_HOLDS[2] = '{1, 6};
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
@@ -355,6 +357,15 @@ module tb_lane;
       disabled_symbols <= disabled_symbols + 1;
     if (cut_check && state[UNIT_A] == 3'(LS_DISABLED)) saw_disabled <= 1'b1;
   end
+
+  // Print symbols in the order they left, K symbols marked
+  function automatic string symbols_text(input logic [2*BYTES_PER_WORD-1:0][8:0] symbols);
+    string text = "";
+    for (int i = 0; i < 2 * BYTES_PER_WORD; i++) begin
+      text = {text, $sformatf(" %s%h", symbols[i][8] ? "K" : "", symbols[i][7:0])};
+    end
+    return text;
+  endfunction
 
   // Clear counters
   task automatic clear_counts();
@@ -909,17 +920,49 @@ module tb_lane;
       $fatal(1, "FAIL: damaged SKIP words not passed as errors and counted");
     run_traffic(400);
 
-    // Reset in the middle of traffic
-    $display("tb_lane: reset under traffic");
-    rst_n = 1'b0;
-    @(negedge clk);
-    if (active[UNIT_A] || !tx_req[UNIT_A] || !rx_req[UNIT_A] || tx_symbol[UNIT_A] != '0 ||
-        tx_k[UNIT_A])
-      $fatal(1, "FAIL: lane active, awake or sending in reset");
-    rst_n = 1'b1;
-    wait_active(UNIT_B, took);
-    $display("  active after %0d cycles", took);
-    run_traffic(400);
+    // Reset at each phase of a word, held one and six cycles. A word started at strobe S goes out
+    // in S + 1 to S + 4. The reset is first sampled by the edge that ends S + phase of the next
+    // word's strobe, so the bytes before that edge go out, then the comma BC, then zero.
+    $display("tb_lane: reset at every phase of a word");
+    cut_expect = gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h0f, row: 5'h00});
+    foreach (RESET_HOLDS[hold]) begin
+      for (int unsigned phase = 0; phase < BYTES_PER_WORD; phase++) begin
+        logic        [RESET_WATCH-1:0][8:0] pins;
+        logic        [RESET_WATCH-1:0][8:0] expected;
+        int unsigned                        reset_at;
+        special_word[UNIT_A]    = cut_expect;
+        special_repeat[UNIT_A]  = 64;
+        special_pending[UNIT_A] = 1'b1;
+        repeat (12) @(negedge clk);
+        while (!strobe[UNIT_A]) @(negedge clk);
+
+        // Record the pins from S + 1 and pulse reset
+        reset_at = BYTES_PER_WORD - 1 + phase;
+        for (int unsigned i = 0; i < RESET_WATCH; i++) begin
+          @(negedge clk);
+          pins[i] = {tx_k[UNIT_A], tx_symbol[UNIT_A]};
+          if (i == reset_at) rst_n = 1'b0;
+          if (i == reset_at + 1 && (active[UNIT_A] || !tx_req[UNIT_A] || !rx_req[UNIT_A]))
+            $fatal(1, "FAIL: lane active or awake in reset");
+          if (i == reset_at + RESET_HOLDS[hold]) rst_n = 1'b1;
+        end
+
+        // Build the expected symbols: one whole word, the cut word's first bytes and its comma
+        expected = '0;
+        for (int unsigned b = 0; b < BYTES_PER_WORD; b++) begin
+          expected[b] = {cut_expect.k[b], cut_expect.d[8*b+:8]};
+          if (b < phase) expected[BYTES_PER_WORD+b] = {cut_expect.k[b], cut_expect.d[8*b+:8]};
+        end
+        if (phase != 0) expected[BYTES_PER_WORD+phase] = {1'b1, COMMA_CTRL};
+        $display("  reset of %0d cycles at phase %0d: %s", RESET_HOLDS[hold], phase, symbols_text(
+                 pins[2*BYTES_PER_WORD-1:0]));
+        if (pins != expected)
+          $fatal(1, "FAIL: reset at phase %0d sent %h, expected %h", phase, pins, expected);
+        special_pending[UNIT_A] = 1'b0;
+        wait_active(UNIT_B, took);
+        run_traffic(400);
+      end
+    end
 
     $display("tb_lane: %0d and %0d words checked", words_checked[UNIT_A], words_checked[UNIT_B]);
     $display("PASS");
