@@ -2122,6 +2122,7 @@ task automatic run_test(string name);
     "partner_skewed_sleep": test_skewed_sleep(32);
     "partner_aligned_sleep": test_skewed_sleep(0);
     "partner_wake_after_nack": test_wake_after_nack();
+    "partner_reset_mid_word": test_reset_mid_word();
     "partner_load_steps": test_load_steps();
     "partner_restart_retry_owed": test_restart_retry_owed();
     "partner_nack_retry_owed": test_nack_retry_owed();

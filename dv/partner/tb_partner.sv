@@ -550,6 +550,7 @@ module tb_partner;
   `include "gsl_partner_tests_restart_drops.svh"
   `include "gsl_partner_tests_link_restart.svh"
   `include "gsl_partner_tests_lane_events.svh"
+  `include "gsl_partner_tests_reset_cut.svh"
 
   // Pick the test
   initial begin
