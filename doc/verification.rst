@@ -1065,6 +1065,16 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        the 16 cycles before the join, and the worst NACK response is 18
        cycles
      - T3, T4, R7
+   * - ``partner_reset_mid_word``
+     - 55
+     - Four lanes with the block's traffic and lane 4 the spare. The block is
+       held in reset for 2 to 6 cycles after 0, 1, 2 or 3 symbols of the
+       spare's word, at least 16 times and until every lane has been cut at
+       every phase, with PHYs that take 4 to 12 cycles to enter standby. At
+       the block's transmit pins, no word begun before the reset may become a
+       good word through the zero symbols of the reset, and no good ALIGN word
+       with an empty map may end during the reset or in the 8 cycles after it
+     - RST, C3, I1
 
 Requirements and their top-level tests
 --------------------------------------
