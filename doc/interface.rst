@@ -87,7 +87,8 @@ that word on the lane.
    * - ``o_phy_tx_k[l]``
      - out
      - 1
-     - K flag of the transmit symbol. Zero while in standby or waking.
+     - K flag of the transmit symbol. Zero while in standby or waking, and in
+       reset except with the comma that marks a word cut by the reset.
    * - ``i_phy_rx_symbol[l]``
      - in
      - 8
@@ -139,7 +140,8 @@ and the PHY drops the acknowledge once it is awake. The block changes a request
 only while the acknowledge equals it, so a request that changes its mind waits
 for the PHY to finish the previous step. A transmitter sends symbols only while
 its acknowledge is low, and a receiver uses symbols only while its acknowledge
-is low.
+is low. The PHY must send the symbol of every cycle in which its transmit
+acknowledge is low, including the cycle in which the request rises.
 
 The block holds every standby request high while it is in reset. After reset it
 wakes every enabled lane by dropping both requests and waiting for both
@@ -1609,7 +1611,8 @@ partner's lane has come and finds lanes that are crossed between the two ends.
      - Event
      - Next state
    * - DISABLED
-     - Nothing, both standby requests high
+     - Nothing, both standby requests high (see `Block reset`_ for the comma
+       that marks a word cut by the reset)
      - ``lane_enable`` set for the lane (block reset leaves every lane enabled)
      - WAKING
    * - WAKING
@@ -2195,9 +2198,13 @@ A reset can meet a lane in the middle of a word. Zero symbols after an ALIGN
 comma would make a good ALIGN word with a zero field, whose CRC-4 is zero, so
 the lane sends the comma ``BC`` with K set in place of the word's next byte, in
 the cycle after the first edge that samples ``i_rst_n`` low. The partner takes
-a comma in byte 1, 2 or 3 as an alignment error. The standby requests rise in
-the same cycle, so every PHY sends that comma before its acknowledge rises. A
-reset that meets a lane between words sends zero only.
+a comma in byte 1, 2 or 3 as an alignment error and counts it like any other
+lane error. The standby requests rise in the same cycle, and the PHY sends the
+symbol of that cycle, so the comma always reaches the partner. A reset that
+meets a lane between words sends zero only. Zero symbols sent before the PHY
+enters standby reach the partner as data words, which its deframer may take
+as a structure error. At power-up the first cycle of reset follows unknown
+flops, so its symbols are undefined, and they are zero from the second cycle.
 
 Link soft reset
 ~~~~~~~~~~~~~~~

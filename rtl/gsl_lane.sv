@@ -435,11 +435,13 @@ module gsl_lane
   ) == LS_DISABLED && $past(
       tx_ack_r == tx_req_r
   ) |-> tx_req_r);
-  // Nothing sent in DISABLED, except the comma that marks a word cut by the reset
+  // Nothing sent in DISABLED, except the comma that a reset of one cycle leaves after it
   a_disabled_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_DISABLED && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_DISABLED && !(!$past(
       i_rst_n
-  ) |-> o_phy_tx_symbol == '0 && !o_phy_tx_k);
+  ) && $past(
+      i_rst_n, 2
+  )) |-> o_phy_tx_symbol == '0 && !o_phy_tx_k);
   // Requests change only while the acknowledge equals them
   a_tx_four_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_req_r != $past(

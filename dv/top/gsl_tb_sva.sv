@@ -31,11 +31,34 @@ module gsl_tb_sva (
   // Track the cycle after a reset edge, from the second edge on
   bit   armed = 1'b0;
   logic was_reset;
-  logic was_reset_before;
+  bit   was_reset_before = 1'b0;
   always_ff @(posedge i_clk) begin
     armed <= 1'b1;
     was_reset <= !i_rst_n;
     was_reset_before <= was_reset;
+  end
+
+  // Follow the word phase that every lane shares, from the commas at the transmit pins
+  logic       comma_sent;
+  bit         phase_known = 1'b0;
+  logic [1:0] word_phase;
+
+  always_comb begin
+    comma_sent = 1'b0;
+    for (int lane = 0; lane < 5; lane++) begin
+      if (o_phy_tx_k[lane] && o_phy_tx_symbol[lane] inside {8'hBC, 8'h3C, 8'hFC}) begin
+        comma_sent = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (comma_sent) begin
+      phase_known <= 1'b1;
+      word_phase  <= 2'd1;
+    end else begin
+      word_phase <= word_phase + 2'd1;
+    end
   end
 
   // Ports stay closed through reset
@@ -80,7 +103,8 @@ module gsl_tb_sva (
     a_tx_cut_marked :
     assert property (@(posedge i_clk) armed && was_reset && !was_reset_before |->
                        (o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane]) ||
-                       (o_phy_tx_symbol[lane] == 8'hBC && o_phy_tx_k[lane]))
+                       (o_phy_tx_symbol[lane] == 8'hBC && o_phy_tx_k[lane] &&
+                        !(phase_known && word_phase == 2'd0)))
     else $error("lane %0d sends a symbol other than the cut comma as reset starts", lane);
   end
 
