@@ -1675,44 +1675,86 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 14 38 8 12 8 20
 
    * - Unit test
      - Mutants
+     - Rows
      - Control, data
+     - Killed
+     - Not killed
    * - ``lane``
-     - M01 to M03, M50, M51
-     - 3, 2
-   * - ``ml``
-     - M04 to M06, M46 to M49
-     - 4, 3
-   * - ``vc``
-     - M07 to M12, M58 to M60
+     - M01 to M03, M50, M51, M88, M89, M98, M99
+     - 9
      - 5, 4
+     - 9
+     - none
+   * - ``ml``
+     - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94
+     - 13
+     - 7, 6
+     - 12
+     - M82 waived
+   * - ``vc``
+     - M07 to M12, M58 to M60, M74 to M77, M86, M87, M97
+     - 16
+     - 9, 7
+     - 14
+     - M74, M87 waived
    * - ``ram``
      - M13
+     - 1
      - 1, 0
+     - 1
+     - none
    * - ``framer``
-     - M14 to M17, M41, M42
-     - 3, 3
-   * - ``link_ctrl``
-     - M61 to M63
-     - 2, 1
-   * - ``regs``
-     - M20 to M23, M43 to M45
+     - M14 to M17, M41, M42, M90
+     - 7
      - 4, 3
+     - 7
+     - none
+   * - ``link_ctrl``
+     - M61 to M63, M92
+     - 4
+     - 3, 1
+     - 3
+     - M63 equivalent
+   * - ``regs``
+     - M20 to M23, M43 to M45, M80, M81
+     - 9
+     - 5, 4
+     - 8
+     - M22 equivalent
    * - ``retry_tx``
-     - M24 to M27, M37 to M40
-     - 4, 4
+     - M24 to M27, M37 to M40, M78, M79
+     - 10
+     - 5, 5
+     - 9
+     - M26 waived
    * - ``retry_rx``
-     - M28
-     - 1, 0
+     - M28, M95, M96
+     - 3
+     - 2, 1
+     - 3
+     - none
    * - ``mac``
-     - M29, M30, M52 to M57
-     - 4, 4
+     - M29, M30, M52 to M57, M91
+     - 9
+     - 4, 5
+     - 8
+     - M29 equivalent
    * - ``bc``
-     - M31 to M36
-     - 3, 3
+     - M31 to M33, M65 to M71, M84, M85
+     - 12
+     - 7, 5
+     - 12
+     - none
+   * - Total
+     -
+     - 93
+     - 52, 41
+     - 86
+     - 3 equivalent, 4 waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
 log begins with PASS and no line begins with FAIL, ``%Error`` or ``%Fatal``,
@@ -1724,18 +1766,33 @@ names is run on the unmutated RTL with the same build options and seed, and
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 90 rows, 83 were killed
+``make mutants`` fails on any other survivor. Of the 93 rows, 86 were killed
 in their last run. eqy proves M29 (a length compare in the MAC), M22 (a loop
 bound one past the last lane statistic, which no address selects) and M63 (a
 reset value in the link control) equivalent. M26, M74, M82 and M87 survive
-and are waived with their reasons. The last run of the whole table judged 81
-rows by the verdict rule above, and the nine rows of the register unit test
-(M20 to M23, M43 to M45, M80 and M81) ran on their own after that test was
-updated. M18 and M19 have left the table, because their link control lines
-were removed when the INIT handshake was rewritten. M91 mutated a link-down
-gate at the deframer's outputs. Those gates moved to the units that take the
+and are waived with their reasons.
+
+M18 and M19 have left the table, because their link control lines were
+removed when the INIT handshake was rewritten, and M34 to M36 and M64 left
+with the broadcast lines they named. M91 mutated a link-down gate
+at the deframer's outputs. Those gates moved to the units that take the
 deframer's events, so M91 now mutates the MAC's gate on the FCT and runs the
-MAC unit test.
+MAC unit test. M97 to M99 were drawn from the lines of the VC receive bank
+and the lane transmitter that changed with that move and with the comma that
+marks a word cut by the block reset. The changed lines of the deframer hold
+no candidate, so its draw added no row. Note that the fault of M97 falls on
+the frame-active term of its line and not on the new link-up term. The VC
+unit test holds the link up throughout, so a fault that makes that term
+always true would not be caught there, and no row tests it.
+
+The latest mutant runs took 26 rows in two calls of ``dv/mutants/run.sh``
+with ``JOBS=3``: every row of the lane, framer and MAC unit tests and M97.
+Every baseline survived (framer, lane, MAC and VC in the first call, framer
+and lane in the second), M29 was again proved equivalent and the other 25
+rows were killed. The other 67 rows were not
+rerun in that run. Their outcomes are from the last run of the whole table,
+which judged all 90 rows then in the table in one run, on the RTL before the
+deframer, VC receive bank, MAC and lane transmitter changes.
 
 Coverage
 --------
