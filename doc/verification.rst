@@ -1390,8 +1390,10 @@ Every unit test runs on seed 1.
    * - ``dv/unit/vc``
      - 160 packets per VC through the transmit and receive banks, single and
        double bit errors on both sides, one frame without credit followed by
-       a resynchronization, and a link restart. Every fill word from a
-       transmit double error to its packet's end must be an EEP word
+       a resynchronization, a credited frame and a frame without credit that
+       end with the link down and must leave no words and no credit
+       violation, and a link restart. Every fill word from a transmit double
+       error to its packet's end must be an EEP word
      - I1, I3, R5
 
 Cover points

@@ -16,6 +16,7 @@ module tb_vc;
   localparam int unsigned RX_DOUBLES = 6;
   localparam int unsigned DOUBLE_LAST_CYCLE = 25000;
   localparam int unsigned RESTART_CYCLE = 50000;
+  localparam int unsigned LINK_DOWN_CYCLE = 12000;
 
   // Packet and its expected delivery
   class packet_c;
@@ -38,6 +39,7 @@ module tb_vc;
     gsl_word_t words     [$];
     bit        rogue;
     bit        sent_once;
+    bit        link_down;
   endclass
 
   logic clk;
@@ -461,6 +463,15 @@ module tb_vc;
   bit                     violation_seen_in_frame;
   bit                     sdf_driven;
 
+  // Frame ends with the link down
+  bit                     link_down_request;
+  bit                     rogue_link_down;
+  bit                     link_down_checking;
+  int                     link_down_vc;
+  int                     link_down_commit;
+  int                     link_down_words;
+  int                     link_down_frames;
+
   // Directed cancel after the restart
   bit                     restart_case_armed;
   bit                     restart_case_request;
@@ -476,7 +487,8 @@ module tb_vc;
 
   logic accept_choice;
 
-  assign frame_accept = frame_end && accept_choice && !frame_violation;
+  // Accept nothing once the link has left UP, as the retry receiver does
+  assign frame_accept = frame_end && accept_choice && link_up && !frame_violation;
 
   function automatic int credit(input int vc);
     return (fct_seen[vc] - granted[vc]) & 8'hFF;
@@ -509,6 +521,7 @@ module tb_vc;
       restart     <= 1'b0;
       cancel_valid <= 1'b0;
       bc_fill_data <= '0;
+      link_up     <= 1'b1;
     end else begin
       cancel_valid <= 1'b0;
       grant_valid <= 1'b0;
@@ -520,6 +533,7 @@ module tb_vc;
       wr_valid    <= 1'b0;
       resync      <= 1'b0;
       restart     <= 1'b0;
+      link_up     <= 1'b1;
 
       // Prefer a moment when a rejected frame waits, so released words are lost
       if (restart_request && (send_state == SEND_IDLE) && (sending == null) &&
@@ -630,8 +644,23 @@ module tb_vc;
   task automatic link_step();
     bit cancel_now;
     bit cancel_chosen;
+    bit ended_down;
     cancel_now    = cancel_id >= 0;
     cancel_chosen = 1'b0;
+
+    // Check that a frame ended with the link down left no words and no frame behind
+    if (link_down_checking) begin
+      link_down_checking = 1'b0;
+      if (rx_frame[link_down_vc] || (int'(rx_commit_ptr[link_down_vc]) != link_down_commit) ||
+          (int'(rx_spec_ptr[link_down_vc]) != link_down_commit)) begin
+        errors++;
+        $display(
+            "FAIL: VC %0d kept a frame that ended with the link down (frame %b, commit %0d, write %0d, expected %0d)",
+            link_down_vc, rx_frame[link_down_vc], rx_commit_ptr[link_down_vc],
+            rx_spec_ptr[link_down_vc], link_down_commit);
+      end
+    end
+    if (cycle == LINK_DOWN_CYCLE) link_down_request = 1'b1;
 
     // Let the broadcast queue move on once the bank has read a payload
     if (bc_fill_taken) begin
@@ -885,6 +914,8 @@ module tb_vc;
           sending.vc    = VIOLATION_VC;
           sending.rogue = 1'b1;
           sending.id    = -2;
+          sending.link_down = rogue_link_down;
+          rogue_link_down = 1'b0;
           for (int i = 0; i < 5; i++) sending.words.push_back({4'b0000, $urandom()});
         end else if (resync_request) begin
           resync_request = 1'b0;
@@ -900,6 +931,10 @@ module tb_vc;
                 0, 3
             ) != 0)) begin
           sending = link_queue.pop_front();
+          if (link_down_request) begin
+            link_down_request = 1'b0;
+            sending.link_down = 1'b1;
+          end
         end else if ($urandom_range(0, 99) == 0) begin
           // Broadcast frame, ignored by the VC buffers
           frame_start <= 1'b1;
@@ -945,20 +980,38 @@ module tb_vc;
         end else begin
           frame_end     <= 1'b1;
           accept_choice <= sending.rogue || ($urandom_range(0, 9) != 0);
+          if (sending.link_down) link_up <= 1'b0;
           send_state = SEND_END;
         end
       end
       SEND_END: begin
         send_state = SEND_GAP;
         if (sending != null) begin
+          ended_down        = sending.link_down;
+          sending.link_down = 1'b0;
+          if (ended_down) link_down_frames++;
           if (frame_violation) violation_seen_in_frame = 1'b1;
           if (sending.rogue) begin
             if (!violation_seen_in_frame || frame_accept) begin
               errors++;
               $display("FAIL: frame without credit was not flagged");
             end
-            resync_request = 1'b1;
+            if (!ended_down) resync_request = 1'b1;
           end else begin
+            if (ended_down) begin
+              link_down_checking = 1'b1;
+              link_down_vc       = sending.vc;
+              link_down_commit   = int'(rx_commit_ptr[sending.vc]);
+              link_down_words    = int'(rx_spec_ptr[sending.vc] - rx_commit_ptr[sending.vc]);
+              $display("[%0d] frame of %0d words on VC %0d ends with the link down", cycle,
+                       sending.words.size(), sending.vc);
+              if (link_down_words != sending.words.size()) begin
+                errors++;
+                $display(
+                    "FAIL: %0d words of the frame in the receive buffer before its end, expected %0d",
+                    link_down_words, sending.words.size());
+              end
+            end
             if (violation_seen_in_frame) begin
               errors++;
               $display("FAIL: credited frame on VC %0d flagged as a violation", sending.vc);
@@ -1024,6 +1077,7 @@ module tb_vc;
   logic  [NUM_VC-1:0]                 tx_write;
   logic  [NUM_VC-1:0][VC_COUNT_W-1:0] rx_read_ptr;
   logic  [NUM_VC-1:0][VC_COUNT_W-1:0] rx_commit_ptr;
+  logic  [NUM_VC-1:0][VC_COUNT_W-1:0] rx_spec_ptr;
   logic  [NUM_VC-1:0]                 rx_read_issue;
   logic  [NUM_VC-1:0]                 rx_credit_zero;
 
@@ -1033,6 +1087,7 @@ module tb_vc;
     assign tx_write[vc]       = u_tx.g_vc[vc].u_vc.wr_valid;
     assign rx_read_ptr[vc]    = u_rx.g_vc[vc].u_vc.read_ptr_r;
     assign rx_commit_ptr[vc]  = u_rx.g_vc[vc].u_vc.commit_ptr_r;
+    assign rx_spec_ptr[vc]    = u_rx.g_vc[vc].u_vc.spec_ptr_r;
     assign rx_read_issue[vc]  = u_rx.g_vc[vc].u_vc.read_issue;
     assign rx_credit_zero[vc] = (u_rx.g_vc[vc].u_vc.credit_r == '0);
 
@@ -1378,6 +1433,7 @@ module tb_vc;
 
   // Starve one VC of credits, then send it a frame anyway
   int stable_cycles;
+  int rogues_sent;
 
   always @(posedge clk) begin
     if (rst_n && !violation_done) begin
@@ -1391,14 +1447,28 @@ module tb_vc;
                 VIOLATION_VC
             ) == 0) && (in_flight(
                 VIOLATION_VC
-            ) == 0) && rx_credit_zero[VIOLATION_VC] && !(fct_req && (fct_vc == VIOLATION_VC))) begin
+            ) == 0) && rx_credit_zero[VIOLATION_VC] && !(fct_req && (fct_vc == VIOLATION_VC)) &&
+                !rogue_request && !((sending != null) && sending.rogue)) begin
           stable_cycles++;
         end else begin
           stable_cycles = 0;
         end
+        // Send two frames without credit, the first one ending with the link down
         if (stable_cycles == 50) begin
-          $display("[%0d] sending a frame without credit on VC %0d", cycle, VIOLATION_VC);
+          stable_cycles = 0;
           rogue_request = 1'b1;
+          rogues_sent++;
+          if (rogues_sent == 1) begin
+            rogue_link_down = 1'b1;
+            $display("[%0d] sending a frame without credit on VC %0d that ends with the link down",
+                     cycle, VIOLATION_VC);
+          end else begin
+            $display("[%0d] sending a frame without credit on VC %0d", cycle, VIOLATION_VC);
+          end
+        end
+        if ((violation_events != 0) && (rogues_sent < 2)) begin
+          errors++;
+          $display("FAIL: credit violation reported for a frame that ended with the link down");
         end
         if (violation_events != 0) begin
           violation_done = 1'b1;
@@ -1487,7 +1557,11 @@ module tb_vc;
     stable_cycles     = 0;
     restart_request   = 1'b0;
     restart_done      = 1'b0;
-    link_up           = 1'b1;
+    link_down_request = 1'b0;
+    rogue_link_down   = 1'b0;
+    link_down_checking = 1'b0;
+    link_down_frames  = 0;
+    rogues_sent       = 0;
     grant_id          = 0;
     newest_id         = -1;
     cancel_id         = -1;
@@ -1555,6 +1629,7 @@ module tb_vc;
     $display("Longest fill start %0d cycles, credit violations %0d", fill_max_latency,
              violation_events);
     $display("Frames started while still filling %0d", early_releases);
+    $display("Frames ended with the link down %0d", link_down_frames);
     $display("Broadcast fills %0d, payloads taken %0d", bc_fills, bc_taken_pulses);
     $display(
         "Cancels %0d (%0d mid-fill, %0d after the fill), %0d words dropped in the cancel cycle",
@@ -1609,6 +1684,11 @@ module tb_vc;
     if ((tx_doubles_done == 0) || (rx_doubles_done == 0)) begin
       errors++;
       $display("FAIL: no double-bit error placed on one side");
+    end
+    if (link_down_frames != 2) begin
+      errors++;
+      $display(
+          "FAIL: expected a credited frame and a frame without credit to end with the link down");
     end
     if (violation_events != 1) begin
       errors++;
