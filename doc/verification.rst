@@ -275,7 +275,10 @@ lane.
        ``bc_min_interval`` and ``bc_timeout``, the first broadcast on a
        channel, port changes from local to link and back, and LATE on
        accepted broadcasts. It checks every broadcast counter and
-       ``irq_bcast_loss`` on both sides against the model
+       ``irq_bcast_loss`` on both sides against the model. Each limit is
+       set to the same span of cycles at every time unit (40, 100 and 30
+       units at 16 cycles, 80, 200 and 60 at 8), because the model settles
+       an outcome 256 cycles after its arrival whatever the unit
      - Broadcast acceptance
    * - ``bcast_age_wrap``
      - 32

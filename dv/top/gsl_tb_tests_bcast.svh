@@ -12,7 +12,12 @@ function automatic void bc_channel_delay();
   bc_board.link_delay = latency + max_skew + 24;
 endfunction
 
-task automatic bc_wait_until(longint when);
+// Wait for the cycle a step was placed at. A step reached late would be judged at
+// another age, so it is a failed check rather than a shifted step.
+task automatic bc_wait_until(longint when, string step);
+  if (cycle > when) begin
+    check_failed($sformatf("step %s placed at cycle %0d, reached at %0d", step, when, cycle));
+  end
   while (cycle < when) @(posedge clk);
 endtask
 
@@ -147,18 +152,25 @@ endtask
 // a broadcast some cycles after it arrives, so every step posts its broadcasts at their
 // times first and checks the model's outcomes afterwards.
 task automatic test_bcast_accept();
-  localparam int MIN_A = 40;
-  localparam int TIMEOUT_A = 100;
-  localparam int TIMEOUT_B = 30;
-  localparam int NEAR = 24;
-  localparam int FAR = 160;
+  // Give each limit the same span of cycles at every time unit. The model settles an
+  // outcome BC_SETTLE cycles after its arrival whatever the unit, and a broadcast sent
+  // right after such a wait must still fall inside the shorter limits.
+  localparam int MIN_A = 640 / BC_TIME_UNIT;
+  localparam int TIMEOUT_A = 1600 / BC_TIME_UNIT;
+  localparam int TIMEOUT_B = 480 / BC_TIME_UNIT;
+  // Keep each step clear of the model's margin by the cycles a broadcast can wait to be
+  // taken, and for a port change also by the difference of the two link directions
+  localparam int NEAR = BC_MARGIN_SAME + 16;
+  localparam int FAR = BC_MARGIN_MIXED + 96;
   longint      unit;
   longint      path;
   gsl_tb_bcast first;
   gsl_tb_bcast early;
   gsl_tb_bcast later;
   gsl_tb_bcast crossed;
+  gsl_tb_bcast crossed_late;
   gsl_tb_bcast back;
+  gsl_tb_bcast back_late;
   gsl_tb_bcast item;
   unit = BC_TIME_UNIT;
   lane_count = 4;
@@ -166,6 +178,8 @@ task automatic test_bcast_accept();
   start_link();
   bc_channel_delay();
   bc_board.verbose = 1;
+  $display("[%0d] time unit %0d cycles, limits in units: A %0d and %0d, B 0 and %0d", cycle, unit,
+           MIN_A, TIMEOUT_A, TIMEOUT_B);
   bc_check_loss_irq(A, 0);
   bc_check_loss_irq(B, 0);
 
@@ -175,48 +189,48 @@ task automatic test_bcast_accept();
 
   // Send the first broadcast ever on channel 10, with LATE
   bc_send(A, 8'd10, 1'b1, first);
-  bc_expect(first, BC_LOCAL, BC_ACCEPT, "first on channel 10");
-  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 10");
-  path = first.filter_cycle[BC_LINK] - first.filter_cycle[BC_LOCAL];
 
   // Repeat on the same port one unit inside the minimum interval, then one unit past it
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A - 1) * unit - NEAR);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A - 1) * unit - NEAR, "repeat inside");
   bc_send(A, 8'd10, 1'b1, early);
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A + 1) * unit + NEAR);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A + 1) * unit + NEAR, "repeat past");
   bc_send(A, 8'd10, 1'b1, later);
+  bc_expect(first, BC_LOCAL, BC_ACCEPT, "first on channel 10");
+  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 10");
   bc_expect(early, BC_LOCAL, BC_REJECT, "local port one unit inside the minimum interval");
   bc_expect(later, BC_LOCAL, BC_ACCEPT, "local port one unit past the minimum interval");
   bc_expect(later, BC_LINK, BC_ACCEPT, "link port with no minimum interval");
+  path = first.filter_cycle[BC_LINK] - first.filter_cycle[BC_LOCAL];
   bc_wait_delivered(later, 5000);
 
   // Change to B's port right away, then past the time-out of both sides
   bc_send(B, 8'd10, 1'($urandom), crossed);
+  bc_wait_until(later.filter_cycle[BC_LINK] + (TIMEOUT_A + 1) * unit + FAR, "port change past");
+  bc_send(B, 8'd10, 1'($urandom), crossed_late);
   bc_expect(crossed, BC_LOCAL, BC_REJECT, "port change at B inside its time-out");
-  bc_wait_until(later.filter_cycle[BC_LINK] + (TIMEOUT_A + 1) * unit + FAR);
-  bc_send(B, 8'd10, 1'($urandom), crossed);
-  bc_expect(crossed, BC_LOCAL, BC_ACCEPT, "port change at B past its time-out");
-  bc_expect(crossed, BC_LINK, BC_ACCEPT, "port change at A past its time-out");
-  bc_wait_delivered(crossed, 5000);
+  bc_expect(crossed_late, BC_LOCAL, BC_ACCEPT, "port change at B past its time-out");
+  bc_expect(crossed_late, BC_LINK, BC_ACCEPT, "port change at A past its time-out");
+  bc_wait_delivered(crossed_late, 5000);
 
   // Return to A's local port right away, one unit inside and one past its time-out
   bc_send(A, 8'd10, 1'($urandom), back);
-  bc_expect(back, BC_LOCAL, BC_REJECT, "back to the local port right away");
-  bc_wait_until(crossed.filter_cycle[BC_LINK] + (TIMEOUT_A - 1) * unit - FAR);
+  bc_wait_until(crossed_late.filter_cycle[BC_LINK] + (TIMEOUT_A - 1) * unit - FAR, "return inside");
   bc_send(A, 8'd10, 1'($urandom), early);
-  bc_wait_until(crossed.filter_cycle[BC_LINK] + (TIMEOUT_A + 1) * unit + FAR);
-  bc_send(A, 8'd10, 1'b1, back);
+  bc_wait_until(crossed_late.filter_cycle[BC_LINK] + (TIMEOUT_A + 1) * unit + FAR, "return past");
+  bc_send(A, 8'd10, 1'b1, back_late);
+  bc_expect(back, BC_LOCAL, BC_REJECT, "back to the local port right away");
   bc_expect(early, BC_LOCAL, BC_REJECT, "back to the local port one unit inside the time-out");
-  bc_expect(back, BC_LOCAL, BC_ACCEPT, "back to the local port one unit past the time-out");
-  bc_expect(back, BC_LINK, BC_ACCEPT, "port change at B past its time-out");
-  bc_wait_delivered(back, 5000);
+  bc_expect(back_late, BC_LOCAL, BC_ACCEPT, "back to the local port one unit past the time-out");
+  bc_expect(back_late, BC_LINK, BC_ACCEPT, "port change at B past its time-out");
+  bc_wait_delivered(back_late, 5000);
 
   // Try the minimum interval of A on the link port, while B passes everything
   bc_send(B, 8'd20, 1'($urandom), first);
-  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 20 at A");
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A - 1) * unit - 2 * NEAR);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A - 1) * unit - 2 * NEAR, "link repeat inside");
   bc_send(B, 8'd20, 1'b1, early);
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A + 1) * unit + 2 * NEAR);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (MIN_A + 1) * unit + 2 * NEAR, "link repeat past");
   bc_send(B, 8'd20, 1'b1, later);
+  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 20 at A");
   bc_expect(early, BC_LOCAL, BC_ACCEPT, "no minimum interval at B");
   bc_expect(early, BC_LINK, BC_REJECT, "link port of A one unit inside the minimum interval");
   bc_expect(later, BC_LINK, BC_ACCEPT, "link port of A one unit past the minimum interval");
@@ -224,11 +238,13 @@ task automatic test_bcast_accept();
 
   // Try the time-out of A on the link port, with B past its own shorter time-out
   bc_send(A, 8'd30, 1'($urandom), first);
-  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 30 at B");
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (TIMEOUT_A - 1) * unit - FAR - path);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (TIMEOUT_A - 1) * unit - FAR - path,
+                "link port change inside");
   bc_send(B, 8'd30, 1'b1, early);
-  bc_wait_until(first.filter_cycle[BC_LOCAL] + (TIMEOUT_A + 1) * unit + FAR);
+  bc_wait_until(first.filter_cycle[BC_LOCAL] + (TIMEOUT_A + 1) * unit + FAR,
+                "link port change past");
   bc_send(B, 8'd30, 1'b1, later);
+  bc_expect(first, BC_LINK, BC_ACCEPT, "first on channel 30 at B");
   bc_expect(early, BC_LOCAL, BC_ACCEPT, "port change at B past its time-out");
   bc_expect(early, BC_LINK, BC_REJECT, "port change at A one unit inside its time-out");
   bc_expect(later, BC_LINK, BC_ACCEPT, "port change at A one unit past its time-out");
