@@ -77,7 +77,7 @@ link in that window::
 A test named in ``dv/known_failures.txt`` is reported as a known failure
 with its reason and does not stop ``make``. Once it passes, ``make`` fails
 until you take it off the list.
-An entry may name one suite, as in ``narrow/bcast_accept``.
+An entry may name one suite, in the form ``suite/test``.
 
 The narrow suite builds the back-to-back bench with an 8-cycle broadcast time
 unit and a 10-bit stamp, the smallest the specification allows, and runs the

@@ -236,7 +236,6 @@ These units have not passed. Their best figures are:
 | A block reset asserted while a lane sends a word cuts the word after its comma, so the partner can decode a good ALIGN word with map 00. | The same reset raises every standby request and restarts the link, so the partner's link goes down whether or not it decodes the word. Every other path that stops a transmitter waits for the end of its word. Design review row 45. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
-| `narrow/bcast_accept` fails in the narrow suite: at the 8-cycle time unit the reference model finds the outcome of the test's first repeat open where the test expects a rejection, and a later broadcast is not judged within 20,000 cycles. | The test's cycle margins were chosen for the 16-cycle unit of the back-to-back suite. The failure has not been traced further. `narrow/one_lane` and `narrow/bcast_age_wrap` pass, and the filter's limit assertions run in all three. Listed in `dv/known_failures.txt`. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Seven units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
