@@ -108,11 +108,6 @@ foreach port $unit_outputs {
 # no grant ever meets a tick. The tick comes from a pin of the block.
 #   i_tick 500 to o_grant_valid 691 and to o_tx_credit 1006
 #
-# gsl_ml_rx passes the wake intent of an ALIGN word on any lane straight to the lane receivers,
-# ahead of the deskew, to keep the wake within its 64 cycles. The intent comes from
-# one lane and wakes another, so this path needs a flop.
-#   i_lane_align 607, i_lane_valid 632, i_lane_active 637, i_lane_word 736 to o_lane_rx_wake 820
-#
 # gsl_retry_rx accepts a frame in the cycle its end word arrives, so the receive buffer commits
 # or rewinds and the broadcast unit takes the frame at once. This path needs a flop.
 #   i_link_up 242, i_frame_end 264, i_frame_ok 264, i_frame_seq 294, i_frame_violation 383 to
