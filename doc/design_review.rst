@@ -636,3 +636,38 @@ given.
      - Lanes wake with an intent one at a time, and not within three rows of
        the last join, so at most one such row falls in a NACK window.
      - ``dv/unit/ml`` join count check, partner ``partner_wake_after_nack``
+   * - 49
+     - With the link-down gates moved from the deframer's outputs to the
+       units that take its events, a credit violation's flag in the VC
+       receive bank gated with the link state of the next cycle is never
+       counted, because link control leaves UP in the cycle in which the
+       violating frame ends. The MAC's credit is also modelled twice for the
+       proofs, and a model that still takes an FCT outside UP fails the credit
+       match.
+     - Minor
+     - The flag is set only when the frame ends while the link is up, and
+       both credit models take an FCT only while the link is up. A frame that
+       ends in the first cycle after UP is not accepted, takes no error and
+       rewinds its buffer. Its CRC-16, structure or CRC-8 error is counted, as
+       Link start-up states.
+     - Partner ``partner_credit_violation_init`` and
+       ``partner_soft_reset_in_flight``, ``dv/unit/framer`` link-down phases,
+       ``dv/unit/mac``, the MAC proof
+   * - 50
+     - A lane transmitter that finishes its word through a block reset drives
+       up to three symbols during the reset, or after a reset of one or two
+       cycles while the lane is already DISABLED, against the Block reset
+       table. The same reset raises the transmit standby request at once, so
+       a PHY that enters standby within three cycles still cuts the word on
+       the wire. The rest mask and the symbol flops have no reset, so from
+       power-up a reset of fewer than four cycles leaves the symbols unknown
+       after it.
+     - Minor
+     - Not settled yet. The word may be finished only if the lane also keeps
+       its transmit standby request low until the word has gone, and the
+       Block reset rows and the reset input state both and a minimum reset of
+       four cycles. Otherwise the cut of row 45 stays, because the reset
+       restarts the link either way.
+     - Partner ``partner_reset_mid_word``, checking the pins and the symbols
+       that the partner's PHY delivers, ``dv/unit/lane`` reset at each phase
+       of a word, the gate-level reset check
