@@ -655,19 +655,19 @@ given.
        ``dv/unit/mac``, the MAC proof
    * - 50
      - A lane transmitter that finishes its word through a block reset drives
-       up to three symbols during the reset, or after a reset of one or two
-       cycles while the lane is already DISABLED, against the Block reset
-       table. The same reset raises the transmit standby request at once, so
-       a PHY that enters standby within three cycles still cuts the word on
-       the wire. The rest mask and the symbol flops have no reset, so from
-       power-up a reset of fewer than four cycles leaves the symbols unknown
-       after it.
+       up to three symbols after the first reset edge, so after a reset of
+       one or two cycles they fall in the cycles after reset while the lane
+       is DISABLED. The reset raises the transmit standby request at once, so
+       a PHY that enters standby within three cycles still cuts the word and
+       is sent symbols with its acknowledge high. The rest mask and the
+       symbol flops have no reset, so from power-up a reset of fewer than four
+       cycles leaves the symbols unknown after it.
      - Minor
-     - Not settled yet. The word may be finished only if the lane also keeps
-       its transmit standby request low until the word has gone, and the
-       Block reset rows and the reset input state both and a minimum reset of
-       four cycles. Otherwise the cut of row 45 stays, because the reset
-       restarts the link either way.
+     - Partly settled. The specification gives the symbols during reset as the
+       end of a started word, then zero from the fourth cycle after the first
+       reset edge, and states that a PHY that enters standby first cuts the
+       word. The first cycle after a short reset, the DISABLED row, the
+       handshake rule and a minimum reset length are not settled yet.
      - Partner ``partner_reset_mid_word``, checking the pins and the symbols
        that the partner's PHY delivers, ``dv/unit/lane`` reset at each phase
        of a word, the gate-level reset check
