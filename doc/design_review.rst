@@ -654,20 +654,33 @@ given.
        ``partner_soft_reset_in_flight``, ``dv/unit/framer`` link-down phases,
        ``dv/unit/mac``, the MAC proof
    * - 50
-     - A lane transmitter that finishes its word through a block reset drives
-       up to three symbols after the first reset edge, so after a reset of
-       one or two cycles they fall in the cycles after reset while the lane
-       is DISABLED. The reset raises the transmit standby request at once, so
-       a PHY that enters standby within three cycles still cuts the word and
-       is sent symbols with its acknowledge high. The rest mask and the
-       symbol flops have no reset, so from power-up a reset of fewer than four
-       cycles leaves the symbols unknown after it.
+     - A block reset that meets a lane in the middle of a word cuts it, and
+       zero symbols after an ALIGN comma form a good ALIGN word with map 00.
+       Finishing the word through reset instead drove word bytes while the
+       lane was DISABLED and after a short reset, still let a PHY that enters
+       standby within three cycles cut the word, and left the symbol flops
+       without reset. With the comma ``BC`` sent in place of the next byte,
+       ``a_tx_cut_marked`` accepts zero or the comma on every lane, so the old
+       RTL passes it. A PHY that sleeps in the cycle in which the request rises
+       drops the comma, and a partner whose signal detect lags then completes
+       the cut word with the zero symbols sent after the wake. At power-up the
+       first reset cycle carries an unknown symbol or a stray comma, and the
+       back-to-back bench, whose reset history starts random, stops at
+       ``a_tx_zero_asleep`` on most seeds of ``one_lane``. Zero symbols sent
+       before the PHY sleeps still reach an aligned partner as data words, and
+       the partner counts one alignment error on every lane whose word was
+       cut.
      - Minor
-     - Partly settled. The specification gives the symbols during reset as the
-       end of a started word, then zero from the fourth cycle after the first
-       reset edge, and states that a PHY that enters standby first cuts the
-       word. The first cycle after a short reset, the DISABLED row, the
-       handshake rule and a minimum reset length are not settled yet.
-     - Partner ``partner_reset_mid_word``, checking the pins and the symbols
-       that the partner's PHY delivers, ``dv/unit/lane`` reset at each phase
-       of a word, the gate-level reset check
+     - Partly settled. In the first reset cycle the lane sends ``BC`` with K
+       set in place of the next byte of a word already started, then zero,
+       and the standby requests rise in that cycle. A word holding a comma in
+       byte 1, 2 or 3 is never good, and every flop is reset. Not settled yet
+       are a known start for the bench's reset history, an exact per-lane
+       expectation in ``a_tx_cut_marked``, a PHY rule that a symbol taken
+       while the acknowledge is low is sent, the power-up cycle, the DISABLED
+       and K port rows, and the partner's alignment errors and zero data
+       words in Block reset.
+     - ``dv/unit/lane`` reset at each phase of a word, held one and six
+       cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
+       that resets a side, partner ``partner_reset_mid_word`` (being
+       written), the gate-level reset check (not run with this design)
