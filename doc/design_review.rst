@@ -636,3 +636,51 @@ given.
      - Lanes wake with an intent one at a time, and not within three rows of
        the last join, so at most one such row falls in a NACK window.
      - ``dv/unit/ml`` join count check, partner ``partner_wake_after_nack``
+   * - 49
+     - With the link-down gates moved from the deframer's outputs to the
+       units that take its events, a credit violation's flag in the VC
+       receive bank gated with the link state of the next cycle is never
+       counted, because link control leaves UP in the cycle in which the
+       violating frame ends. The MAC's credit is also modelled twice for the
+       proofs, and a model that still takes an FCT outside UP fails the credit
+       match.
+     - Minor
+     - The flag is set only when the frame ends while the link is up, and
+       both credit models take an FCT only while the link is up. A frame that
+       ends in the first cycle after UP is not accepted, takes no error and
+       rewinds its buffer. Its CRC-16, structure or CRC-8 error is counted, as
+       Link start-up states.
+     - Partner ``partner_credit_violation_init`` and
+       ``partner_soft_reset_in_flight``, ``dv/unit/framer`` link-down phases,
+       ``dv/unit/mac``, the MAC proof
+   * - 50
+     - A block reset that meets a lane in the middle of a word cuts it, and
+       zero symbols after an ALIGN comma form a good ALIGN word with map 00.
+       Finishing the word through reset instead drove word bytes while the
+       lane was DISABLED and after a short reset, still let a PHY that enters
+       standby within three cycles cut the word, and left the symbol flops
+       without reset. With the comma ``BC`` sent in place of the next byte,
+       ``a_tx_cut_marked`` accepts zero or the comma on every lane, so the old
+       RTL passes it. A PHY that sleeps in the cycle in which the request rises
+       drops the comma, and a partner whose signal detect lags then completes
+       the cut word with the zero symbols sent after the wake. At power-up the
+       first reset cycle carries an unknown symbol or a stray comma, and the
+       back-to-back bench, whose reset history starts random, stops at
+       ``a_tx_zero_asleep`` on most seeds of ``one_lane``. Zero symbols sent
+       before the PHY sleeps still reach an aligned partner as data words, and
+       the partner counts one alignment error on every lane whose word was
+       cut.
+     - Minor
+     - Partly settled. In the first reset cycle the lane sends ``BC`` with K
+       set in place of the next byte of a word already started, then zero,
+       and the standby requests rise in that cycle. A word holding a comma in
+       byte 1, 2 or 3 is never good, and every flop is reset. Not settled yet
+       are a known start for the bench's reset history, an exact per-lane
+       expectation in ``a_tx_cut_marked``, a PHY rule that a symbol taken
+       while the acknowledge is low is sent, the power-up cycle, the DISABLED
+       and K port rows, and the partner's alignment errors and zero data
+       words in Block reset.
+     - ``dv/unit/lane`` reset at each phase of a word, held one and six
+       cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
+       that resets a side, partner ``partner_reset_mid_word`` (being
+       written), the gate-level reset check (not run with this design)
