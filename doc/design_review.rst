@@ -605,11 +605,10 @@ given.
      - A block reset asserted while a lane sends a word cuts the word after
        its comma, and the partner decodes a good ALIGN word with map 00.
      - Minor
-     - Not fixed. The same reset raises every standby request and restarts
-       the link, so the partner's link goes down whether or not it decodes
-       the cut word. Every other path that stops a transmitter now waits for
-       the end of the word.
-     - None beyond ``partner_reset``, listed in the known issues
+     - Left at first, because the same reset raises every standby request
+       and restarts the link. Settled later by the comma that marks a cut
+       word (row 50).
+     - See row 50
    * - 46
      - In a skewed orderly sleep, a sleeping lane whose own ALIGN word of the
        row that unmaps it fails its CRC-4 counts a health loss when it
@@ -671,16 +670,19 @@ given.
        the partner counts one alignment error on every lane whose word was
        cut.
      - Minor
-     - Partly settled. In the first reset cycle the lane sends ``BC`` with K
-       set in place of the next byte of a word already started, then zero,
-       and the standby requests rise in that cycle. A word holding a comma in
-       byte 1, 2 or 3 is never good, and every flop is reset. Not settled yet
-       are a known start for the bench's reset history, an exact per-lane
-       expectation in ``a_tx_cut_marked``, a PHY rule that a symbol taken
-       while the acknowledge is low is sent, the power-up cycle, the DISABLED
-       and K port rows, and the partner's alignment errors and zero data
-       words in Block reset.
+     - In the first reset cycle the lane sends ``BC`` with K set in place of
+       the next byte of a word already started, then zero, and the standby
+       requests rise in that cycle. A word holding a comma in byte 1, 2 or 3
+       is never good, and every flop is reset. The PHY lanes section now
+       requires the PHY to send the symbol of the cycle in which its request
+       rises. The bench's reset history starts known, and
+       ``a_tx_cut_marked`` follows the shared word phase from the commas, so
+       a comma at a word boundary fails it. The lane's DISABLED check allows
+       the comma only after a reset of one cycle. Block reset states the
+       undefined first cycle at power-up, the partner's alignment error and
+       the zero data words sent before the PHY sleeps, and the DISABLED and K
+       port rows name the comma.
      - ``dv/unit/lane`` reset at each phase of a word, held one and six
        cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
-       that resets a side, partner ``partner_reset_mid_word`` (being
-       written), the gate-level reset check (not run with this design)
+       that resets a side, partner ``partner_reset_mid_word``. The gate-level
+       reset check has not run with this design
