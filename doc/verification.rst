@@ -1594,8 +1594,9 @@ bind file of the formal properties. The back-to-back testbench also binds
      - A lane sends zero symbols while its transmitter sleeps or is in reset,
        after the first cycle of the reset
    * - ``a_tx_cut_marked``
-     - In the first cycle of a reset a lane sends zero or the comma BC with K
-       set
+     - In the first cycle of a reset a lane sends zero, or the comma BC with
+       K set where a word was cut. The word phase is followed from the commas
+       at the pins
    * - ``a_rx_hold``
      - A receive beat is held until it is taken
    * - ``a_apb_ready``, ``a_apb_quiet``, ``a_apb_ready_in_access``
