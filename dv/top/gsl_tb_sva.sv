@@ -29,9 +29,9 @@ module gsl_tb_sva (
 );
 
   // Track the cycle after a reset edge, from the second edge on
-  bit   armed = 1'b0;
-  logic was_reset;
-  bit   was_reset_before = 1'b0;
+  bit armed = 1'b0;
+  bit was_reset = 1'b0;
+  bit was_reset_before = 1'b0;
   always_ff @(posedge i_clk) begin
     armed <= 1'b1;
     was_reset <= !i_rst_n;
