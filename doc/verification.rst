@@ -1797,9 +1797,10 @@ MAC unit test. M97 to M99 were drawn from the lines of the VC receive bank
 and the lane transmitter that changed with that move and with the comma that
 marks a word cut by the block reset. The changed lines of the deframer hold
 no candidate, so its draw added no row. Note that the fault of M97 falls on
-the frame-active term of its line and not on the new link-up term. The VC
-unit test holds the link up throughout, so a fault that makes that term
-always true would not be caught there, and no row tests it.
+the frame-active term of its line and not on the new link-up term. No row
+tests that term. The VC unit test ends two frames with the link down, and it
+failed on a copy of the RTL without the term, which was run by hand and is
+not a table row.
 
 The latest mutant runs took 26 rows in two calls of ``dv/mutants/run.sh``
 with ``JOBS=3``: every row of the lane, framer and MAC unit tests and M97.
