@@ -137,43 +137,42 @@ committed, from random initial state with assertions on.
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,209 of 3,221), 98.8% of branches (1,338 of 1,354), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 90 rows: 83 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). 81 rows ran in one run of `make mutants`, the nine register rows in a second run after the register unit test was updated | `make mutants` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The 26 rows of the lane, framer and MAC unit tests and the new VC row ran on the final RTL with `dv/mutants/run.sh`, and the other 67 keep the outcome of the last run of the whole table, on the RTL before the link-down gate move and the reset comma | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | not measured on this commit. `make lint elab test coverage formal` took 34 min 33 s on a clean clone of the final RTL on a machine loaded by layouts and a mutant run, and the CI run of the last landing took 26 min 58 s | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −17 ps (+648 ps at the fast corner), in the multi-lane transmitter's lane-count policy | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −9 ps (+652 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 208,412 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 209,120 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from the netlist of commit `ba34d88`, whose RTL is
-the RTL as committed. The gate-level figures come from the netlist of the
+The synthesis figures come from the netlist of commit `8ac2851`, whose RTL
+differs from the RTL as committed only in one assertion of the lane. The gate-level figures come from the netlist of the
 earlier commit `a589f14`, and `make gate` has not run on a later netlist.
 
-Cells of each unit, from `make synth` of commit `ba34d88`, with each VC buffer
+Cells of each unit, from `make synth` of commit `8ac2851`, with each VC buffer
 kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
-| Lane units (5) | 5,321 |
+| Lane units (5) | 5,314 |
 | Multi-lane | 24,368 |
 | Framer | 858 |
-| Deframer | 1,245 |
-| Retry transmitter | 10,381 and 8 macros |
+| Deframer | 1,258 |
+| Retry transmitter | 10,524 and 8 macros |
 | Retry receiver | 734 |
 | Link control | 496 |
-| MAC | 18,504 |
-| VC buffers (both banks) | 90,370 and 32 macros |
+| MAC | 18,660 |
+| VC buffers (both banks) | 90,676 and 32 macros |
 | Broadcast unit without its filter | 12,899 |
-| Broadcast filter | 5,122 and 2 macros |
+| Broadcast filter | 5,219 and 2 macros |
 | Registers and statistics | 38,053 |
-| Block | 208,412 and 42 macros |
+| Block | 209,120 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `ba34d88` there are 104 such port
-pairs, 63 of them between two other units (37 through the framer, 11 through
-the deframer's link-down gates, 6 through the retry transmitter, 5 through the
-retry receiver and 4 through the VC receive bank). The SDC gives each its
-reason.
+leaves it towards another without a flop. At `8ac2851` there are 92 such port
+pairs, 52 of them between two other units (37 through the framer, 6 through
+the retry transmitter, 5 through the retry receiver and 4 through the VC
+receive bank). The SDC gives each its reason.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
@@ -218,7 +217,7 @@ These units have not passed. Their best figures are:
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | Seven units have not passed `make pnr`: the deframer (−11.7 ps hold at the fast corner on its second run), the broadcast unit and the registers (detailed route not finished, no negative slack after global route), the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The MAC and the VC transmit buffer have block pins and were not laid out with the block outputs' hold requirement and the pins' load and driver. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The deframer's link-down gates make a combinational path from `i_link_up` to its event outputs, and a path from an input to an output has no flop at which the flow repairs hold. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The runs took two to three times their expected time on a loaded machine. |
-| 63 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 11 through the deframer's link-down gates, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. The deframer's gates drop the events of a word classified in the last cycle of UP, and a flop there would let those events through. Design review row 43. |
+| 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
 | `ecc_capture_bcast_table` fails: it waits for the broadcast that finds the uncorrectable table entry to reach the other side, which the specification now rejects. | The test predates the filter's new rule. `bcast_table_upset` and the broadcast unit test check the rule, and the unit test checks the filter's capture report. Listed in `dv/known_failures.txt`. |
@@ -233,7 +232,6 @@ These units have not passed. Their best figures are:
 | The link partner bench runs both ends on one clock, and the separate-clock tests run 24 cycles of PHY skew, the specification's limit with elastic buffers. | The back-to-back bench runs the ends on separate clocks. |
 | A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
-| A block reset asserted while a lane sends a word cuts the word after its comma, so the partner can decode a good ALIGN word with map 00. | The same reset raises every standby request and restarts the link, so the partner's link goes down whether or not it decodes the word. Every other path that stops a transmitter waits for the end of its word. Design review row 45. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Seven units still have to pass layout. |
