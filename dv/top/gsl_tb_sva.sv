@@ -32,11 +32,17 @@ module gsl_tb_sva (
   bit armed = 1'b0;
   bit was_reset = 1'b0;
   bit was_reset_before = 1'b0;
+  bit reset_seen = 1'b0;
   always_ff @(posedge i_clk) begin
     armed <= 1'b1;
     was_reset <= !i_rst_n;
     was_reset_before <= was_reset;
+    reset_seen <= reset_seen || was_reset;
   end
+
+  // Skip the symbols of the first reset cycle after power-up, which follow unknown flops
+  logic symbols_checked;
+  assign symbols_checked = armed && reset_seen;
 
   // Follow the word phase that every lane shares, from the commas at the transmit pins
   logic       comma_sent;
@@ -95,13 +101,13 @@ module gsl_tb_sva (
   // carry the comma BC that marks a word cut by it.
   for (genvar lane = 0; lane < 5; lane++) begin : g_lane
     a_tx_zero_asleep :
-    assert property (@(posedge i_clk) armed &&
+    assert property (@(posedge i_clk) symbols_checked &&
                        ((was_reset && was_reset_before) || i_phy_tx_standby_ack[lane]) |->
                        o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane])
     else $error("lane %0d sends a symbol while its transmitter sleeps", lane);
 
     a_tx_cut_marked :
-    assert property (@(posedge i_clk) armed && was_reset && !was_reset_before |->
+    assert property (@(posedge i_clk) symbols_checked && was_reset && !was_reset_before |->
                        (o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane]) ||
                        (o_phy_tx_symbol[lane] == 8'hBC && o_phy_tx_k[lane] &&
                         !(phase_known && word_phase == 2'd0)))
