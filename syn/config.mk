@@ -39,9 +39,3 @@ export ADDER_MAP_FILE    :=
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 10
-
-# Repair hold with more margin where register-file macros are placed, because detailed route
-# took up to 15 ps of hold from their address and data pins at the fast corner
-ifneq ($(filter $(UNIT),gsl_bc gsl_vc_tx gsl_vc_rx gsl_retry_tx),)
-export HOLD_SLACK_MARGIN  = 30
-endif
