@@ -186,37 +186,38 @@ either corner, the block outputs included:
 | Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Block output hold slack, slow / fast | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|
 | `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
-| `gsl_lane` | `4ca3c77`, budgets of `051c992` | 1,565 | +205 / +302 ps | +21 / +8 ps | +95 / +9 ps | 0 | 0 |
+| `gsl_lane` | `5b5656e`, budgets of `8ac2851` | 1,526 | +203 / +298 ps | +26 / +6.5 ps | +116 / +17 ps | 0 | 0 |
 | `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
+| `gsl_deframer` | `96424e2`, budgets of `ba34d88` | 1,766 | +118 / +229 ps | +50 / +5.7 ps | none | 0 | 0 |
 | `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
 
-The budgets of `051c992` come from a synthesis of the block before the
-link, lane and wake changes, whose ports they share. The multi-lane
-transmitter's three new NACK inputs are not in them and took the default
-split of the constraints. The multi-lane receiver, the MAC, the retry
-transmitter and the VC transmit buffer were not laid out again, and their
-figures below predate the block outputs' hold requirement.
+Cells are counted after layout. The budgets of `051c992` come from a
+synthesis of the block before the link, lane and wake changes, whose ports
+they share, and the multi-lane transmitter's three NACK inputs took the
+default split of the constraints. The budgets of `ba34d88` come from the
+synthesis before the deframer's link-down gates moved to the units that take
+its events. Its ports are the same, and its event outputs, now flops, had
+budgets for a path that passed through the unit.
 
 These units have not passed. Their best figures are:
 
 | Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
 |---|---|---|---|---|
-| `gsl_deframer` | `b06d1ad`, budgets of `ba34d88` | 1,245 | second | Setup +6 / +54 ps and hold +28 ps slow, but −11.7 ps hold fast on the path from `i_link_up` through the link-down gate to `o_frame_end` (−0.1 ps to `o_nack_valid`), every net routed, no router DRC violation, 1,700 cells after layout. The first run, with budgets of `051c992` that predate the gate, missed setup by 371 ps on the same path. A combinational path from an input to an output has no flop at which hold can be repaired |
-| `gsl_bc` with its filter | `b8be0e2`, budgets of `051c992` | 18,232 and 2 macros | first | +106 ps setup slow after global route, with no negative slack; detailed route had not finished when the work stopped (`make pnr UNIT=gsl_bc` on two threads of a loaded machine, over 1 h 30 min). The earlier run's failing path through the link request is now registered |
-| `gsl_regs` with `gsl_stats` | `4ca3c77`, budgets of `051c992` | 38,115 | first | +0.2 ps setup slow after global route (+1.1 ps after clock tree synthesis), with no negative slack; detailed route had not finished when the work stopped (`make pnr UNIT=gsl_regs` on two threads of a loaded machine). Writes decode the address in the setup phase, which removed the earlier run's −110 ps path |
-| `gsl_ml_rx` | `7a64247`, earlier budgets | about 19,300 | first | −143 ps setup slow after clock tree synthesis, on the path from the lane words straight through the unit to `o_lane_rx_wake`; stopped. That output is now a flop, not yet laid out |
-| `gsl_mac` | `ddc3e20` | 18,149 (20,374 after layout) | second | −5.7 ps setup slow after detailed route, every net routed, no router DRC violation, hold +45 / +5 ps, setup +124 ps fast (`make pnr UNIT=gsl_mac`, 2 h 44 min on three threads of a loaded machine). The first run reached +1.6 ps after global route and was stopped in detailed route. The MAC's credit check has since taken the retry transmitter's late outstanding count last, which moved its worst path from +50 to +105 ps when the unit was synthesized alone against the same budgets (by hand with the flow's synthesis and OpenSTA, not a make target) |
-| `gsl_retry_tx` | `e4e09b4` | 10,129 and 8 macros | second | −0.7 ps setup slow after global route; stopped in detailed route. The first run had −22.9 ps and 540 router violations at half of its first iteration. Two timing changes since give +55 to +80 ps on the worst path with the unit synthesized alone (by hand, not a make target), not yet laid out |
-| `gsl_vc_tx`, one VC and 2 macros | `17fbbbd` with the stamp read change | about 8,000 and 2 macros | second | −2.2 ps setup slow after global route; stopped in detailed route. The first run reached +6.7 ps after global route and was stopped in error. The cancel compare now takes its pointer from flops, which gave +151 ps with one VC synthesized alone (by hand, not a make target), not yet laid out |
+| `gsl_bc` with its filter | `1f38d94`, budgets of `ba34d88` | 18,118 and 2 macros | second | Hold −11.0 ps at the fast corner on the write address pins of the filter table's register-file macros (−121 ps in all), with setup +170 / +444 ps, hold +47 ps slow, block output hold +91 / +9 ps, every net routed, no router DRC violation and 21,519 cells after layout. A rerun from clock tree synthesis with a 30 ps hold margin stopped at the resizer's buffer limit after 3,861 hold buffers. The first run, of `b8be0e2`, had not finished detailed route |
+| `gsl_vc_tx`, one VC and 2 macros | `1f38d94`, budgets of `ba34d88` | about 8,000 and 2 macros | third | Hold −3.9 ps at the fast corner on the read address pins of a register-file macro (−18.5 ps in all), with setup +98 / +260 ps, hold +27 ps slow, block output hold +123 / +22 ps, every net routed, no router DRC violation and 8,905 cells after layout. The rerun with a 30 ps hold margin stopped at the same buffer limit. The second run, of `17fbbbd`, reached −2.2 ps setup after global route |
+| `gsl_mac` | `a012240`, budgets of `ba34d88` | 18,660 | third | −11.0 ps setup slow on the path from the pin `i_tick` to the schedule's next slot mask, with setup +329 ps fast, hold +41 / +4 ps, every net routed, no router DRC violation and 20,913 cells after layout (1 h 47 min on two threads of a loaded machine). The second run, of `ddc3e20`, reached −5.7 ps |
+| `gsl_retry_tx` | `1f38d94`, budgets of `ba34d88` | 10,524 and 8 macros | third | −2.1 ps setup slow after global route, on the path from the lane NACK field `i_fast_nack_field` through the NACK match to the send FIFO's word, stopped in detailed route to free memory. The second run, of `e4e09b4`, reached −0.7 ps after global route |
+| `gsl_regs` with `gsl_stats` | `1f38d94`, budgets of `ba34d88` | 38,053 | second | +4.4 ps setup slow after global route, with no negative slack, stopped early in detailed route to free memory for the other layouts. The first run, of `4ca3c77`, reached +0.2 ps after global route |
+| `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | about 19,300 | second | +62 ps setup slow after global route, with no negative slack. Its detailed route was stopped by the kernel's out-of-memory killer at 70% of the first iteration, with four other layouts running, and was restarted from its routed guides. The first run, of `7a64247`, had −143 ps on a path that is now registered |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Seven units have not passed `make pnr`: the deframer (−11.7 ps hold at the fast corner on its second run), the broadcast unit and the registers (detailed route not finished, no negative slack after global route), the multi-lane receiver, the MAC (−5.7 ps setup slow on its second run), the retry transmitter and one VC transmit buffer (best figures in the table of units not yet passed). The MAC and the VC transmit buffer have block pins and were not laid out with the block outputs' hold requirement and the pins' load and driver. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | The deframer's link-down gates make a combinational path from `i_link_up` to its event outputs, and a path from an input to an output has no flop at which the flow repairs hold. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The runs took two to three times their expected time on a loaded machine. |
+| Six units have not passed `make pnr`: the broadcast unit and one VC transmit buffer (hold at the fast corner on register-file macro pins, −11.0 and −3.9 ps), the MAC (−11.0 ps setup slow from the pin `i_tick`, third run), the retry transmitter (−2.1 ps after global route, third run), the registers (+4.4 ps after global route, detailed route stopped) and the multi-lane receiver (+62 ps after global route, detailed route not finished). Best figures are in the table of units not yet passed. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | Detailed route took up to 15 ps of hold from the macros' pins after repair had met its 10 ps margin, and a larger margin applies to every flop, so clock tree synthesis stopped at the resizer's buffer limit. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The machine's memory held only three detailed routes at once, so two runs were stopped and one was killed by the kernel. |
 | 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
@@ -234,6 +235,6 @@ These units have not passed. Their best figures are:
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
-| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Seven units still have to pass layout. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
