@@ -535,10 +535,12 @@ module tb_vc;
       restart     <= 1'b0;
       link_up     <= 1'b1;
 
-      // Prefer a moment when a rejected frame waits, so released words are lost
+      // Prefer a moment when a rejected frame waits, so released words are lost, and a fill
+      // word is on the port, so the restart must also clear the registered fill
       if (restart_request && (send_state == SEND_IDLE) && (sending == null) &&
-          (((link_queue.size() != 0) && link_queue[0].sent_once) ||
-           (cycle > RESTART_CYCLE + 5000))) begin
+          ((fill_valid && (((link_queue.size() != 0) && link_queue[0].sent_once) ||
+                           (cycle > RESTART_CYCLE + 5000))) ||
+           (cycle > RESTART_CYCLE + 20000))) begin
         restart_request = 1'b0;
         restart_done    = 1'b1;
         restart <= 1'b1;
