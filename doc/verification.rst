@@ -1802,14 +1802,15 @@ tests that term. The VC unit test ends two frames with the link down, and it
 failed on a copy of the RTL without the term, which was run by hand and is
 not a table row.
 
-The latest mutant runs took 26 rows in two calls of ``dv/mutants/run.sh``
-with ``JOBS=3``: every row of the lane, framer and MAC unit tests and M97.
-Every baseline survived (framer, lane, MAC and VC in the first call, framer
-and lane in the second), M29 was again proved equivalent and the other 25
-rows were killed. The other 67 rows were not
-rerun in that run. Their outcomes are from the last run of the whole table,
-which judged all 90 rows then in the table in one run, on the RTL before the
-deframer, VC receive bank, MAC and lane transmitter changes.
+The last run of the whole table, by ``make mutants`` on the final RTL with
+every baseline surviving, killed 85 rows, proved M22, M29 and M63 equivalent
+and left M26, M74, M82, M86 and M87. M86 keeps the VC transmit bank's
+registered fill word through a restart, and the VC unit test's one restart
+had moved off every fill when that test began to end frames with the link
+down. The test now restarts while a fill word is on the port, and the rows of
+the VC unit test were run again with it: M86 was killed, M74 and M87 survived
+as before and every other row was killed. The whole table was not run again
+after that change.
 
 Coverage
 --------

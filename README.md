@@ -136,8 +136,8 @@ committed, from random initial state with assertions on.
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
-| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,209 of 3,221), 98.8% of branches (1,338 of 1,354), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The 26 rows of the lane, framer and MAC unit tests and the new VC row ran on the final RTL with `dv/mutants/run.sh`, and the other 67 keep the outcome of the last run of the whole table, on the RTL before the link-down gate move and the reset comma | `make mutants` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,210 of 3,222), 98.8% of branches (1,341 of 1,357), 71 of 71 cover points hit | `make coverage` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The whole table ran on the final RTL, where M86 survived the VC unit test of that moment, and the 16 rows of the VC unit test ran again after that test was changed to restart during a fill, which killed M86 | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | not measured on this commit. `make lint elab test coverage formal` took 34 min 33 s on a clean clone of the final RTL on a machine loaded by layouts and a mutant run, and the CI run of the last landing took 26 min 58 s | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −9 ps (+652 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
