@@ -1802,15 +1802,13 @@ tests that term. The VC unit test ends two frames with the link down, and it
 failed on a copy of the RTL without the term, which was run by hand and is
 not a table row.
 
-The last run of the whole table, by ``make mutants`` on the final RTL with
-every baseline surviving, killed 85 rows, proved M22, M29 and M63 equivalent
-and left M26, M74, M82, M86 and M87. M86 keeps the VC transmit bank's
+The last run of the whole table, by ``make mutants`` within ``.ci/run`` on
+the final RTL with every baseline surviving, killed 86 rows, proved M22, M29
+and M63 equivalent and left the four waived rows. An earlier run of the whole
+table on the same RTL left M86 as well. M86 keeps the VC transmit bank's
 registered fill word through a restart, and the VC unit test's one restart
 had moved off every fill when that test began to end frames with the link
-down. The test now restarts while a fill word is on the port, and the rows of
-the VC unit test were run again with it: M86 was killed, M74 and M87 survived
-as before and every other row was killed. The whole table was not run again
-after that change.
+down. The test now restarts while a fill word is on the port.
 
 Coverage
 --------

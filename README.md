@@ -137,8 +137,8 @@ committed, from random initial state with assertions on.
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,210 of 3,222), 98.8% of branches (1,341 of 1,357), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The whole table ran on the final RTL, where M86 survived the VC unit test of that moment, and the 16 rows of the VC unit test ran again after that test was changed to restart during a fill, which killed M86 | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | not measured on this commit. `make lint elab test coverage formal` took 34 min 33 s on a clean clone of the final RTL on a machine loaded by layouts and a mutant run, and the CI run of the last landing took 26 min 58 s | `.ci/run` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The whole table ran on the final RTL in `.ci/run`, after the VC unit test was changed to restart during a fill, which kills M86 | `make mutants` |
+| Time of the CI test command on 8 cores | at most 30 minutes | 25 min 49 s for `.ci/run` on a clean clone of `17cd609` with an empty HOME, on a machine running one layout | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −9 ps (+652 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 209,120 cells and 42 register-file macros | `make synth` |
@@ -192,8 +192,11 @@ either corner, the block outputs included:
 | `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
+| `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | 22,347 | +95 / +459 ps | +48 / +4.6 ps | none | 0 | 0 |
 
-Cells are counted after layout. The budgets of `051c992` come from a
+Cells are counted after layout. The multi-lane receiver's detailed route was
+killed once by the kernel's out-of-memory killer and restarted from its global
+route. The budgets of `051c992` come from a
 synthesis of the block before the link, lane and wake changes, whose ports
 they share, and the multi-lane transmitter's three NACK inputs took the
 default split of the constraints. The budgets of `ba34d88` come from the
@@ -210,14 +213,13 @@ These units have not passed. Their best figures are:
 | `gsl_mac` | `a012240`, budgets of `ba34d88` | 18,660 | third | −11.0 ps setup slow on the path from the pin `i_tick` to the schedule's next slot mask, with setup +329 ps fast, hold +41 / +4 ps, every net routed, no router DRC violation and 20,913 cells after layout (1 h 47 min on two threads of a loaded machine). The second run, of `ddc3e20`, reached −5.7 ps |
 | `gsl_retry_tx` | `1f38d94`, budgets of `ba34d88` | 10,524 and 8 macros | third | −2.1 ps setup slow after global route, on the path from the lane NACK field `i_fast_nack_field` through the NACK match to the send FIFO's word, stopped in detailed route to free memory. The second run, of `e4e09b4`, reached −0.7 ps after global route |
 | `gsl_regs` with `gsl_stats` | `1f38d94`, budgets of `ba34d88` | 38,053 | second | +4.4 ps setup slow after global route, with no negative slack, stopped early in detailed route to free memory for the other layouts. The first run, of `4ca3c77`, reached +0.2 ps after global route |
-| `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | about 19,300 | second | +62 ps setup slow after global route, with no negative slack. Its detailed route was stopped by the kernel's out-of-memory killer at 70% of the first iteration, with four other layouts running, and was restarted from its routed guides. The first run, of `7a64247`, had −143 ps on a path that is now registered |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Six units have not passed `make pnr`: the broadcast unit and one VC transmit buffer (hold at the fast corner on register-file macro pins, −11.0 and −3.9 ps), the MAC (−11.0 ps setup slow from the pin `i_tick`, third run), the retry transmitter (−2.1 ps after global route, third run), the registers (+4.4 ps after global route, detailed route stopped) and the multi-lane receiver (+62 ps after global route, detailed route not finished). Best figures are in the table of units not yet passed. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | Detailed route took up to 15 ps of hold from the macros' pins after repair had met its 10 ps margin, and a larger margin applies to every flop, so clock tree synthesis stopped at the resizer's buffer limit. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The machine's memory held only three detailed routes at once, so two runs were stopped and one was killed by the kernel. |
+| Five units have not passed `make pnr`: the broadcast unit and one VC transmit buffer (hold at the fast corner on register-file macro pins, −11.0 and −3.9 ps), the MAC (−11.0 ps setup slow from the pin `i_tick`, third run), the retry transmitter (−2.1 ps after global route, third run) and the registers (+4.4 ps after global route, detailed route stopped). Best figures are in the table of units not yet passed. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | Detailed route took up to 15 ps of hold from the macros' pins after repair had met its 10 ps margin, and a larger margin applies to every flop, so clock tree synthesis stopped at the resizer's buffer limit. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The machine's memory held only three detailed routes at once, so two runs were stopped. |
 | 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
@@ -235,6 +237,6 @@ These units have not passed. Their best figures are:
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
-| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Six units still have to pass layout. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Five units still have to pass layout. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
