@@ -1,6 +1,8 @@
 // Port checks bound into the top
 
-module gsl_tb_sva (
+module gsl_tb_sva
+  import gsl_tb_pkg::*;
+(
     input logic              i_clk,
     input logic              i_rst_n,
     input logic [ 4:0][ 7:0] o_phy_tx_symbol,
@@ -52,7 +54,7 @@ module gsl_tb_sva (
   always_comb begin
     comma_sent = 1'b0;
     for (int lane = 0; lane < 5; lane++) begin
-      if (o_phy_tx_k[lane] && o_phy_tx_symbol[lane] inside {8'hBC, 8'h3C, 8'hFC}) begin
+      if (o_phy_tx_k[lane] && o_phy_tx_symbol[lane] inside {CODE_CTRL, CODE_ALIGN, CODE_END}) begin
         comma_sent = 1'b1;
       end
     end
@@ -109,7 +111,7 @@ module gsl_tb_sva (
     a_tx_cut_marked :
     assert property (@(posedge i_clk) symbols_checked && was_reset && !was_reset_before |->
                        (o_phy_tx_symbol[lane] == '0 && !o_phy_tx_k[lane]) ||
-                       (o_phy_tx_symbol[lane] == 8'hBC && o_phy_tx_k[lane] &&
+                       (o_phy_tx_symbol[lane] == CODE_CTRL && o_phy_tx_k[lane] &&
                         !(phase_known && word_phase == 2'd0)))
     else $error("lane %0d sends a symbol other than the cut comma as reset starts", lane);
   end
