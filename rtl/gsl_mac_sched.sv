@@ -18,7 +18,8 @@ module gsl_mac_sched
   logic [SCHED_SLOT_W-1:0] slot_nxt;
   logic [SCHED_SLOT_W-1:0] after_r;
   logic [SCHED_SLOT_W-1:0] after_nxt;
-  logic [SCHED_SLOT_W-1:0] after_base;
+  logic [SCHED_SLOT_W-1:0] after_on_tick;
+  logic [SCHED_SLOT_W-1:0] after_on_hold;
   logic [  SCHED_SLOT_W:0] slots_in_use;
   logic [      NUM_VC-1:0] mask_r;
   logic [      NUM_VC-1:0] next_mask_r;
@@ -34,10 +35,13 @@ module gsl_mac_sched
   assign slots_in_use = (i_sched_slots == '0) ? (SCHED_SLOT_W + 1)'(SCHED_ENTRIES) : i_sched_slots;
 
   // Advance on each tick cycle. The slot a tick selects was computed in the cycle before,
-  // so a tick never sees a table or slot count written in its own cycle.
-  assign slot_nxt   = i_tick ? after_r : slot_r;
-  assign after_base = i_tick ? after_r : slot_r;
-  assign after_nxt  = following(after_base, slots_in_use);
+  // so a tick never sees a table or slot count written in its own cycle. The tick arrives
+  // late from its pin, so both following slots and their masks are formed ahead of it and
+  // the tick only selects between them.
+  assign slot_nxt      = i_tick ? after_r : slot_r;
+  assign after_on_tick = following(after_r, slots_in_use);
+  assign after_on_hold = following(slot_r, slots_in_use);
+  assign after_nxt     = i_tick ? after_on_tick : after_on_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -49,7 +53,7 @@ module gsl_mac_sched
       slot_r      <= slot_nxt;
       after_r     <= after_nxt;
       mask_r      <= i_tick ? next_mask_r : i_sched_table[slot_r];
-      next_mask_r <= i_sched_table[after_nxt];
+      next_mask_r <= i_tick ? i_sched_table[after_on_tick] : i_sched_table[after_on_hold];
     end
   end
 
