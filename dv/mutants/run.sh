@@ -28,9 +28,17 @@ run_test() {
   sed "s#^rtl/#$dir/rtl/#" "dv/unit/$test/files.f" > "$dir/files.f"
   verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 1 -CFLAGS -O0 \
     -I"$dir/rtl" -f "$dir/files.f" "dv/unit/$test/tb_$test.sv" --top-module "tb_$test" \
-    -Mdir "$dir/obj" > "$dir/build.log" 2>&1 || { echo no-build; return; }
+    -Mdir "$dir/obj" > "$dir/build.log" 2>&1 || {
+    tail -n 5 "$dir/build.log" | sed "s#^#$dir: #" >&2
+    echo no-build
+    return
+  }
   timeout "$limit" "$dir/obj/Vtb_$test" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$dir/run.log" 2>&1
-  [[ $? -eq 124 ]] && { echo time-out; return; }
+  local status=$?
+
+  # Drop the build once it has run, because the whole table's builds take about 20 GB
+  rm -rf "$dir/obj"
+  [[ $status -eq 124 ]] && { echo time-out; return; }
   verdict "$dir/run.log"
 }
 
@@ -69,6 +77,7 @@ run_one() {
     if eqy -f -d "$dir/eqy" "$dir/$id.eqy" > "$dir/eqy.log" 2>&1 && grep -q 'DONE (PASS' "$dir/eqy.log"; then
       result=equivalent
     fi
+    rm -rf "$dir/eqy"
   fi
   printf '%s\t%s\n' "$id" "$result" >> "$out/results.tsv"
 }
