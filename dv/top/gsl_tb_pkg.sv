@@ -1381,6 +1381,7 @@ package gsl_tb_pkg;
 
   localparam int BC_LOCAL = 0;
   localparam int BC_LINK = 1;
+  localparam int BC_NO_PORT = 2;
   localparam int BC_CHANNELS = 256;
 
   // Filter times are estimated at the ports. Two arrivals on one port share their pipeline,
@@ -1446,8 +1447,9 @@ package gsl_tb_pkg;
     logic        [1:0] maybe_ports;
     int                port;
     longint            stamp;
-    gsl_tb_bcast       arrivals     [$];
-    int                ports        [$];
+    bit                uncorrectable;
+    gsl_tb_bcast       arrivals      [$];
+    int                ports         [$];
     gsl_tb_bcast       blocked;
     int                blocked_port;
 
@@ -1461,6 +1463,7 @@ package gsl_tb_pkg;
       maybe_ports = '0;
       port = BC_LOCAL;
       stamp = 0;
+      uncorrectable = 0;
       blocked = null;
     endfunction
 
@@ -1572,6 +1575,7 @@ package gsl_tb_pkg;
         return BC_EITHER;
       end
       if (!entry.ever) return BC_ACCEPT;
+      if (entry.uncorrectable) return BC_REJECT;
       age = item.filter_cycle[port] - entry.stamp;
       margin = (port == entry.port) ? BC_MARGIN_SAME : BC_MARGIN_MIXED;
       same = (port == entry.port) ? limit(age, min_interval[side], margin) : BC_REJECT;
@@ -1594,18 +1598,28 @@ package gsl_tb_pkg;
         entry.maybe_ports = 2'(1 << port);
         entry.port = port;
         entry.stamp = item.filter_cycle[port];
+        entry.uncorrectable = 0;
         if (port == BC_LOCAL) accepted_local[side]++;
         else accepted_link[side]++;
       end else if (item.at_risk && item.verdict[port] == BC_EITHER) begin
         // Rejected or lost to a reset, the count and the channel state are unknown
         unsure[side][port]++;
-        if (entry.known && entry.ever) entry.maybe_ports = 2'(1 << entry.port);
+        if (entry.known && entry.ever) begin
+          entry.maybe_ports = entry.port == BC_NO_PORT ? 2'b11 : 2'(1 << entry.port);
+        end
         entry.maybe_ports |= 2'(1 << port);
         entry.known = 0;
       end else if (port == BC_LOCAL) begin
         rejected_local[side]++;
       end else begin
         rejected_link[side]++;
+      end
+
+      // Rewrite an uncorrectable entry with the arrival of the broadcast it rejected
+      if (!accepted && entry.uncorrectable) begin
+        entry.port = BC_NO_PORT;
+        entry.stamp = item.filter_cycle[port];
+        entry.uncorrectable = 0;
       end
       if (verbose) begin
         $display("[%0d] broadcast model: side %0d %s %s at %0d: %s%s%s", cycle, side,
@@ -1838,6 +1852,12 @@ package gsl_tb_pkg;
       foreach (by_id[id]) begin
         if (!by_id[id].delivered) by_id[id].at_risk = 1;
       end
+    endfunction
+
+    // Mark a channel entry of one side uncorrectable. Once the channel has been accepted, the
+    // next broadcast judged on it is rejected and the entry keeps that arrival with no port.
+    function void lose_entry(int side, logic [7:0] channel);
+      channels[side][channel].uncorrectable = 1;
     endfunction
 
     // Block reset of one side clears its filter and its queues

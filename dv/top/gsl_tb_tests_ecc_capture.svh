@@ -400,26 +400,62 @@ task automatic table_upset(logic [7:0] channel, int first_bit, int second_bit);
   bc_upset_b(channel, first_bit, second_bit);
 endtask
 
-// After an uncorrectable entry B takes its own broadcast as the first on the channel
-task automatic table_double_probe(logic [7:0] channel);
-  gsl_tb_bcast probe;
-  bc_board.channels[B][channel].clear();
+// Send two broadcasts from B on a channel whose entry at B is uncorrectable. The first finds
+// the error and is rejected, and the second is judged on the rewritten entry, which has no
+// port, so B is held to its time-out.
+task automatic table_double_probe(logic [7:0] channel, output gsl_tb_bcast probe);
+  gsl_tb_bcast follower;
+  bc_board.lose_entry(B, channel);
   bc_send(B, channel, 1'b1, probe);
-  bc_expect(probe, BC_LOCAL, BC_ACCEPT, $sformatf(
-            "uncorrectable channel %0d at B as the first", channel));
-  bc_expect(probe, BC_LINK, BC_REJECT, $sformatf("port change on channel %0d at A", channel));
+  bc_send(B, channel, 1'b0, follower);
+  bc_expect(probe, BC_LOCAL, BC_REJECT, $sformatf("uncorrectable channel %0d at B", channel));
+  bc_expect(follower, BC_LOCAL, BC_REJECT, $sformatf("rewritten channel %0d at B", channel));
+  if (probe.sent > 0 || follower.sent > 0) begin
+    check_failed($sformatf("B sent a broadcast on the uncorrectable channel %0d", channel));
+  end
+endtask
+
+// Compare o_irq of one side with what its enabled status bits call for
+task automatic check_irq_pin(int side, bit want, string step);
+  $display("RESULT %s: %s: side %0d o_irq %0b, expected %0b", test_name, step, side, irq[side],
+           want);
+  if (irq[side] !== want) begin
+    check_failed($sformatf("%s: side %0d o_irq %0b, expected %0b", step, side, irq[side], want));
+  end
+endtask
+
+// Compare the change of one counter with the count the step calls for
+task automatic check_counter_step(int side, logic [11:0] address, string name, int previous,
+                                  int want);
+  int value;
+  read_counter(side, address, value);
+  $display("RESULT %s: side %0d %s rose by %0d, expected %0d", test_name, side, name,
+           value - previous, want);
+  if (value - previous != want) begin
+    check_failed($sformatf(
+                 "side %0d %s rose by %0d, expected %0d", side, name, value - previous, want));
+  end
 endtask
 
 // Capture in B's broadcast filter table: a corrected entry, then an uncorrectable one held
 // against a second. The address is the channel, whether a broadcast or the sweep found it.
+// The broadcast that finds an uncorrectable entry is rejected, and the rewritten entry holds
+// both ports to the time-out without counting the error again.
 task automatic test_capture_bcast_table();
   localparam int MIN_INTERVAL = 60;
   localparam int TIMEOUT = 200;
   localparam logic [7:0] SINGLE_CHANNEL = 8'd70;
   localparam logic [7:0] DOUBLE_CHANNEL = 8'd71;
   localparam logic [7:0] SECOND_DOUBLE_CHANNEL = 8'd72;
-  gsl_tb_bcast probe;
-  logic [31:0] want;
+  localparam logic [31:0] LOSS_IRQS = REG_IRQ_ECC_DOUBLE | REG_IRQ_BCAST_LOSS;
+  gsl_tb_bcast        probe;
+  gsl_tb_bcast        early;
+  gsl_tb_bcast        late;
+  longint             rewritten;
+  int                 local_rejected;
+  int                 local_accepted;
+  int                 link_rejected;
+  logic        [31:0] want;
   lane_count = 4;
   max_skew = 8;
   start_link();
@@ -446,14 +482,53 @@ task automatic test_capture_bcast_table();
   check_capture(A, 32'h0, "corrected table entry on the other side");
   clear_capture(B, want, "corrected table entry");
 
-  // Hold the first uncorrectable entry against a second
-  $display("[%0d] table: double-bit upsets on channels %0d and %0d", cycle, DOUBLE_CHANNEL,
-           SECOND_DOUBLE_CHANNEL);
+  // Let the busy channels settle, then clear B's interrupt bits and enable the loss causes
+  while (!bc_sources_idle()) @(posedge clk);
+  repeat (BC_SETTLE) @(posedge clk);
+  apb_write(B, REG_IRQ_STATUS, REG_IRQ_ECC_SINGLE | LOSS_IRQS);
+  apb_write(B, REG_IRQ_ENABLE, LOSS_IRQS);
+  read_counter(B, REG_BCAST_LOCAL_REJECTED, local_rejected);
+  read_counter(B, REG_BCAST_LOCAL_ACCEPTED, local_accepted);
+  read_counter(B, REG_BCAST_LINK_REJECTED, link_rejected);
+
+  // Reject the broadcast that finds the first uncorrectable entry
+  $display("[%0d] table: double-bit upset on channel %0d", cycle, DOUBLE_CHANNEL);
   table_upset(DOUBLE_CHANNEL, 5, 9);
-  table_double_probe(DOUBLE_CHANNEL);
-  repeat (200) @(posedge clk);
+  bc_check_ecc_irq(B, 1'b0, 1'b0);
+  bc_check_loss_irq(B, 1'b0);
+  check_irq_pin(B, 1'b0, "before the uncorrectable entry is read");
+  table_double_probe(DOUBLE_CHANNEL, probe);
+  rewritten = probe.filter_cycle[BC_LOCAL];
+  bc_check_ecc_irq(B, 1'b0, 1'b1);
+  bc_check_loss_irq(B, 1'b1);
+  check_irq_pin(B, 1'b1, "after the uncorrectable entry is read");
+  check_counter_step(B, REG_BCAST_LOCAL_REJECTED, "BCAST_LOCAL_REJECTED", local_rejected, 2);
+  check_counter_step(B, REG_BCAST_LOCAL_ACCEPTED, "BCAST_LOCAL_ACCEPTED", local_accepted, 0);
+  bc_check_counter(B, REG_BCAST_ECC_DOUBLE, "BCAST_ECC_DOUBLE", 1, 1);
+  want = capture_value(1, 0, ECC_SOURCE_BC_TABLE, 0, int'(DOUBLE_CHANNEL));
+  check_capture(B, want, "uncorrectable table entry");
+
+  // Hold A to the time-out too. A sent the last broadcast that B accepted, so only the
+  // rewritten entry with no port rejects this one.
+  bc_wait_until(rewritten + (MIN_INTERVAL + TIMEOUT) / 2 * BC_TIME_UNIT,
+                "A's broadcast inside the time-out");
+  bc_send(A, DOUBLE_CHANNEL, 1'b0, early);
+  bc_expect(early, BC_LOCAL, BC_ACCEPT, "second broadcast on the double-bit channel at A");
+  bc_expect(early, BC_LINK, BC_REJECT, "rewritten entry with no port at B inside the time-out");
+  check_counter_step(B, REG_BCAST_LINK_REJECTED, "BCAST_LINK_REJECTED", link_rejected, 1);
+
+  // Pass A once the time-out has run from the rewrite
+  bc_wait_until(rewritten + (TIMEOUT + 8) * BC_TIME_UNIT, "A's broadcast after the time-out");
+  bc_send(A, DOUBLE_CHANNEL, 1'b0, late);
+  bc_expect(late, BC_LINK, BC_ACCEPT, "rewritten entry at B after the time-out");
+  bc_wait_delivered(late, 5000);
+  bc_check_counter(B, REG_BCAST_ECC_DOUBLE, "BCAST_ECC_DOUBLE", 1, 1);
+  check_capture(B, want, "uncorrectable table entry after the rewritten entry was read");
+
+  // Hold the first uncorrectable entry against a second
+  $display("[%0d] table: double-bit upset on channel %0d", cycle, SECOND_DOUBLE_CHANNEL);
   table_upset(SECOND_DOUBLE_CHANNEL, 5, 9);
-  table_double_probe(SECOND_DOUBLE_CHANNEL);
+  table_double_probe(SECOND_DOUBLE_CHANNEL, probe);
   repeat (200) @(posedge clk);
   want = capture_value(1, 1, ECC_SOURCE_BC_TABLE, 0, int'(DOUBLE_CHANNEL));
   check_capture(B, want, "first uncorrectable entry held, second one overflows");
@@ -461,6 +536,9 @@ task automatic test_capture_bcast_table();
   clear_capture(B, want, "uncorrectable entry held");
   bc_check_counter(B, REG_BCAST_ECC_SINGLE, "BCAST_ECC_SINGLE", 1, 1);
   bc_check_counter(B, REG_BCAST_ECC_DOUBLE, "BCAST_ECC_DOUBLE", 2, 2);
+  bc_check_counter(A, REG_BCAST_ECC_SINGLE, "BCAST_ECC_SINGLE", 0, 0);
+  bc_check_counter(A, REG_BCAST_ECC_DOUBLE, "BCAST_ECC_DOUBLE", 0, 0);
+  bc_check_ecc_irq(A, 1'b0, 1'b0);
   bc_finish(1);
 endtask
 
