@@ -527,8 +527,14 @@ lane.
        VC receive RAM, a VC transmit RAM, the retry RAM and the broadcast
        filter table. ECC_CAPTURE must name the source, VC and word of the
        upset, with ``ecc_uncorrectable`` and ``ecc_overflow`` as the register
-       map gives them, and must clear on a write-back of its value
-     - ECC error capture
+       map gives them, and must clear on a write-back of its value. In the
+       filter table the broadcast that finds an uncorrectable entry must be
+       rejected and never sent, counted in BCAST_LOCAL_REJECTED and once in
+       BCAST_ECC_DOUBLE, with ``irq_ecc_double``, ``irq_bcast_loss`` and
+       ``o_irq``. The rewritten entry must count no further error. A
+       broadcast from the partner, which sent the last one accepted, must be
+       rejected inside ``bc_timeout`` after the rewrite and delivered after it
+     - ECC error capture, Broadcast acceptance, Memory errors
    * - ``restart_per_reset``
      - 75
      - Six block resets in mid-traffic, alternating between the two ends.
@@ -2554,10 +2560,6 @@ those below.
        fitted 59 (92.19%) with the receive credit change alone, and the loss
        after the start guard and the retry transmitter's timing changes were
        merged has not been traced
-   * - ``ecc_capture_bcast_table``
-     - The test waits for the broadcast that finds the uncorrectable table
-       entry to be judged at the other side, which the filter's rule now
-       prevents, so it times out before it reads ECC_CAPTURE
 
 Not verified yet
 ----------------

@@ -223,7 +223,6 @@ These units have not passed. Their best figures are:
 | 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
-| `ecc_capture_bcast_table` fails: it waits for the broadcast that finds the uncorrectable table entry to reach the other side, which the specification now rejects. | The test predates the filter's new rule. `bcast_table_upset` and the broadcast unit test check the rule, and the unit test checks the filter's capture report. Listed in `dv/known_failures.txt`. |
 | `partner_load_steps` fails at 89.06% of the block's transmit direction in its full-load window, against 92.19% with the receive credit change alone. | The loss after the start guard and the retry transmitter's timing changes were merged has not been traced. Goodput on a settled link is 94.23%. Listed in `dv/known_failures.txt`. |
 | `make gate` has not run on the RTL changes after `a589f14` (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Hold slack is negative before placement (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
