@@ -400,6 +400,10 @@ package gsl_partner_pkg;
     byte unsigned        sink_bytes            [PT_VCS] [$];
     bit                  sink_stall            [PT_VCS];
 
+    // Merged receive stream, kept for a census while keep_words is set
+    bit                  keep_words;
+    pt_word_t            merged_words          [     $];
+
     // Broadcasts
     pt_broadcast         bcast_queue           [     $];
     pt_broadcast         bcast_received        [     $];
@@ -487,6 +491,7 @@ package gsl_partner_pkg;
       lane_target = 4;
       wake_lead = 13;
       join_guard = 128;
+      keep_words = 0;
       send_skip = 0;
       skip_check = 1;
       skip_in_lead = 0;
@@ -1577,6 +1582,7 @@ package gsl_partner_pkg;
       kind = error ? PT_BAD_CODE : pt_classify(word);
       field = pt_field(word);
       if (trace) $display("[%0d] %s: received %09h %s", cycle, name, word, kind.name());
+      if (keep_words && !error) merged_words.push_back(word);
       if (kind inside {PT_IDLE, PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT, PT_RETRY,
                        PT_INIT}) begin
         check_unnamed_bits(kind, word);

@@ -578,4 +578,102 @@ package gsl_partner_streams_pkg;
     endfunction
   endclass
 
+  // Words the block sends in a window, by kind at its mapped lane pins and by frame in the
+  // partner's merged stream
+  class pt_tx_census;
+    bit     running;
+    bit     trace;
+    longint cycles;
+    longint mapped_lane_cycles;
+    longint pin_words          [pt_kind_e];
+    longint payload_bytes;
+    longint end_words;
+    longint idle_no_promise;
+    longint last_tick;
+    longint frames;
+    longint short_frames;
+    bit     in_frame;
+    int     frame_length;
+
+    function new();
+      trace = 0;
+      last_tick = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      running = 0;
+      cycles = 0;
+      mapped_lane_cycles = 0;
+      pin_words.delete();
+      payload_bytes = 0;
+      end_words = 0;
+      idle_no_promise = 0;
+      frames = 0;
+      short_frames = 0;
+      in_frame = 0;
+      frame_length = 0;
+    endfunction
+
+    function longint words(pt_kind_e kind);
+      return pin_words.exists(kind) ? pin_words[kind] : 0;
+    endfunction
+
+    // One cycle: awake mapped transmit lanes and the tick
+    function void clock(int awake_mapped_lanes, bit tick, longint cycle);
+      if (tick) last_tick = cycle;
+      if (!running) return;
+      cycles++;
+      mapped_lane_cycles += awake_mapped_lanes;
+    endfunction
+
+    // One whole word at a transmit pin. Words of lanes outside the map, such as the spare's
+    // ALIGN words, carry no framer word and are left out.
+    function void pin_word(pt_word_t word, int lane, bit mapped, int open_promises, longint cycle);
+      pt_kind_e kind;
+      if (!running || !mapped) return;
+      kind = pt_classify(word);
+      pin_words[kind] = words(kind) + 1;
+
+      // Count payload bytes and the extra word that ends a packet of whole words
+      if (kind == PT_DATA) begin
+        if (word.k[0]) end_words++;
+        for (int b = 0; b < 4; b++) if (!word.k[b]) payload_bytes++;
+      end
+
+      // Note what stood behind an idle word
+      if (kind inside {PT_IDLE, PT_SIF}) begin
+        if (open_promises == 0) idle_no_promise++;
+        if (trace) begin
+          $display(
+              "[%0d] census: %s on lane %0d, %0d cycles after the tick, %0d VCs with a promise open at the partner",
+              cycle, kind.name(), lane, cycle - last_tick, open_promises);
+        end
+      end
+    endfunction
+
+    // One word of the partner's merged stream, in link order
+    function void merged_word(pt_word_t word);
+      pt_kind_e kind;
+      if (!running) return;
+      kind = pt_classify(word);
+      case (kind)
+        PT_SDF: begin
+          in_frame = 1;
+          frame_length = 0;
+        end
+        PT_SBF: in_frame = 0;
+        PT_DATA: if (in_frame) frame_length++;
+        PT_END: begin
+          if (in_frame) begin
+            frames++;
+            if (frame_length < PT_FRAME_WORDS) short_frames++;
+          end
+          in_frame = 0;
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
 endpackage

@@ -1957,6 +1957,37 @@ task automatic test_skip_damage();
   finish();
 endtask
 
+// Bytes of packets in progress at the partner's sink
+function automatic longint partner_partial_bytes();
+  longint total = 0;
+  foreach (partner.sink_bytes[vc]) total += partner.sink_bytes[vc].size();
+  return total;
+endfunction
+
+// Print where the word slots of the block's mapped transmit lanes went in the census window,
+// in percent of four lanes, which carry one word per cycle
+task automatic report_census();
+  real percent;
+  real payload;
+  real frame_words;
+  real rows;
+  real idle;
+  real resend_words;
+  real asleep;
+  percent = 100.0 / real'(census.cycles);
+  payload = percent * real'(census.payload_bytes) / 4.0;
+  frame_words = percent * real'(census.words(PT_SDF) + census.words(PT_END));
+  rows = percent * real'(census.words(PT_ALIGN) + census.words(PT_SKIP));
+  idle = percent * real'(census.words(PT_IDLE) + census.words(PT_SIF));
+  resend_words = percent * real'(census.words(PT_NACK) + census.words(PT_RETRY));
+  asleep = 100.0 - percent * real'(census.mapped_lane_cycles) / 4.0;
+  $display(
+      "RESULT %s: block transmit words at full load in %% of four lanes: payload %.2f, packet end words %.2f, SDF and EDF %.2f, FCT %.2f, ACK %.2f, ALIGN and SKIP rows %.2f, IDLE and SIF %.2f (%0d words with no promise open at the partner), NACK and RETRY %.2f, INIT %.2f, mapped lanes asleep %.2f",
+      test_name, payload, percent * real'(census.end_words), frame_words,
+      percent * real'(census.words(PT_FCT)), percent * real'(census.words(PT_ACK)), rows, idle,
+      census.idle_no_promise, resend_words, percent * real'(census.words(PT_INIT)), asleep);
+endtask
+
 // Partner load in words per 1,000 cycles, read by the feeder process
 int partner_load_permille;
 
@@ -1977,6 +2008,12 @@ task automatic test_load_steps();
   real           rx_share;
   logic   [31:0] power;
   logic   [11:0] lane_power = 12'h09C;
+  logic   [31:0] counter;
+  int            resent;
+  int            restarts;
+  int            whole_packets;
+  longint        whole_bytes;
+  longint        partial_start;
   max_skew = int'($urandom % 33);
   start_auto(2);
   start_link();
@@ -2029,10 +2066,37 @@ task automatic test_load_steps();
       apb_read(lane_power, power);
       peak_count = int'(power[18:16]);
       $display("[%0d] block LANE_POWER %08h at full load", cycle, power);
+      apb_read(REG_FRAMES_RESENT, counter);
+      resent = int'(counter);
+      apb_read(REG_RESTARTS, counter);
+      restarts = int'(counter);
+
+      // Measure with a census of the block's transmit words and whole packets beside it
+      census.clear();
+      census.trace = $test$plusargs("CENSUS_TRACE");
+      census.running = 1;
+      partner.keep_words = 1;
+      whole_packets = scoreboard.delivered[0];
+      whole_bytes = scoreboard.bytes[0];
+      partial_start = partner_partial_bytes();
       measure_goodput(16384, to_partner, to_block);
+      census.running = 0;
+      partner.keep_words = 0;
+      whole_packets = scoreboard.delivered[0] - whole_packets;
+      whole_bytes = scoreboard.bytes[0] - whole_bytes;
+      apb_read(REG_FRAMES_RESENT, counter);
+      resent = int'(counter) - resent;
+      apb_read(REG_RESTARTS, counter);
+      restarts = int'(counter) - restarts;
       $display(
           "RESULT %s: goodput at full load %.2f%% to the partner, %.2f%% to the block, lane count %0d (target 92%%)",
           test_name, to_partner, to_block, peak_count);
+      report_census();
+      $display(
+          "RESULT %s: %0d data frames, %0d shorter than 64 words, %0d resent, %0d restarts; %0d whole packets reached the partner's sink (%.2f%%), with %0d bytes of packets in progress at the window's start and %0d at its end",
+          test_name, census.frames, census.short_frames, resent, restarts, whole_packets,
+          100.0 * real'(whole_bytes) / real'(4 * 16384), partial_start, partner_partial_bytes());
+      require(resent == 0 && restarts == 0, "the block resent frames or restarted at full load");
     end else if (step == $size(levels) - 1) begin
       repeat (3 * (4096 + 2 * 1024)) @(posedge clk);
     end else begin

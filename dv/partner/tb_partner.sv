@@ -160,6 +160,7 @@ module tb_partner;
   pt_axis_sink              sink                 [  PT_VCS];
   pt_bcast_check            bcast_check;
   pt_tx_tap                 tap                  [PT_LANES];
+  pt_tx_census              census;
 
   // Local broadcast source and broadcast sink
   bit                       bc_offer;
@@ -222,6 +223,7 @@ module tb_partner;
     scoreboard = new();
     bcast_check = new();
     foreach (tap[l]) tap[l] = new(l);
+    census = new();
     partner = new("partner", scoreboard);
     phy_out = new("phy block->partner");
     phy_in = new("phy partner->block");
@@ -293,6 +295,7 @@ module tb_partner;
     logic             tlast;
     logic             tuser;
     logic             tready;
+    int               open_promises;
 
     cycle = cycle + 1;
 
@@ -342,6 +345,16 @@ module tb_partner;
       if (tap[l].word_done) count_block_link_up(tap[l].word);
     end
     if (!rst_n) block_request_seen = 0;
+
+    // Census of the block's transmit words
+    open_promises = 0;
+    for (int vc = 0; vc < PT_VCS; vc++) if (partner.promised(vc) > 0) open_promises++;
+    census.clock($countones(~phy_tx_standby_ack & partner.rx_map), tick, cycle);
+    foreach (tap[l]) begin
+      if (tap[l].word_done)
+        census.pin_word(tap[l].word, l, partner.rx_map[l], open_promises, cycle);
+    end
+    while (partner.merged_words.size() > 0) census.merged_word(partner.merged_words.pop_front());
 
     // Standby handshakes of both ends
     if (port_trace && (phy_tx_standby_req != last_block_tx_req || phy_rx_standby_req != last_block_rx_req ||
