@@ -648,6 +648,12 @@ broadcast the model accepts must arrive exactly once and in order with its
 channel, LATE and type, no broadcast it rejects may arrive, and the accept and
 reject counters must fall between the model's sure and possible counts.
 
+Partner tests count goodput in payload bytes as they reach the receiving
+sink, beat by beat, at the partner for the block's transmit direction and at
+the block's VC ports for the other. A count of whole packets is not used,
+because each of the eight VCs has a packet in progress at both ends of a
+window, so with 1 KB packets the count can be up to 8 KB off.
+
 ``partner_bcast_flood`` checks ``o_bc_tx_tready`` in every cycle against the
 rule of Queues and rate limit in the specification. Grants cannot be seen at
 the ports, so the test counts the local broadcasts taken, the rejected ones
@@ -985,8 +991,11 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
      - The lane-count policy on with ``lane_window`` 1,024 and ``lane_dwell``
        4,096. Offered load each way steps through 25%, 50%, 75%, 100%, 50% and
        25%, with the partner on two lanes except at full load, where it takes
-       four. At full load the block must reach four lanes and its transmit
-       goodput over 16,384 cycles must be at least 92%. Back at 25% the count
+       four. At full load the block must reach four lanes, its transmit
+       goodput over 16,384 cycles must be at least 92%, and no frame may be
+       resent and no restart happen in that window. The test prints where the
+       word slots of the block's mapped transmit lanes went in the window and
+       how many whole packets reached the partner in it. Back at 25% the count
        must fall below four and at least half of the block's transmit
        lane-cycles must be in standby. Every packet must arrive exactly once
      - T1, T4
@@ -2440,8 +2449,17 @@ with the make target given.
        one NACK episode of the block during the run
      - At least half (T4)
    * - ``make build/partner/partner_clock_offset@41.pass``
-     - 95.57% each way at +200 ppm toward the partner and -200 ppm toward the
-       block, 92.59% each way the other way round, with no NACK and no resend
+     - 94.25% toward the partner and 94.21% toward the block at +200 ppm
+       toward the partner and -200 ppm toward the block, 94.24% and 94.27%
+       the other way round, with no NACK and no resend
+     - At least 92% (T1)
+   * - ``make build/partner/partner_load_steps@43.pass``
+     - 94.26% toward the partner and 93.18% toward the block at full load,
+       with no idle word, no short frame and no resend. Of the block's
+       transmit word slots, 0.35% went to packet end words, 2.95% to SDF and
+       EDF, 1.48% to FCT, 0.37% to ACK and 0.59% to ALIGN and SKIP rows. The
+       57 whole packets that reached the partner in the window would give
+       89.06%
      - At least 92% (T1)
    * - ``make build/partner/partner_skip_damage_one_lane@44.pass``
      - Each damaged SKIP toward the block counted once, as a code error or a
@@ -2548,12 +2566,6 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
-   * - ``partner_load_steps``
-     - At full load the 16,384-cycle window counts whole 1 KB packets. The
-       block's transmit direction fits 57 of them into it (89.06%). It
-       fitted 59 (92.19%) with the receive credit change alone, and the loss
-       after the start guard and the retry transmitter's timing changes were
-       merged has not been traced
    * - ``ecc_capture_bcast_table``
      - The test waits for the broadcast that finds the uncorrectable table
        entry to be judged at the other side, which the filter's rule now

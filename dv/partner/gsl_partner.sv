@@ -399,6 +399,7 @@ package gsl_partner_pkg;
     longint              fct_last_cycle        [PT_VCS];
     byte unsigned        sink_bytes            [PT_VCS] [$];
     bit                  sink_stall            [PT_VCS];
+    longint              sink_bytes_taken;
 
     // Merged receive stream, kept for a census while keep_words is set
     bit                  keep_words;
@@ -491,6 +492,7 @@ package gsl_partner_pkg;
       lane_target = 4;
       wake_lead = 13;
       join_guard = 128;
+      sink_bytes_taken = 0;
       keep_words = 0;
       send_skip = 0;
       skip_check = 1;
@@ -678,6 +680,7 @@ package gsl_partner_pkg;
         value = word.d[8*b+:8];
         if (!word.k[b]) begin
           sink_bytes[vc].push_back(value);
+          sink_bytes_taken++;
         end else if (value == PT_EOP || value == PT_EEP) begin
           if (sink_bytes[vc].size() > 0) begin
             scoreboard.receive(sink_direction, vc, sink_bytes[vc], value == PT_EEP);

@@ -125,11 +125,13 @@ package gsl_partner_streams_pkg;
     bit           stall;
     bit           ready;
     byte unsigned bytes         [$];
+    longint       bytes_taken;
     int           errors;
 
     function new(int vc, pt_scoreboard scoreboard);
       this.vc = vc;
       this.scoreboard = scoreboard;
+      bytes_taken = 0;
       ready_percent = 80;
       stall = 0;
       ready = 0;
@@ -163,6 +165,7 @@ package gsl_partner_streams_pkg;
           end
         end
         for (int b = 0; b < count; b++) bytes.push_back(tdata[8*b+:8]);
+        bytes_taken += count;
         if (tlast) begin
           scoreboard.receive(1, vc, bytes, tuser);
           bytes.delete();

@@ -1832,16 +1832,25 @@ endtask
 // Clock tolerance
 // ------------------------------------------------------------------
 
-// Goodput of both directions over a window, in percent of one word per cycle
+// Goodput of both directions over a window, in percent of one word per cycle. Bytes are counted
+// beat by beat at each sink, because a count of whole packets is off by the packets that the VCs
+// have in progress at the window's ends, up to 8 KB with eight VCs of 1 KB packets.
 task automatic measure_goodput(int window, output real to_partner, output real to_block);
   longint bytes_out;
   longint bytes_in;
-  bytes_out = scoreboard.bytes[0];
-  bytes_in = scoreboard.bytes[1];
+  bytes_out = partner.sink_bytes_taken;
+  bytes_in = block_sink_bytes();
   repeat (window) @(posedge clk);
-  to_partner = 100.0 * real'(scoreboard.bytes[0] - bytes_out) / real'(4 * window);
-  to_block = 100.0 * real'(scoreboard.bytes[1] - bytes_in) / real'(4 * window);
+  to_partner = 100.0 * real'(partner.sink_bytes_taken - bytes_out) / real'(4 * window);
+  to_block = 100.0 * real'(block_sink_bytes() - bytes_in) / real'(4 * window);
 endtask
+
+// Payload bytes taken at the block's VC sinks
+function automatic longint block_sink_bytes();
+  longint total = 0;
+  foreach (sink[vc]) total += sink[vc].bytes_taken;
+  return total;
+endfunction
 
 task automatic saturate(int packets);
   foreach (source[vc]) begin

@@ -123,14 +123,14 @@ committed, from random initial state with assertions on.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23% | `make test`, top `goodput` |
+| Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23%, and 94.26% against the partner at full load after a step up from 75% | `make test`, top `goodput` and partner `partner_load_steps` |
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, and 18 cycles worst over 160 NACKs that each meet a wake | `make test`, top `nack_latency` and partner `partner_wake_after_nack` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
 | Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack` |
-| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY back to back, 92.59% and 95.57% with no NACK or RETRY against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
+| Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY, back to back and against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
 | A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 355 and mean 225 cycles on one lane, worst 94 and mean 60 on four | `make test`, top `bcast_wait` |
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
@@ -224,7 +224,6 @@ These units have not passed. Their best figures are:
 | `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
 | Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
 | `ecc_capture_bcast_table` fails: it waits for the broadcast that finds the uncorrectable table entry to reach the other side, which the specification now rejects. | The test predates the filter's new rule. `bcast_table_upset` and the broadcast unit test check the rule, and the unit test checks the filter's capture report. Listed in `dv/known_failures.txt`. |
-| `partner_load_steps` fails at 89.06% of the block's transmit direction in its full-load window, against 92.19% with the receive credit change alone. | The loss after the start guard and the retry transmitter's timing changes were merged has not been traced. Goodput on a settled link is 94.23%. Listed in `dv/known_failures.txt`. |
 | `make gate` has not run on the RTL changes after `a589f14` (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Hold slack is negative before placement (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
