@@ -399,6 +399,11 @@ package gsl_partner_pkg;
     longint              fct_last_cycle        [PT_VCS];
     byte unsigned        sink_bytes            [PT_VCS] [$];
     bit                  sink_stall            [PT_VCS];
+    longint              sink_bytes_taken;
+
+    // Merged receive stream, kept for a census while keep_words is set
+    bit                  keep_words;
+    pt_word_t            merged_words          [     $];
 
     // Broadcasts
     pt_broadcast         bcast_queue           [     $];
@@ -487,6 +492,8 @@ package gsl_partner_pkg;
       lane_target = 4;
       wake_lead = 13;
       join_guard = 128;
+      sink_bytes_taken = 0;
+      keep_words = 0;
       send_skip = 0;
       skip_check = 1;
       skip_in_lead = 0;
@@ -673,6 +680,7 @@ package gsl_partner_pkg;
         value = word.d[8*b+:8];
         if (!word.k[b]) begin
           sink_bytes[vc].push_back(value);
+          sink_bytes_taken++;
         end else if (value == PT_EOP || value == PT_EEP) begin
           if (sink_bytes[vc].size() > 0) begin
             scoreboard.receive(sink_direction, vc, sink_bytes[vc], value == PT_EEP);
@@ -1577,6 +1585,7 @@ package gsl_partner_pkg;
       kind = error ? PT_BAD_CODE : pt_classify(word);
       field = pt_field(word);
       if (trace) $display("[%0d] %s: received %09h %s", cycle, name, word, kind.name());
+      if (keep_words && !error) merged_words.push_back(word);
       if (kind inside {PT_IDLE, PT_SDF, PT_SBF, PT_SIF, PT_ACK, PT_NACK, PT_FCT, PT_RETRY,
                        PT_INIT}) begin
         check_unnamed_bits(kind, word);
