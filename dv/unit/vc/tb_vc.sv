@@ -17,6 +17,12 @@ module tb_vc;
   localparam int unsigned DOUBLE_LAST_CYCLE = 25000;
   localparam int unsigned RESTART_CYCLE = 50000;
   localparam int unsigned LINK_DOWN_CYCLE = 12000;
+  localparam int unsigned CUT_CASE_VC = 0;
+  localparam int unsigned STREAM_STAGE_WORDS = 6;
+  localparam int unsigned CUT_CASE_SETTLE = 200;
+  localparam int unsigned CUT_CASE_FIRST = MAX_FRAME_WORDS;
+  localparam int unsigned CUT_CASE_SECOND = CREDIT_WORDS + STREAM_STAGE_WORDS - 1 - CUT_CASE_FIRST;
+  localparam int CUT_CASE_CREDITS = (VC_BUF_DEPTH - CREDIT_WORDS) / CREDIT_WORDS;
 
   // Packet and its expected delivery
   class packet_c;
@@ -382,6 +388,7 @@ module tb_vc;
 
   logic fct_take_r;
   int fct_seen[NUM_VC];
+  int fct_latest[NUM_VC];
   int fct_gap[NUM_VC];
   int fct_lost;
   int fct_longest_gap;
@@ -399,6 +406,7 @@ module tb_vc;
           $display("FAIL: no FCT for VC %0d for %0d cycles", fct_vc, fct_gap[fct_vc]);
         end
         fct_gap[fct_vc] = 0;
+        fct_latest[fct_vc] = int'(fct_count);
         if ($urandom_range(0, 19) == 0) fct_lost++;
         else fct_seen[fct_vc] = int'(fct_count);
       end
@@ -537,7 +545,9 @@ module tb_vc;
 
       // Prefer a moment when a rejected frame waits, so released words are lost, and a fill
       // word is on the port, so the restart must also clear the registered fill
-      if (restart_request && (send_state == SEND_IDLE) && (sending == null) &&
+      if (cut_case_active) begin
+        cut_case_step();
+      end else if (restart_request && (send_state == SEND_IDLE) && (sending == null) &&
           ((fill_valid && (((link_queue.size() != 0) && link_queue[0].sent_once) ||
                            (cycle > RESTART_CYCLE + 5000))) ||
            (cycle > RESTART_CYCLE + 20000))) begin
@@ -612,6 +622,138 @@ module tb_vc;
     newest_id          = -1;
     restart_case_armed = 1'b1;
     $display("[%0d] link restart, %0d packets lost in flight", cycle, lost);
+  endtask
+
+  // Directed restarts around a rejected frame with the sink stalled
+  bit      cut_case_active;
+  bit      cut_case_done;
+  int      cut_case_state;
+  int      cut_case_timer;
+  int      cut_case_index;
+  packet_c cut_case_packet;
+
+  // Drive one frame word of the cut case, or the frame end once all are sent
+  task automatic cut_case_word(input int first, input int count, input bit accept);
+    gsl_word_t word;
+    if (cut_case_index < count) begin
+      word.k = '0;
+      word.d = $urandom();
+      if (first >= 0) begin
+        for (int b = 0; b < BYTES_PER_WORD; b++) begin
+          word.d[8*b+:8] = cut_case_packet.data[4*(first+cut_case_index)+b];
+        end
+      end
+      wr_valid <= 1'b1;
+      wr_vc    <= VC_W'(CUT_CASE_VC);
+      wr_word  <= word;
+      cut_case_index++;
+    end else begin
+      frame_end     <= 1'b1;
+      accept_choice <= accept;
+      cut_case_index = 0;
+      cut_case_timer = 0;
+      cut_case_state++;
+    end
+  endtask
+
+  task automatic cut_case_start();
+    frame_start <= 1'b1;
+    frame_bcast <= 1'b0;
+    frame_vc    <= VC_W'(CUT_CASE_VC);
+    cut_case_index = 0;
+    cut_case_timer = 0;
+    cut_case_state++;
+  endtask
+
+  // Check the count that the latest FCT of the case VC carried after a restart
+  task automatic cut_case_check(input string moment, input int wanted);
+    if (fct_latest[CUT_CASE_VC] != wanted) begin
+      errors++;
+      $display("FAIL: VC %0d FCT count %0d %s, expected %0d", CUT_CASE_VC, fct_latest[CUT_CASE_VC],
+               moment, wanted);
+    end else begin
+      $display("[%0d] VC %0d FCT count %0d %s", cycle, CUT_CASE_VC, wanted, moment);
+    end
+  endtask
+
+  // With the sink stalled, the stream stage holds its six words and the rest stay in the RAM.
+  // The packet is cut by the first restart, then a rejected frame comes, then the second
+  // restart finds no packet open and must write nothing, so the RAM still holds exactly one
+  // credit of words and three of the four credits are promised again.
+  task automatic cut_case_step();
+    cut_case_timer++;
+    if (frame_violation) begin
+      errors++;
+      $display("FAIL: credited frame of the cut case flagged as a violation");
+    end
+    case (cut_case_state)
+      0: begin
+        cut_case_packet            = new();
+        cut_case_packet.id         = PACKETS_PER_VC;
+        cut_case_packet.user       = 1'b0;
+        cut_case_packet.error_kind = ERROR_CUT;
+        cut_case_packet.error_word = CUT_CASE_FIRST + CUT_CASE_SECOND;
+        for (int i = 0; i < 4 * (CUT_CASE_FIRST + CUT_CASE_SECOND) + 40; i++) begin
+          cut_case_packet.data.push_back(8'($urandom()));
+        end
+        expected[CUT_CASE_VC].push_back(cut_case_packet);
+        total_packets++;
+        stall[CUT_CASE_VC] = 1'b1;
+        $display("[%0d] cut case: %0d words of a packet on stalled VC %0d, then two restarts",
+                 cycle, CUT_CASE_FIRST + CUT_CASE_SECOND, CUT_CASE_VC);
+        cut_case_start();
+      end
+      1: cut_case_word(0, CUT_CASE_FIRST, 1'b1);
+      2: cut_case_start();
+      3: cut_case_word(CUT_CASE_FIRST, CUT_CASE_SECOND, 1'b1);
+
+      // Restart with the packet open
+      4: begin
+        if (cut_case_timer > CUT_CASE_SETTLE) begin
+          restart <= 1'b1;
+          fct_latest[CUT_CASE_VC] = -1;
+          cut_case_timer = 0;
+          cut_case_state++;
+          $display("[%0d] cut case: first restart with the packet open", cycle);
+        end
+      end
+      5: begin
+        if (cut_case_timer > CUT_CASE_SETTLE) begin
+          cut_case_check("after the first restart", CUT_CASE_CREDITS);
+          cut_case_start();
+        end
+      end
+
+      // Reject a frame of the next packet
+      6: cut_case_word(-1, 5, 1'b0);
+      7: begin
+        if (cut_case_timer > CUT_CASE_SETTLE) begin
+          restart <= 1'b1;
+          fct_latest[CUT_CASE_VC] = -1;
+          cut_case_timer = 0;
+          cut_case_state++;
+          $display("[%0d] cut case: second restart after a rejected frame, no packet open", cycle);
+        end
+      end
+      8: begin
+        if (cut_case_timer > CUT_CASE_SETTLE) begin
+          cut_case_check("after the second restart", CUT_CASE_CREDITS);
+          stall[CUT_CASE_VC] = 1'b0;
+          cut_case_timer = 0;
+          cut_case_state++;
+        end
+      end
+
+      // Let the sink take the cut packet, after which every credit is promised
+      9: begin
+        if ((expected[CUT_CASE_VC].size() == 0) && (cut_case_timer > CUT_CASE_SETTLE)) begin
+          cut_case_check("with the buffer empty", VC_BUF_DEPTH / CREDIT_WORDS);
+          cut_case_active = 1'b0;
+          cut_case_done   = 1'b1;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // Compare a fill word with the packet mapping
@@ -1262,7 +1404,7 @@ module tb_vc;
                  restart_case_vc);
       end else if (burst_step != 0) begin
         burst_errors();
-      end else if ($urandom_range(0, 39) == 0) begin
+      end else if (!cut_case_active && ($urandom_range(0, 39) == 0)) begin
         automatic int vc = $urandom_range(0, NUM_VC - 1);
         automatic bit on_rx = 1'($urandom());
         automatic int region;
@@ -1540,6 +1682,11 @@ module tb_vc;
     restart_case_request = 1'b0;
     restart_case_done = 1'b0;
     restart_case_cycle = -1;
+    cut_case_active   = 1'b0;
+    cut_case_done     = 1'b0;
+    cut_case_state    = 0;
+    cut_case_timer    = 0;
+    cut_case_index    = 0;
     tx_doubles_done   = 0;
     rx_doubles_done   = 0;
     violation_done    = 1'b0;
@@ -1588,6 +1735,7 @@ module tb_vc;
       tx_gap_percent[vc]  = (vc % 3) * 20;
       granted[vc]         = 0;
       fct_seen[vc]        = 0;
+      fct_latest[vc]      = -1;
       waited[vc]          = 0;
       masked[vc]          = 0;
       tx_write_abs[vc]    = 0;
@@ -1608,6 +1756,11 @@ module tb_vc;
     rst_n <= 1'b1;
 
     wait ((delivered == total_packets) && violation_done && restart_done);
+    repeat (20) @(posedge clk);
+
+    // Restart twice around a rejected frame once the random traffic is done
+    cut_case_active = 1'b1;
+    wait (cut_case_done);
     repeat (20) @(posedge clk);
 
     $display("Frames accepted %0d, rejected %0d, aborted %0d", frames_sent, frames_rejected,
