@@ -1396,7 +1396,12 @@ Every unit test runs on seed 1.
        a resynchronization, a credited frame and a frame without credit that
        end with the link down and must leave no words and no credit
        violation, and a link restart. Every fill word from a transmit double
-       error to its packet's end must be an EEP word
+       error to its packet's end must be an EEP word. After the random
+       traffic, VC 0 takes 69 words of one packet in two frames with its sink
+       stalled, then the link restarts, a frame is rejected and the link
+       restarts again. The latest FCT of VC 0 must carry 3 after each
+       restart, because its RAM holds 64 words, and 4 once the sink has taken
+       the cut packet
      - I1, I3, R5
 
 Cover points
@@ -1715,8 +1720,8 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - M07 to M12, M58 to M60, M74 to M77, M86, M87, M97
      - 16
      - 9, 7
-     - 14
-     - M74, M87 waived
+     - 15
+     - M74 waived
    * - ``ram``
      - M13
      - 1
@@ -1746,7 +1751,7 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - 10
      - 5, 5
      - 9
-     - M26 waived
+     - M26 equivalent
    * - ``retry_rx``
      - M28, M95, M96
      - 3
@@ -1769,8 +1774,8 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      -
      - 93
      - 52, 41
-     - 86
-     - 3 equivalent, 4 waived
+     - 87
+     - 4 equivalent, 2 waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
 log begins with PASS and no line begins with FAIL, ``%Error`` or ``%Fatal``,
@@ -1782,11 +1787,25 @@ names is run on the unmutated RTL with the same build options and seed, and
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 93 rows, 86 were killed
+``make mutants`` fails on any other survivor. Of the 93 rows, 87 were killed
 in their last run. eqy proves M29 (a length compare in the MAC), M22 (a loop
-bound one past the last lane statistic, which no address selects) and M63 (a
-reset value in the link control) equivalent. M26, M74, M82 and M87 survive
-and are waived with their reasons.
+bound one past the last lane statistic, which no address selects), M63 (a
+reset value in the link control) and M26 (a loop bound one past the last VC in
+the retry transmitter's hold update, whose extra pass reads and writes
+nothing) equivalent. The sat strategy passes only on a proved induction step,
+so none of these proofs is bounded. The M26 script reads the retry RAM macros
+as black boxes, so eqy checks that both designs drive them alike and takes
+their outputs as equal.
+
+M74 and M82 survive and are waived with their reasons. Each mutant agrees with
+the RTL at the block's ports from every state that can be reached from reset,
+but not from every state in which the matched signals agree, and eqy proves
+its partitions from the latter, so neither proof closes. For M82 this was tried with the lane transmitters
+added to the design, and the induction was still open at depth 10. M87 is
+killed by the VC unit test's two restarts around a rejected frame, where the
+mutant's FCT count is 2 and 3 is due. M26, M74, M82 and M87 were last run on
+their own with ``dv/mutants/run.sh``, after their tests had passed on the
+unmutated RTL. The other rows were not run again.
 
 M18 and M19 have left the table, because their link control lines were
 removed when the INIT handshake was rewritten, and M34 to M36 and M64 left
