@@ -1797,16 +1797,17 @@ so none of these proofs is bounded. The M26 script reads the retry RAM macros
 as black boxes, so eqy checks that both designs drive them alike and takes
 their outputs as equal.
 
-M74 and M82 survive and are waived with their reasons. Each mutant agrees with
-the RTL at the block's ports from every state that can be reached from reset,
-but not from every state in which the matched signals agree, and eqy proves
-its partitions from the latter, so neither proof closes. For M82 this was tried with the lane transmitters
-added to the design, and the induction was still open at depth 10. A proof
-from reset of the same design with abc pdr did not finish in 15 minutes. M87 is
-killed by the VC unit test's two restarts around a rejected frame, where the
-mutant's FCT count is 2 and 3 is due. M26, M74, M82 and M87 were last run on
-their own with ``dv/mutants/run.sh``, after their tests had passed on the
-unmutated RTL. The other rows were not run again.
+M74 and M82 survive and are waived with their reasons. Each mutant is argued
+to agree with the RTL at the block's ports from every state that can be
+reached from reset, but not from every state in which the matched signals
+agree, and eqy proves its partitions from the latter, so neither proof closes.
+For M82 this was tried with the lane transmitters added to the design, and the
+induction was still open at depth 10. A proof from reset of the same design
+with abc pdr did not finish in 15 minutes. M87 is killed by the VC unit test's
+two restarts around a rejected frame, where the mutant's FCT count is 2 and 3
+is due. M26, M74, M82 and M87 were last run on their own with
+``dv/mutants/run.sh``, after their tests had passed on the unmutated RTL. The
+other rows were not run again.
 
 M18 and M19 have left the table, because their link control lines were
 removed when the INIT handshake was rewritten, and M34 to M36 and M64 left
