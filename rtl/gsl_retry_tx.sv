@@ -203,6 +203,16 @@ module gsl_retry_tx
   logic                                                 early_collides;
   logic                                                 early_en;
   logic                                                 early_hit;
+  logic                                                 early_at_high;
+  logic                                                 early_loads;
+
+  // Resend and collision terms per source
+  logic            [NACK_SOURCES-1:0]                   nack_at_high;
+  logic            [NACK_SOURCES-1:0]                   nack_resends;
+  logic                                                 nack_resend;
+  logic            [NACK_SOURCES-1:0]                   nack_collides;
+  logic            [      SLOT_W-1:0]                   fill_prev_slot;
+  logic                                                 fill_word0;
 
   // ACK, resume and release
   logic            [       SEQ_W-1:0]                   ack_seq;
@@ -223,10 +233,10 @@ module gsl_retry_tx
   logic                                                 load_first;
   logic                                                 load_word0;
   logic            [       SEQ_W-1:0]                   load_seq;
-  logic                                                 load_exists;
-  logic                                                 load_filled;
   logic            [       SEQ_W-1:0]                   high_after_pop;
   logic            [       SEQ_W-1:0]                   resend_base;
+  logic                                                 resume_at_high;
+  logic                                                 base_at_high;
   logic                                                 resend;
   logic                                                 retry_pending_r;
   logic                                                 retry_pending_nxt;
@@ -324,12 +334,43 @@ module gsl_retry_tx
 
   // Test the collision against the fill request, before a restart or cancel can drop the
   // word, to keep the framer's ready off the read port. An early read that meets word 0 of a
-  // frame being filled is never used, because that frame cannot be resent yet.
+  // frame being filled is never used, because that frame cannot be resent yet. Each source
+  // is tested on its own, so that the pick only selects the result on its way to the read
+  // port.
+  assign fill_prev_slot = fill_slot - 1'b1;
+  assign fill_word0     = fill_request && (fill_count_r[SLOT_WORD_W-1:0] == '0);
+
+  always_comb begin
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      nack_collides[src] = fill_word0 && (nack_in_field[src][SLOT_W-1:0] == fill_prev_slot);
+    end
+  end
+
   assign early_seq      = early_field + 1'b1;
   assign early_slot     = early_seq[SLOT_W-1:0];
-  assign early_collides = fill_request && (ram_waddr == {early_slot, SLOT_WORD_W'(0)});
+  assign early_collides = |(early_pick & nack_collides);
   assign early_en       = (|early_match) && !early_collides;
   assign early_hit      = |(early_pick & nack_match);
+
+  // Compare every source with H beside its window check, so that the pick only selects
+  // finished terms on its way to the flush. A compare behind the pick does not fit the cycle
+  // at the slow corner. A source resends when frames after it have gone out.
+  always_comb begin
+    for (int src = 0; src < NACK_SOURCES; src++) begin
+      nack_at_high[src] = nack_in_field[src][SEQ_W-1:0] == high_r;
+      nack_resends[src] = !nack_at_high[src] || offer_first_start;
+    end
+  end
+
+  assign nack_resend = |(nack_pick & nack_resends);
+
+  // Decide the START load on the source of the early read, which leaves the window check out.
+  // The load is used only when that source is also the one taken. It needs the frame to
+  // exist, its word 0 to be filled and the frame not to be cancelled in this cycle.
+  assign early_at_high = |(early_pick & nack_at_high);
+  assign early_loads   = (!early_at_high || offer_first_start) && (early_seq != next_seq_r) &&
+                         ((early_seq != fill_seq_r) || (fill_count_r != '0)) &&
+                         !(early_at_high && offer_first_start && cancel_due);
 
   // Check an ACK against the window after A up to E
   assign ack_seq  = i_ack_seq[SEQ_W-1:0];
@@ -380,34 +421,24 @@ module gsl_retry_tx
   assign offer_first_start = o_frame_valid && head_first_start;
   assign high_after_pop    = pop_first_start ? pop_seq : high_r;
   assign resend_base       = i_resume_valid ? resume_base : nack_seq;
-  assign head_resend       = (resend_base == high_r) && offer_first_start;
-  assign resend            = (i_resume_valid || nack_take) && !i_restart &&
-                             ((resend_base != high_r) || offer_first_start);
-  assign load_seq       = resend_base + 1'b1;
-  assign load_exists    = load_seq != next_seq_r;
-  assign load_filled    = (load_seq != fill_seq_r) || (fill_count_r != '0);
-  assign load_first     = (resend_base == high_r) && !pop_first_start;
-  assign load_word      = start_word(slot_bcast_r[early_slot], slot_field_r[early_slot],
-                                     slot_crc_r[early_slot]);
+  assign resume_at_high    = resume_base == high_r;
+  assign base_at_high      = i_resume_valid ? resume_at_high : |(nack_pick & nack_at_high);
+  assign head_resend       = base_at_high && offer_first_start;
+  assign resend            = i_resume_valid ? !i_restart && (!resume_at_high || offer_first_start) :
+                                              nack_take && nack_resend;
+  assign load_seq          = resend_base + 1'b1;
+  assign load_first        = base_at_high && !pop_first_start;
+  assign load_word         = start_word(slot_bcast_r[early_slot], slot_field_r[early_slot],
+                                        slot_crc_r[early_slot]);
 
-  // Load the resent START from the early slot only when the early read names the frame. A
-  // resume, or a NACK beside a lower source of the same polarity, sends the START
-  // through the pipeline instead, which costs three cycles.
-  always_comb begin
-    flush      = 1'b0;
-    flush_seq  = load_seq;
-    load_start = 1'b0;
-    load_word0 = 1'b0;
-    if (i_restart) begin
-      flush     = 1'b1;
-      flush_seq = '0;
-    end else if (resend) begin
-      flush      = 1'b1;
-      load_start = !i_resume_valid && early_hit && early_en && load_exists && load_filled &&
-                   !(head_resend && cancel_due);
-      load_word0 = load_start;
-    end
-  end
+  // Load the resent START from the early slot only when the early read names the frame,
+  // that is when the lowest source of polarity P is also the source taken. A resume, or a
+  // NACK beside a lower source of the same polarity, sends the START through the pipeline
+  // instead, which costs three cycles.
+  assign flush      = i_restart || resend;
+  assign flush_seq  = i_restart ? '0 : load_seq;
+  assign load_start = nack_take && early_hit && early_en && early_loads;
+  assign load_word0 = load_start;
 
   // Describe the frame the send side generates
   assign gen_slot       = gen_seq[SLOT_W-1:0];

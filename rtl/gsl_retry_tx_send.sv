@@ -351,7 +351,7 @@ module gsl_retry_tx_send
         if (i_load_start) begin
           ctx_bcast_nxt = !i_load_holdable;
           ctx_vc_nxt    = i_load_vc;
-          ctx_cut_nxt   = slot_cut_r[i_flush_seq[SLOT_W-1:0]] && i_load_holdable;
+          ctx_cut_nxt   = slot_cut_r[i_early_slot] && i_load_holdable;
         end
       end else if (push) begin
         case (decode_kind_r)
@@ -414,14 +414,36 @@ module gsl_retry_tx_send
   assign count_after_pop = pop ? count_if_pop : count_if_idle;
   assign write           = pop ? write_if_pop : write_if_idle;
 
-  // Shift out the head, append the decode stage, or restart after a flush
+  // Shift out the head and append the decode stage
   always_comb begin
     fifo_kind_nxt     = fifo_kind_r;
     fifo_seq_nxt      = fifo_seq_r;
     fifo_first_nxt    = fifo_first_r;
     fifo_word_nxt     = fifo_word_r;
     fifo_hold_vcs_nxt = fifo_hold_vcs_r;
-    count_nxt         = count_r;
+    if (pop) begin
+      for (int entry = 0; entry < DEPTH - 1; entry++) begin
+        fifo_kind_nxt[entry]     = fifo_kind_r[entry+1];
+        fifo_seq_nxt[entry]      = fifo_seq_r[entry+1];
+        fifo_first_nxt[entry]    = fifo_first_r[entry+1];
+        fifo_word_nxt[entry]     = fifo_word_r[entry+1];
+        fifo_hold_vcs_nxt[entry] = fifo_hold_vcs_r[entry+1];
+      end
+    end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (write[entry]) begin
+        fifo_kind_nxt[entry]     = decode_kind_r;
+        fifo_seq_nxt[entry]      = decode_seq_r;
+        fifo_first_nxt[entry]    = decode_first_r;
+        fifo_word_nxt[entry]     = decode_item_word;
+        fifo_hold_vcs_nxt[entry] = decode_hold_vcs;
+      end
+    end
+    count_nxt = count_after_pop + COUNT_W'(push);
+
+    // Restart from the loaded START after a flush. Only the head and the count take the
+    // flush, because the count falls to one or zero and leaves the other entries unused, and
+    // the flush arrives late from the NACK match.
     if (i_flush) begin
       fifo_kind_nxt[0]     = FI_START;
       fifo_seq_nxt[0]      = i_flush_seq;
@@ -429,26 +451,6 @@ module gsl_retry_tx_send
       fifo_word_nxt[0]     = i_load_word;
       fifo_hold_vcs_nxt[0] = load_hold_vcs;
       count_nxt            = COUNT_W'(i_load_start);
-    end else begin
-      if (pop) begin
-        for (int entry = 0; entry < DEPTH - 1; entry++) begin
-          fifo_kind_nxt[entry]     = fifo_kind_r[entry+1];
-          fifo_seq_nxt[entry]      = fifo_seq_r[entry+1];
-          fifo_first_nxt[entry]    = fifo_first_r[entry+1];
-          fifo_word_nxt[entry]     = fifo_word_r[entry+1];
-          fifo_hold_vcs_nxt[entry] = fifo_hold_vcs_r[entry+1];
-        end
-      end
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        if (write[entry]) begin
-          fifo_kind_nxt[entry]     = decode_kind_r;
-          fifo_seq_nxt[entry]      = decode_seq_r;
-          fifo_first_nxt[entry]    = decode_first_r;
-          fifo_word_nxt[entry]     = decode_item_word;
-          fifo_hold_vcs_nxt[entry] = decode_hold_vcs;
-        end
-      end
-      count_nxt = count_after_pop + COUNT_W'(push);
     end
   end
 
@@ -582,6 +584,11 @@ module gsl_retry_tx_send
   a_load_cut_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush && i_load_start && !i_restart |-> slot_known_r[i_flush_seq[SLOT_W-1:0]]);
+
+  // The context of a loaded START is read by the early slot, which names the same frame
+  a_load_early_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush && i_load_start |-> i_early_slot == i_flush_seq[SLOT_W-1:0]);
 `endif
 
 endmodule
