@@ -2031,9 +2031,10 @@ package gsl_tb_pkg;
       return slots_value[0];
     endfunction
 
-    // A tick sampled at one edge moves the slot from the next cycle on
+    // A tick sampled at one edge moves the slot from the next cycle on, by the slot count
+    // of the cycle before it
     function void tick(longint cycle);
-      slot = (slot + 1 >= slots_at(cycle)) ? 0 : slot + 1;
+      slot = (slot + 1 >= slots_at(cycle - 1)) ? 0 : slot + 1;
       slot_from.push_back(cycle + 1);
       slot_value.push_back(slot);
       ticks++;

@@ -16,6 +16,10 @@ endtask
 
 task automatic set_slots(int side, int slots);
   apb_write(side, REG_SCHEDULE_SLOTS, 32'(slots));
+
+  // Take the access phase's cycle once the edge that sampled it has been counted, because
+  // this task can resume at that edge before the cycle count moves on
+  @(negedge clk);
   schedule[side].set_slots(slots, cycle);
 endtask
 
