@@ -156,10 +156,11 @@ back-to-back build sets ``BC_TIME_UNIT`` to 16 and ``BC_STAMP_W`` to 12, so a
 time stamp wraps in 65,536 cycles. A narrower stamp would not take the reset
 value of ``bc_timeout``.
 
-The schedule check follows each block's slot from its tick input and takes an
-SDF as sent 6 cycles before its first symbol at the PHY, from the credit loop
-steps in the specification. A VC frame fails the check when its slot at that
-cycle does not allow its VC.
+The schedule check follows each block's slot from its tick input, with the
+slot count of the cycle before each tick, and takes an SDF as sent 6 cycles
+before its first symbol at the PHY, from the credit loop steps in the
+specification. A VC frame fails the check when its slot at that cycle does not
+allow its VC.
 
 The specification bounds the wait of a broadcast in frames (Pacing and retry
 slots), not in cycles, so ``bcast_wait`` checks each wait against the sum of
@@ -535,6 +536,23 @@ lane.
        Each end must go up exactly once and count exactly one restart per
        reset, with no loss beyond what the Restart section allows
      - Restart, start guard
+   * - ``sched_tick_races``
+     - 76
+     - A's tick is driven cycle by cycle against ``sched_slots`` and schedule
+       table writes. A slot count write from four cycles before a tick to two
+       after it, among held and back-to-back ticks, must leave in
+       ``SCHEDULE_STATUS`` the slot that the count of the cycle before each
+       tick gives, also at 1, 255 and 256 slots and with the slot past the
+       new count. A tick held for n cycles must count n. With VC 0 alone in
+       two slots, a write that clears slot 1's entry in the cycle of the tick
+       that selects it or in the cycle before must not cancel the granted
+       frame waiting. A tick held for 700 cycles must let no frame or
+       broadcast start from 200 cycles into the hold until it ends. In 150
+       tick bursts among table and slot count writes, under saturated traffic
+       with symbol errors from A, no VC frame may start after its slot, by the
+       entry as the tick read it. Ticks held through a block reset must count
+       only from the first edge that samples ``i_rst_n`` high
+     - Schedule table, RST
    * - ``retry_upsets``
      - 69
      - The same in A's retry RAM, between a frame's first transmission and
@@ -1112,7 +1130,8 @@ in the table at the end of `Top-level tests`_.
        85% of the words, or a VC served out of turn within one level
    * - Time-slot schedule of up to 256 slots, advanced by the tick, with a
        configurable slot count
-     - ``sched_tick``, ``sched_full_table``, ``bcast_babble_slot``
+     - ``sched_tick``, ``sched_full_table``, ``bcast_babble_slot``,
+       ``sched_tick_races``
      - A VC frame that starts after the tick that ended its slot, with 8, 3
        and 256 slots, and ``SCHEDULE_STATUS`` away from the slot counted
        from the ticks

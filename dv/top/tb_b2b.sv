@@ -400,6 +400,7 @@ module tb_b2b #(
           $display("[%0d] trace %s word %09h %s", cycle, side == A ? "A->B" : "B->A", word,
                    tb_classify(word).name());
         end
+        race_word(side, word, first);
         link[side].forward(word, first, gap);
         link[other].reverse(word);
       end
@@ -412,6 +413,7 @@ module tb_b2b #(
         frame = link[side].frames.pop_front();
         bc_board.on_wire(side, frame);
         bc_wait_frame(side, frame);
+        race_frame(side, frame);
         share[side].frame(frame);
         if (schedule_check[side] && !frame.broadcast && frame.first) begin
           schedule_frames[side]++;
@@ -817,6 +819,7 @@ module tb_b2b #(
   `include "gsl_tb_tests_features.svh"
   `include "gsl_tb_tests_ecc_capture.svh"
   `include "gsl_tb_tests_restart.svh"
+  `include "gsl_tb_tests_tick.svh"
 
   // Pick the test
   initial begin
@@ -844,7 +847,7 @@ module tb_b2b #(
     if (!known_test(test_name) && !known_bcast_test(test_name) && !known_upset(test_name)) begin
       if (!known_buffer_upset(test_name) && !known_feature_test(test_name)) begin
         if (!known_capture_test(test_name) && !known_restart_test(test_name)) begin
-          $fatal(1, "FAIL %s: unknown test", test_name);
+          if (!known_tick_test(test_name)) $fatal(1, "FAIL %s: unknown test", test_name);
         end
       end
     end
