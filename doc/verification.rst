@@ -550,8 +550,12 @@ lane.
        broadcast start from 200 cycles into the hold until it ends. In 150
        tick bursts among table and slot count writes, under saturated traffic
        with symbol errors from A, no VC frame may start after its slot, by the
-       entry as the tick read it. Ticks held through a block reset must count
-       only from the first edge that samples ``i_rst_n`` high
+       entry as the tick read it. The same holds for 45 ticks from a slot that
+       allows no VC, with every VC waiting, so the first grant shows the mask
+       that the tick selected through back-to-back ticks, a slot count write
+       at the wrap or a write of the next entry. Ticks held through a block
+       reset must count only from the first edge that samples ``i_rst_n``
+       high
      - Schedule table, RST
    * - ``retry_upsets``
      - 69

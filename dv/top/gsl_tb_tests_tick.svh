@@ -24,9 +24,10 @@ logic [7:0] race_table[256];
 logic [7:0] race_base[256];
 int race_failures;
 
-// Grants that follow a table write made in the tick's own slot may use the new mask only
-// this many cycles after the units see it, because the arbiter and fill steps take 13
-localparam int RACE_FOLLOW_CYCLES = 10;
+// A table write that the units see after the tick that selected the slot may decide grants
+// from then on. An SDF leaves the framer at least this many cycles after its grant, as seen
+// from a tick to the first frame of a VC that only the new slot allows.
+localparam int RACE_FOLLOW_CYCLES = 6;
 
 // Called for every frame on the wire
 function automatic void race_frame(int side, tb_frame_t frame);
@@ -61,16 +62,17 @@ function automatic void race_word(int side, tb_word_t word, longint first);
 endfunction
 
 // The first frame of a VC after RETRY cut one of its frames is that frame sent again, and
-// the only one that looks new, because the frames resent before it had ended once
+// the only one that looks new, because the frames resent before it had ended once. The
+// resent SDF can share the row of the RETRY.
 function automatic bit race_resent(int index);
   bit earlier;
   foreach (race_cut_vc[cut]) begin
     if (race_cut_vc[cut] != race_frames[index].vc) continue;
-    if (race_frames[index].start_cycle <= race_cut_cycle[cut]) continue;
+    if (race_frames[index].start_cycle < race_cut_cycle[cut]) continue;
     earlier = 0;
     for (int other = 0; other < index; other++) begin
       if (race_frames[other].vc == race_frames[index].vc && !race_frames[other].broadcast &&
-          race_frames[other].first && race_frames[other].start_cycle > race_cut_cycle[cut]) begin
+          race_frames[other].first && race_frames[other].start_cycle >= race_cut_cycle[cut]) begin
         earlier = 1;
       end
     end
@@ -693,6 +695,105 @@ task automatic burst_phase();
   drain(300000);
 endtask
 
+// With the link idle in a slot that allows no VC and every VC waiting, the first grant after
+// a tick shows at once which mask the tick selected. Each probe places ticks back to back,
+// a slot count write at the wrap, or a write of the next entry, around that tick.
+task automatic idle_probe_phase();
+  localparam int PROBES = 45;
+  string  patterns  [5] = '{"11", "111", "101", "1001", "1101"};
+  string  pattern;
+  bit     ticks     [$];
+  int     vcs       [$];
+  int     scenario;
+  int     offset;
+  int     old_slots;
+  int     new_slots;
+  int     started;
+  int     checked;
+  longint first;
+  longint from;
+  longint last_tick;
+  $display("[%0d] ticks probed from an idle slot", cycle);
+  race_program('{8'h00}, 8);
+  saturate_a();
+  repeat (500) @(posedge clk);
+  race_frames.delete();
+  race_cut_vc.delete();
+  race_cut_cycle.delete();
+  race_recording = 1;
+  from = cycle;
+  started = 0;
+
+  for (int probe = 0; probe < PROBES; probe++) begin
+    scenario = probe % 3;
+    offset = -3 + (probe / 3) % 5;
+    vcs = '{0, 1, 2, 3, 4, 5, 6, 7};
+    vcs.shuffle();
+    ticks.delete();
+    case (scenario)
+      0: begin
+        // Run back-to-back ticks through slots of one VC each
+        set_slots(A, 8);
+        race_write_entry(0, 8'h00);
+        for (int entry = 1; entry <= 4; entry++) race_write_entry(entry, 8'(1 << vcs[entry-1]));
+        hold_tick(ticks_to(0, 8));
+        repeat (250) @(posedge clk);
+        ticks = '{0, 0, 0, 0};
+        pattern = patterns[probe%5];
+        for (int index = 0; index < pattern.len(); index++) ticks.push_back(pattern[index] == "1");
+        ticks.push_back(1'b0);
+        tick_script(ticks, -1, '0, '0, first);
+      end
+      1: begin
+        // Wrap or not from slot 4 by a slot count write near the tick
+        old_slots = (probe / 15) % 2 ? 5 : 8;
+        new_slots = 13 - old_slots;
+        set_slots(A, old_slots);
+        race_write_entry(4, 8'h00);
+        race_write_entry(5, 8'(1 << vcs[0]));
+        race_write_entry(0, 8'(1 << vcs[1]));
+        hold_tick(ticks_to(4, old_slots));
+        repeat (250) @(posedge clk);
+        one_tick(ticks);
+        tick_script(ticks, 6 + offset, REG_SCHEDULE_SLOTS, 32'(new_slots), first);
+      end
+      default: begin
+        // Change the next slot's entry near the tick
+        set_slots(A, 8);
+        race_write_entry(2, 8'h00);
+        race_write_entry(3, 8'(1 << vcs[0]));
+        hold_tick(ticks_to(2, 8));
+        repeat (250) @(posedge clk);
+        one_tick(ticks);
+        tick_script(ticks, 6 + offset, REG_SCHEDULE, table_word(3, 8'(1 << vcs[1])), first);
+      end
+    endcase
+
+    // Count the probes that started a frame soon after their last tick
+    last_tick = schedule[A].slot_from[$] - 1;
+    repeat (300) @(posedge clk);
+    foreach (race_frames[index]) begin
+      if (race_frames[index].broadcast) continue;
+      if (race_frames[index].start_cycle - TB_FRAMER_TO_TAP > last_tick &&
+          race_frames[index].start_cycle - TB_FRAMER_TO_TAP <= last_tick + 120) begin
+        started++;
+        break;
+      end
+    end
+    if (probe % 9 == 8) $display("[%0d] %0d idle probes run", cycle, probe + 1);
+  end
+  race_recording = 0;
+  check_model_slot("after the idle probes");
+  checked = check_race_frames(from, "idle probes");
+  $display(
+      "RESULT %s: %0d idle probes, %0d started a frame within 120 cycles of their last tick, %0d VC frames checked against their slot, fewest cycles from a tick to the SDF of a VC only its new slot allows %0d",
+      test_name, PROBES, started, checked, race_fewest);
+  if (started < PROBES / 2) race_fail($sformatf("only %0d idle probes started a frame", started));
+  race_program('{8'hFF}, 256);
+  stop_traffic();
+  drain(300000);
+endtask
+
 // Ticks held through a block reset of A, the last one on the edge before the first edge
 // that samples i_rst_n high, on that edge, or two edges after it
 task automatic reset_tick_phase();
@@ -750,6 +851,7 @@ task automatic test_sched_tick_races();
   table_race_phase();
   held_grant_phase();
   burst_phase();
+  idle_probe_phase();
   reset_tick_phase();
   $display("RESULT %s: %0d schedule checks failed", test_name, race_failures);
   bc_finish(0);
