@@ -39,3 +39,12 @@ export ADDER_MAP_FILE    :=
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 10
+
+# Repair hold at the macro pins with extra margin during global route
+# Detailed route takes up to about 20 ps of hold from the register-file macro inputs at the BC
+# corner, which a margin on every flop cannot pay for within the resizer's buffer limit. The
+# hooks raise the hold uncertainty at the macro clock pins before global route repairs and
+# restore it before the stage writes its SDC. They do nothing in a unit without macros.
+export GSL_MACRO_HOLD_MARGIN = 25
+export PRE_GLOBAL_ROUTE_TCL  = $(PROJECT_DIR)/syn/macro_hold_add.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/macro_hold_remove.tcl

@@ -14,6 +14,22 @@ read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
+# Check the clock uncertainty against the synthesized constraints
+# The flow raises it at the macro clock pins while it repairs hold, and sign-off must see the
+# project's own value.
+proc clock_uncertainty_lines {file_name} {
+  set channel [open $file_name r]
+  set lines [lsearch -all -inline -regexp [split [read $channel] "\n"] {^set_clock_uncertainty}]
+  close $channel
+  return $lines
+}
+set true_uncertainty [clock_uncertainty_lines $results/1_synth.sdc]
+set final_uncertainty [clock_uncertainty_lines $results/6_final.sdc]
+if {$final_uncertainty ne $true_uncertainty} {
+  error "6_final.sdc clock uncertainty differs from 1_synth.sdc: $final_uncertainty"
+}
+puts "pnr clock_uncertainty [join $final_uncertainty {; }]"
+
 # Count cells, leaving out fill, tap and other physical-only cells
 set block [ord::get_db_block]
 set cells 0
