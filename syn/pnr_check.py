@@ -33,6 +33,8 @@ def read_report(path):
             figures[fields[1]] = int(fields[2])
         elif len(fields) == 3 and fields[1] == "core_area_um2":
             figures["area"] = float(fields[2])
+        elif len(fields) == 3 and fields[1] == "clock_uncertainty":
+            figures["clock_uncertainty"] = fields[2]
         elif len(fields) == 3 and fields[1] == "unrouted_net":
             unrouted_names.append(fields[2])
         elif len(fields) == 4 and fields[1] in CORNERS and fields[2:] == ["output_hold", "none"]:
@@ -58,9 +60,11 @@ def read_report(path):
             fail(f"unparsed report line: {line}")
 
     # Require every figure
-    for name in ("cells", "macros", "area", "unrouted"):
+    for name in ("cells", "macros", "area", "unrouted", "clock_uncertainty"):
         if name not in figures:
             fail(f"report has no {name} figure")
+    if figures["clock_uncertainty"] != "same":
+        fail("the final constraints do not carry the synthesized clock uncertainty")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slacks:

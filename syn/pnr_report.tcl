@@ -28,7 +28,7 @@ set final_uncertainty [clock_uncertainty_lines $results/6_final.sdc]
 if {$final_uncertainty ne $true_uncertainty} {
   error "6_final.sdc clock uncertainty differs from 1_synth.sdc: $final_uncertainty"
 }
-puts "pnr clock_uncertainty [join $final_uncertainty {; }]"
+puts "pnr clock_uncertainty same"
 
 # Count cells, leaving out fill, tap and other physical-only cells
 set block [ord::get_db_block]
