@@ -41,10 +41,12 @@ export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 10
 
 # Repair hold at the macro pins with extra margin during global route
-# Detailed route takes up to about 20 ps of hold from the register-file macro inputs at the BC
-# corner, which a margin on every flop cannot pay for within the resizer's buffer limit. The
-# hooks raise the hold uncertainty at the macro clock pins before global route repairs and
-# restore it before the stage writes its SDC. They do nothing in a unit without macros.
+# The macros sit on a short clock branch of their own. Against the global route estimate, the
+# extracted clock reached the flops that drive them about 16 ps (gsl_vc_tx) and 27 ps (gsl_bc)
+# earlier but the macro clock pins only 9 and 12 ps earlier, so detailed route took up to 18 and
+# 32 ps of hold from the macro inputs and about 5 ps from flop to flop paths. The hooks raise the
+# hold uncertainty at the macro clock pins while global route repairs and restore it before the
+# stage writes its SDC. They do nothing in a unit without macros.
 export GSL_MACRO_HOLD_MARGIN = 25
 export PRE_GLOBAL_ROUTE_TCL  = $(PROJECT_DIR)/syn/macro_hold_add.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/macro_hold_remove.tcl
