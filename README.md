@@ -139,17 +139,17 @@ committed, from random initial state with assertions on.
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,210 of 3,222), 98.8% of branches (1,341 of 1,357), 71 of 71 cover points hit | `make coverage` |
 | Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The whole table ran on the final RTL in `.ci/run`, after the VC unit test was changed to restart during a fill, which kills M86 | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | 25 min 49 s for `.ci/run` on a clean clone of `17cd609` with an empty HOME, on a machine running one layout | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −9 ps (+652 ps at the fast corner) | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +16 ps (+662 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 209,120 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 211,719 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from the netlist of commit `8ac2851`, whose RTL
-differs from the RTL as committed only in one assertion of the lane. The gate-level figures come from the netlist of the
+The synthesis figures come from the netlist of commit `47a98e2`, whose RTL
+is the RTL as committed. The gate-level figures come from the netlist of the
 earlier commit `a589f14`, and `make gate` has not run on a later netlist.
 
-Cells of each unit, from `make synth` of commit `8ac2851`, with each VC buffer
+Cells of each unit, from `make synth` of commit `47a98e2`, with each VC buffer
 kept as a module of its own:
 
 | Unit | Cells |
@@ -158,18 +158,18 @@ kept as a module of its own:
 | Multi-lane | 24,368 |
 | Framer | 858 |
 | Deframer | 1,258 |
-| Retry transmitter | 10,524 and 8 macros |
+| Retry transmitter | 10,626 and 8 macros |
 | Retry receiver | 734 |
 | Link control | 496 |
-| MAC | 18,660 |
-| VC buffers (both banks) | 90,676 and 32 macros |
+| MAC | 22,240 |
+| VC buffers (both banks) | 89,726 and 32 macros |
 | Broadcast unit without its filter | 12,899 |
-| Broadcast filter | 5,219 and 2 macros |
+| Broadcast filter | 5,086 and 2 macros |
 | Registers and statistics | 38,053 |
-| Block | 209,120 and 42 macros |
+| Block | 211,719 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `8ac2851` there are 92 such port
+leaves it towards another without a flop. At `47a98e2` there are 93 such port
 pairs, 52 of them between two other units (37 through the framer, 6 through
 the retry transmitter, 5 through the retry receiver and 4 through the VC
 receive bank). The SDC gives each its reason.
