@@ -1785,10 +1785,10 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - 8
      - M22 equivalent
    * - ``retry_tx``
-     - M24 to M27, M37 to M40, M78, M79
-     - 10
-     - 5, 5
-     - 9
+     - M24 to M27, M37 to M40, M78, M79, M100, M101
+     - 12
+     - 6, 6
+     - 11
      - M26 equivalent
    * - ``retry_rx``
      - M28, M95, M96
@@ -1810,9 +1810,9 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - none
    * - Total
      -
-     - 93
-     - 52, 41
-     - 87
+     - 95
+     - 53, 42
+     - 89
      - 4 equivalent, 2 waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
@@ -1821,11 +1821,14 @@ and it is killed when such a line appears, the cycle watchdog's included. A
 build error, a run without a verdict or a wall-clock time-out is neither, and
 ``make mutants`` fails on it. Before the mutants, every test that the table
 names is run on the unmutated RTL with the same build options and seed, and
-``make mutants`` stops unless each survives there.
+``make mutants`` stops unless each survives there. The script deletes each
+build once its test has run and keeps the logs, because the builds of the
+whole table would take about 20 GB of disk. It prints the end of the build
+log of a mutant that does not build.
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 93 rows, 87 were killed
+``make mutants`` fails on any other survivor. Of the 95 rows, 89 were killed
 in their last run. eqy proves M29 (a length compare in the MAC), M22 (a loop
 bound one past the last lane statistic, which no address selects), M63 (a
 reset value in the link control) and M26 (a loop bound one past the last VC in
@@ -1843,9 +1846,7 @@ For M82 this was tried with the lane transmitters added to the design, and the
 induction was still open at depth 10. A proof from reset of the same design
 with abc pdr did not finish in 15 minutes. M87 is killed by the VC unit test's
 two restarts around a rejected frame, where the mutant's FCT count is 2 and 3
-is due. M26, M74, M82 and M87 were last run on their own with
-``dv/mutants/run.sh``, after their tests had passed on the unmutated RTL. The
-other rows were not run again.
+is due.
 
 M18 and M19 have left the table, because their link control lines were
 removed when the INIT handshake was rewritten, and M34 to M36 and M64 left
@@ -1861,13 +1862,16 @@ tests that term. The VC unit test ends two frames with the link down, and it
 failed on a copy of the RTL without the term, which was run by hand and is
 not a table row.
 
-The last run of the whole table, by ``make mutants`` within ``.ci/run`` on
-the final RTL with every baseline surviving, killed 86 rows, proved M22, M29
-and M63 equivalent and left the four waived rows. An earlier run of the whole
-table on the same RTL left M86 as well. M86 keeps the VC transmit bank's
-registered fill word through a restart, and the VC unit test's one restart
-had moved off every fill when that test began to end frames with the link
-down. The test now restarts while a fill word is on the port.
+The retry transmitter's NACK path was restructured for timing. M27 forced the
+START load in its old block, whose line is gone, so M27 now mutates the new
+load term and runs the same test. M100 and M101 were drawn from the new and
+changed lines of the retry transmitter. The MAC schedule's change has no line
+that the operator list applies to, so its draw added no row.
+
+The last run of the whole table, by ``make mutants`` within ``.ci/run`` on a
+clean clone of the final RTL with every baseline surviving, killed 89 rows,
+proved M22, M26, M29 and M63 equivalent and left M74 and M82, the two waived
+rows.
 
 Coverage
 --------
@@ -2325,78 +2329,11 @@ at once.
    * - ``partner_bcast`` (21)
      - Broadcasts both ways through the acceptance filter
 
-The units below passed layout, each with the port budgets of the
-``make synth`` run at the commit named. The RAM units are laid out at reduced
-size, one VC buffer at a time, and the lane as lane 0. The README lists the
-units that have not passed yet, with their best figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (``make pnr UNIT=``)
-     - RTL and budgets
-     - Cells
-     - Area (um2)
-     - Setup WNS, slow / fast (ps)
-     - Hold WNS, slow / fast (ps)
-     - Router DRC
-     - Unrouted nets
-   * - ``gsl_retry_rx``
-     - filter redesign
-     - 884
-     - 117
-     - +10 / +135
-     - +48 / +8
-     - 0
-     - 0
-   * - ``gsl_framer``
-     - filter redesign
-     - 1,089
-     - 132
-     - +82 / +238
-     - +49 / +10
-     - 0
-     - 0
-   * - ``gsl_deframer``
-     - ``17fbbbd``
-     - 1,762
-     - 233
-     - +6 / +92
-     - +49 / 0
-     - 0
-     - 0
-   * - ``gsl_lane``
-     - ``7a64247``, earlier budgets
-     - 1,575
-     - 211
-     - +125 / +238
-     - +26 / +7
-     - 0
-     - 0
-   * - ``gsl_link_ctrl``
-     - ``7a64247``, earlier budgets
-     - 657
-     - 84
-     - +104 / +205
-     - +49 / +8
-     - 0
-     - 0
-   * - ``gsl_vc_rx`` (one VC, 2 macros)
-     - ``17fbbbd``
-     - 2,943
-     - 962
-     - +14 / +122
-     - +56 / +4
-     - 0
-     - 0
-   * - ``gsl_ml_tx``
-     - ``945f8da``, budgets of ``a589f14``
-     - 5,609
-     - 720
-     - +262 / +386
-     - +48 / +8
-     - 0
-     - 0
+Each unit is laid out alone with ``make pnr UNIT=<module>``, with the port
+budgets of a ``make synth`` run. The RAM units are laid out at reduced size,
+one VC buffer at a time, and the lane as lane 0. The README's layout section
+gives the figures of every unit, with the commit of its RTL and budgets, and
+the best figures of the units that have not passed.
 
 The first runs of the retry receiver and the framer missed setup at the slow
 corner (−60 ps and −45 ps). Their worst paths had no flop inside the unit and
@@ -2410,9 +2347,8 @@ a path's slack between its two end units, so a unit in the middle of the path
 keeps its delay before placement and no margin.
 
 The last ``make gate`` ran on the netlist that ``make synth`` wrote from
-commit ``a589f14``, with ``GATE_JOBS=3`` on a shared machine. The later
-changes to the VC receive buffer, the VC transmit stamp read and the retry
-transmitter have not been run at gate level.
+commit ``47a98e2``, whose RTL is the RTL as committed, on a machine that was
+also running two layouts.
 
 .. list-table::
    :header-rows: 1
@@ -2423,36 +2359,36 @@ transmitter have not been run at gate level.
      - Peak memory
    * - Both netlist forms from Yosys
      - Written, no library cell left in the flat form
-     - 169 s
-     - 4.5 GB
+     - 96 s
+     - 4.7 GB
    * - Reset from unknown state (Icarus)
      - PASS, every control output known in the last reset cycle, the first
        cycle after it and 64 idle cycles
-     - 32 s
+     - 17 s
      -
    * - Verilator build of the partner bench on the flat netlist
      - Built
-     - 25 min 10 s
-     - 2.8 GB
+     - 20 min 5 s
+     - 3.5 GB
    * - ``partner_four_lanes`` (2)
      - PASS
-     - 19.0 s
+     - 3.0 s
      -
    * - ``partner_one_lane`` (1)
      - PASS
-     - 15.9 s
+     - 3.7 s
      -
    * - ``partner_lost_nack`` (6)
      - PASS
-     - 22.8 s
+     - 4.2 s
      -
    * - ``partner_reset`` (10)
      - PASS
-     - 61.5 s
+     - 5.0 s
      -
    * - ``partner_bcast`` (21)
      - PASS
-     - 21.4 s
+     - 2.2 s
      -
 
 The log of ``partner_four_lanes`` on the netlist matched that of the RTL
@@ -2645,12 +2581,9 @@ No test covers the following.
 * A partner that follows the start guard. The link partner model keeps no
   start guard and its reset tests keep a fixed map, so they exercise only the
   block's side of the rule.
-* The 55 paths that cross a unit between two others without a flop (see the
+* The 52 paths that cross a unit between two others without a flop (see the
   design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
-* Gate-level runs of the last RTL changes. The netlist checked with
-  ``make gate`` is that of commit ``a589f14`` (see `Synthesis, layout and
-  gate level`_).
 * Layout of the broadcast unit, the registers, the multi-lane receiver, the
   MAC, the retry transmitter and one VC transmit buffer,
   which have not passed yet, and of the VC banks' own logic outside their VC

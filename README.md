@@ -125,7 +125,7 @@ committed, from random initial state with assertions on.
 |---|---|---|---|
 | Goodput, eight saturated VCs, 64-word frames, four lanes, both directions at once, 1 KB packets | at least 92% of 18.4 Gbit/s | 94.23%, and 94.26% against the partner at full load after a step up from 75% | `make test`, top `goodput` and partner `partner_load_steps` |
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
-| ACK words per frame under saturation | reported | 0.249 | `make test`, top `goodput` |
+| ACK words per frame under saturation | reported | 0.249 to 0.250 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
 | NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, and 18 cycles worst over 160 NACKs that each meet a wake | `make test`, top `nack_latency` and partner `partner_wake_after_nack` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
@@ -133,12 +133,12 @@ committed, from random initial state with assertions on.
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY, back to back and against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
 | A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 355 and mean 225 cycles on one lane, worst 94 and mean 60 on four | `make test`, top `bcast_wait` |
-| Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.61% and 70.49% of 18.4 Gbit/s, 94.15% and 93.99% of three quarters | `make test`, top `degraded_three` |
+| Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
-| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,210 of 3,222), 98.8% of branches (1,341 of 1,357), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 93 rows: 86 killed, 3 proved equivalent by eqy (M22, M29, M63), 4 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M26, M74, M82, M87). The whole table ran on the final RTL in `.ci/run`, after the VC unit test was changed to restart during a fill, which kills M86 | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | 25 min 49 s for `.ci/run` on a clean clone of `17cd609` with an empty HOME, on a machine running one layout | `.ci/run` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,207 of 3,219), 98.8% of branches (1,346 of 1,362), 71 of 71 cover points hit | `make coverage` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 95 rows: 89 killed, 4 proved equivalent by eqy (M22, M26, M29, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
+| Time of the CI test command on 8 cores | at most 30 minutes | 22 min 24 s for `.ci/run` on a clean clone of `11d497d` with an empty HOME, on a machine running one layout and a gate-level build | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +16 ps (+662 ps at the fast corner) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 211,719 cells and 42 register-file macros | `make synth` |
@@ -146,8 +146,7 @@ committed, from random initial state with assertions on.
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
 The synthesis figures come from the netlist of commit `47a98e2`, whose RTL
-is the RTL as committed. The gate-level figures come from the netlist of the
-earlier commit `a589f14`, and `make gate` has not run on a later netlist.
+is the RTL as committed, and `make gate` ran on that netlist.
 
 Cells of each unit, from `make synth` of commit `47a98e2`, with each VC buffer
 kept as a module of its own:
@@ -186,44 +185,84 @@ either corner, the block outputs included:
 | Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Block output hold slack, slow / fast | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|
 | `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
+| `gsl_vc_tx`, one VC and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 8,937 | +81 / +247 ps | +28 / +6.3 ps | +124 / +23 ps | 0 | 0 |
+| `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
 | `gsl_lane` | `5b5656e`, budgets of `8ac2851` | 1,526 | +203 / +298 ps | +26 / +6.5 ps | +116 / +17 ps | 0 | 0 |
 | `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_deframer` | `96424e2`, budgets of `ba34d88` | 1,766 | +118 / +229 ps | +50 / +5.7 ps | none | 0 | 0 |
+| `gsl_retry_tx` with 8 macros | `ee6c250`, budgets of `8ac2851` | 11,882 | +14 / +231 ps | +49 / +4.7 ps | none | 0 | 0 |
 | `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
+| `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
 | `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | 22,347 | +95 / +459 ps | +48 / +4.6 ps | none | 0 | 0 |
 
-Cells are counted after layout. The multi-lane receiver's detailed route was
-killed once by the kernel's out-of-memory killer and restarted from its global
-route. The budgets of `051c992` come from a
+Cells are counted after layout. The detailed routes of the multi-lane
+receiver, the MAC and the broadcast unit were each killed once by the
+kernel's out-of-memory killer while other layouts ran, and restarted from
+their global route. The budgets of `051c992` come from a
 synthesis of the block before the link, lane and wake changes, whose ports
 they share, and the multi-lane transmitter's three NACK inputs took the
 default split of the constraints. The budgets of `ba34d88` come from the
 synthesis before the deframer's link-down gates moved to the units that take
 its events. Its ports are the same, and its event outputs, now flops, had
-budgets for a path that passed through the unit.
+budgets for a path that passed through the unit. The budgets of `8ac2851`
+come from a synthesis before the MAC schedule and retry transmitter timing
+changes, which kept every port.
+
+The MAC passed once its schedule formed both following slot masks ahead of
+the tick, which arrives late from its pin, so the tick only selects between
+them. This costs about 3,600 cells in synthesis. The retry transmitter passed
+once each NACK source was compared with the newest frame sent beside its
+window check, so the pick of the lowest source only selects finished terms on
+the way to the flush. Neither change moves a cycle at the ports, and the NACK
+response stays at 17 cycles worst.
+
+Units with register-file macros repair hold at the macro inputs with more
+margin than elsewhere. The macros sit on a short clock branch of their own,
+and the flops that drive them sit at the end of the deeper register tree. The
+global route estimate of clock wire delay is higher than the extracted
+parasitics, and more so on the deeper tree. After detailed route the clock
+reached the driving flops about 16 ps (`gsl_vc_tx`) and 27 ps (`gsl_bc`)
+earlier than estimated, but the macro clock pins only 9 and 12 ps earlier.
+The macro inputs therefore lost up to 18 and 32 ps of fast-corner hold slack,
+while paths between flops lost about 5 ps. A larger `HOLD_SLACK_MARGIN`
+applies to every flop, and at 30 ps it stopped clock tree synthesis of
+`gsl_bc` at the resizer's buffer limit, which the flow does not let you
+raise.
+
+While global route repairs timing, `syn/macro_hold_add.tcl` raises the hold
+uncertainty at every macro clock pin (`wclk`, `rclk`) by
+`GSL_MACRO_HOLD_MARGIN` (25 ps) and sets the setup uncertainty there to the
+clock's own 50 ps, so repair leaves at least 35 ps at the macro inputs.
+`syn/macro_hold_remove.tcl` removes the pin uncertainty before the stage
+writes `5_1_grt.sdc`, so detailed route and sign-off use the constraints as
+committed. Note that the global route report in the flow's log is printed
+before the removal and shows the macro inputs 25 ps worse. `pnr_report.tcl`
+compares the clock uncertainty of `6_final.sdc` with that of `1_synth.sdc`,
+the flow's copy of `constraints.sdc`, and `make pnr` fails unless they are
+the same. In a unit without macros the hooks change nothing, which was
+checked on the database of an earlier multi-lane receiver layout. Clock tree
+synthesis and the stages before it are unchanged in every unit. The VC
+receive buffer and the retry transmitter, which have macros, were laid out
+before the hooks existed and were not laid out again with them. If a layout
+loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 
 These units have not passed. Their best figures are:
 
 | Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
 |---|---|---|---|---|
-| `gsl_bc` with its filter | `1f38d94`, budgets of `ba34d88` | 18,118 and 2 macros | second | Hold −11.0 ps at the fast corner on the write address pins of the filter table's register-file macros (−121 ps in all), with setup +170 / +444 ps, hold +47 ps slow, block output hold +91 / +9 ps, every net routed, no router DRC violation and 21,519 cells after layout. A rerun from clock tree synthesis with a 30 ps hold margin stopped at the resizer's buffer limit after 3,861 hold buffers. The first run, of `b8be0e2`, had not finished detailed route |
-| `gsl_vc_tx`, one VC and 2 macros | `1f38d94`, budgets of `ba34d88` | about 8,000 and 2 macros | third | Hold −3.9 ps at the fast corner on the read address pins of a register-file macro (−18.5 ps in all), with setup +98 / +260 ps, hold +27 ps slow, block output hold +123 / +22 ps, every net routed, no router DRC violation and 8,905 cells after layout. The rerun with a 30 ps hold margin stopped at the same buffer limit. The second run, of `17fbbbd`, reached −2.2 ps setup after global route |
-| `gsl_mac` | `a012240`, budgets of `ba34d88` | 18,660 | third | −11.0 ps setup slow on the path from the pin `i_tick` to the schedule's next slot mask, with setup +329 ps fast, hold +41 / +4 ps, every net routed, no router DRC violation and 20,913 cells after layout (1 h 47 min on two threads of a loaded machine). The second run, of `ddc3e20`, reached −5.7 ps |
-| `gsl_retry_tx` | `1f38d94`, budgets of `ba34d88` | 10,524 and 8 macros | third | −2.1 ps setup slow after global route, on the path from the lane NACK field `i_fast_nack_field` through the NACK match to the send FIFO's word, stopped in detailed route to free memory. The second run, of `e4e09b4`, reached −0.7 ps after global route |
 | `gsl_regs` with `gsl_stats` | `1f38d94`, budgets of `ba34d88` | 38,053 | second | +4.4 ps setup slow after global route, with no negative slack, stopped early in detailed route to free memory for the other layouts. The first run, of `4ca3c77`, reached +0.2 ps after global route |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| One VC alone gets 91.55% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
+| One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | Five units have not passed `make pnr`: the broadcast unit and one VC transmit buffer (hold at the fast corner on register-file macro pins, −11.0 and −3.9 ps), the MAC (−11.0 ps setup slow from the pin `i_tick`, third run), the retry transmitter (−2.1 ps after global route, third run) and the registers (+4.4 ps after global route, detailed route stopped). Best figures are in the table of units not yet passed. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | Detailed route took up to 15 ps of hold from the macros' pins after repair had met its 10 ps margin, and a larger margin applies to every flop, so clock tree synthesis stopped at the resizer's buffer limit. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The machine's memory held only three detailed routes at once, so two runs were stopped. |
 | 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
-| `make gate` has not run on this RTL. | The last gate-level run is of the netlist of `a589f14`. |
-| Four mutants are waived, two more than the requirement allows: M26, M74 and M82 as argued equivalents and M87 as a test gap (reasons in `dv/mutants/waivers.tsv`). | M74 and M82 were argued but not proved with eqy, and no unit test yet places a rejected frame between two restarts for M87. |
-| `make gate` has not run on the RTL changes after `a589f14` (see the synthesis note above). The flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
+| Two mutants are waived as argued equivalents, M74 and M82, the most the requirement allows (reasons in `dv/mutants/waivers.tsv`). | eqy could not prove either, because each agrees with the design only in states reachable from reset. M74's drop flag partition stayed open at induction depth 10, and for M82 both an induction proof and a proof from reset (abc pdr, 15 minutes) were left undecided. |
+| In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Hold slack is negative before placement (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
