@@ -2332,8 +2332,7 @@ at once.
 Each unit is laid out alone with ``make pnr UNIT=<module>``, with the port
 budgets of a ``make synth`` run. The RAM units are laid out at reduced size,
 one VC buffer at a time, and the lane as lane 0. The README's layout section
-gives the figures of every unit, with the commit of its RTL and budgets, and
-the best figures of the units that have not passed.
+gives the figures of every unit, with the commit of its RTL and budgets.
 
 The first runs of the retry receiver and the framer missed setup at the slow
 corner (−60 ps and −45 ps). Their worst paths had no flop inside the unit and
@@ -2584,7 +2583,5 @@ No test covers the following.
 * The 52 paths that cross a unit between two others without a flop (see the
   design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
-* Layout of the broadcast unit, the registers, the multi-lane receiver, the
-  MAC, the retry transmitter and one VC transmit buffer,
-  which have not passed yet, and of the VC banks' own logic outside their VC
-  buffers.
+* Layout of the VC banks' own logic outside their VC buffers, and of the
+  whole block.

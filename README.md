@@ -196,6 +196,7 @@ either corner, the block outputs included:
 | `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
 | `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | 22,347 | +95 / +459 ps | +48 / +4.6 ps | none | 0 | 0 |
+| `gsl_regs` with `gsl_stats` | `1fa526b`, budgets of `8ac2851` | 45,236 | +20 / +315 ps | +37 / +3.8 ps | +98 / +9.0 ps | 0 | 0 |
 
 Cells are counted after layout. The detailed routes of the multi-lane
 receiver, the MAC and the broadcast unit were each killed once by the
@@ -248,18 +249,12 @@ receive buffer and the retry transmitter, which have macros, were laid out
 before the hooks existed and were not laid out again with them. If a layout
 loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 
-These units have not passed. Their best figures are:
-
-| Unit | RTL and budgets | Cells from `make synth` | Attempt | Best figure |
-|---|---|---|---|---|
-| `gsl_regs` with `gsl_stats` | `1f38d94`, budgets of `ba34d88` | 38,053 | second | +4.4 ps setup slow after global route, with no negative slack, stopped early in detailed route to free memory for the other layouts. The first run, of `4ca3c77`, reached +0.2 ps after global route |
-
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| Five units have not passed `make pnr`: the broadcast unit and one VC transmit buffer (hold at the fast corner on register-file macro pins, −11.0 and −3.9 ps), the MAC (−11.0 ps setup slow from the pin `i_tick`, third run), the retry transmitter (−2.1 ps after global route, third run) and the registers (+4.4 ps after global route, detailed route stopped). Best figures are in the table of units not yet passed. The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout. | Detailed route took up to 15 ps of hold from the macros' pins after repair had met its 10 ps margin, and a larger margin applies to every flop, so clock tree synthesis stopped at the resizer's buffer limit. The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The machine's memory held only three detailed routes at once, so two runs were stopped. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps and the retry transmitter 14 ps of setup slack at the slow corner, which leaves little room in a later run. |
 | 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | Two mutants are waived as argued equivalents, M74 and M82, the most the requirement allows (reasons in `dv/mutants/waivers.tsv`). | eqy could not prove either, because each agrees with the design only in states reachable from reset. M74's drop flag partition stayed open at induction depth 10, and for M82 both an induction proof and a proof from reset (abc pdr, 15 minutes) were left undecided. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
@@ -274,6 +269,6 @@ These units have not passed. Their best figures are:
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
-| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Five units still have to pass layout. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Every unit has passed layout alone, but the whole block has not been laid out, and the paths through a unit between two others still need flops. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
