@@ -201,7 +201,9 @@ either corner, the block outputs included:
 Cells are counted after layout. The detailed routes of the multi-lane
 receiver, the MAC and the broadcast unit were each killed once by the
 kernel's out-of-memory killer while other layouts ran, and restarted from
-their global route. The budgets of `051c992` come from a
+their global route. The registers' detailed route alone took 12.6 GB of
+memory and the whole layout 1 h 46 min on two threads. The budgets of
+`051c992` come from a
 synthesis of the block before the link, lane and wake changes, whose ports
 they share, and the multi-lane transmitter's three NACK inputs took the
 default split of the constraints. The budgets of `ba34d88` come from the
