@@ -665,6 +665,17 @@ module tb_vc;
     cut_case_state++;
   endtask
 
+  // Restart the link once the case has settled, forgetting the VC's latest FCT
+  task automatic cut_case_restart(input string what);
+    if (cut_case_timer > CUT_CASE_SETTLE) begin
+      restart <= 1'b1;
+      fct_latest[CUT_CASE_VC] = -1;
+      cut_case_timer = 0;
+      cut_case_state++;
+      $display("[%0d] cut case: %s", cycle, what);
+    end
+  endtask
+
   // Check the count that the latest FCT of the case VC carried after a restart
   task automatic cut_case_check(input string moment, input int wanted);
     if (fct_latest[CUT_CASE_VC] != wanted) begin
@@ -708,15 +719,7 @@ module tb_vc;
       3: cut_case_word(CUT_CASE_FIRST, CUT_CASE_SECOND, 1'b1);
 
       // Restart with the packet open
-      4: begin
-        if (cut_case_timer > CUT_CASE_SETTLE) begin
-          restart <= 1'b1;
-          fct_latest[CUT_CASE_VC] = -1;
-          cut_case_timer = 0;
-          cut_case_state++;
-          $display("[%0d] cut case: first restart with the packet open", cycle);
-        end
-      end
+      4: cut_case_restart("first restart with the packet open");
       5: begin
         if (cut_case_timer > CUT_CASE_SETTLE) begin
           cut_case_check("after the first restart", CUT_CASE_CREDITS);
@@ -726,15 +729,7 @@ module tb_vc;
 
       // Reject a frame of the next packet
       6: cut_case_word(-1, 5, 1'b0);
-      7: begin
-        if (cut_case_timer > CUT_CASE_SETTLE) begin
-          restart <= 1'b1;
-          fct_latest[CUT_CASE_VC] = -1;
-          cut_case_timer = 0;
-          cut_case_state++;
-          $display("[%0d] cut case: second restart after a rejected frame, no packet open", cycle);
-        end
-      end
+      7: cut_case_restart("second restart after a rejected frame, no packet open");
       8: begin
         if (cut_case_timer > CUT_CASE_SETTLE) begin
           cut_case_check("after the second restart", CUT_CASE_CREDITS);
