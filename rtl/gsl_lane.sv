@@ -47,13 +47,15 @@ module gsl_lane
     output logic      o_rx_align,
 
     // Status
-    output logic       o_active,
-    output logic       o_rx_healthy,
-    output logic [2:0] o_state,
-    output logic       o_tx_awake,
-    output logic       o_partner_active,
-    output logic       o_tx_asleep,
-    output logic       o_rx_asleep,
+    output logic                 o_active,
+    output logic                 o_rx_healthy,
+    output logic [          2:0] o_state,
+    output logic                 o_tx_awake,
+    output logic                 o_partner_active,
+    output logic                 o_tx_asleep,
+    output logic                 o_rx_asleep,
+    output logic                 o_rx_left_map,
+    output logic [NUM_LANES-1:0] o_rx_align_map,
 
     // NACK fast path
     output logic                   o_nack_valid,
@@ -346,6 +348,27 @@ module gsl_lane
     end
   end
 
+  // Give the multi-lane unit this lane's map for its no-healthy-lane rule after an orderly sleep.
+  // Keep the mark through a wake and a disable, which can fall before the deskewed map catches up,
+  // and drop it once the lane is healthy or its own ALIGN word maps it again.
+  logic [NUM_LANES-1:0] align_map_r;
+  logic                 left_map_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_map_r <= '0;
+      left_map_r  <= 1'b0;
+    end else begin
+      if (rx_align_valid) align_map_r <= rx_align_map;
+
+      if ((state_r == LS_ACTIVE) && rx_standby_word) left_map_r <= unmapped_r;
+      else if (o_rx_healthy || (rx_align_valid && rx_align_map[LANE_INDEX])) left_map_r <= 1'b0;
+    end
+  end
+
+  assign o_rx_left_map  = left_map_r;
+  assign o_rx_align_map = align_map_r;
+
   // Status, with one unhealthy event whether the bucket or the deskew loses the lane first, and
   // none for a sleep after the lane left the map
   logic health_before_r;
@@ -479,6 +502,9 @@ module gsl_lane
   a_asleep_no_errors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rx_standby_r |-> !error_word && !rx_checked);
+  // A lane marked as out of the map reports a map without itself
+  a_left_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_map_r |-> !align_map_r[LANE_INDEX]);
 `endif
 
 endmodule

@@ -10,12 +10,14 @@ module gsl_ml_rx
     input logic i_rst_n,
 
     // Lanes
-    input gsl_word_t [NUM_LANES-1:0] i_lane_word,
-    input logic      [NUM_LANES-1:0] i_lane_valid,
-    input logic      [NUM_LANES-1:0] i_lane_error,
-    input logic      [NUM_LANES-1:0] i_lane_align,
-    input logic      [NUM_LANES-1:0] i_lane_active,
-    input logic      [NUM_LANES-1:0] i_lane_healthy,
+    input gsl_word_t [NUM_LANES-1:0]                i_lane_word,
+    input logic      [NUM_LANES-1:0]                i_lane_valid,
+    input logic      [NUM_LANES-1:0]                i_lane_error,
+    input logic      [NUM_LANES-1:0]                i_lane_align,
+    input logic      [NUM_LANES-1:0]                i_lane_active,
+    input logic      [NUM_LANES-1:0]                i_lane_healthy,
+    input logic      [NUM_LANES-1:0]                i_lane_left_map,
+    input logic      [NUM_LANES-1:0][NUM_LANES-1:0] i_lane_align_map,
 
     // Merged stream
     output gsl_word_t o_word,
@@ -99,6 +101,10 @@ module gsl_ml_rx
 
     assign in_row = i_lane_word[lane].d[8+:ROW_W];
     assign in_valid[lane] = i_lane_valid[lane] && i_lane_active[lane];
+
+    // Drop a lane after SILENCE_CYCLES without a word. A lane slept after an ALIGN row passes its
+    // last word one row after that row and must stay locked until the late lane's copy of the row
+    // merges, or the receive direction goes down. At 32 cycles of skew the margin is 4 cycles.
     assign silent = (silence_r[lane] == SILENCE_W'(SILENCE_CYCLES));
 
     // Drop an ALIGN word one row late behind an error word. A damaged SKIP took its place in the
@@ -325,6 +331,7 @@ module gsl_ml_rx
 
   // Wake receivers named in an intent before deskew, or all of them while no mapped lane is healthy
   lane_mask_t intent_seen;
+  lane_mask_t checked_map;
   logic       up_seen_r;
   logic       stranded_r;
 
@@ -337,6 +344,17 @@ module gsl_ml_rx
     end
   end
 
+  // A lane that slept after its own ALIGN word left it out of the map has seen a newer map than
+  // the deskew, which waits for that row on the late lane. Check the lane's map in its place.
+  always_comb begin
+    checked_map = o_rx_map & ~i_lane_left_map;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (o_rx_map[lane] && i_lane_left_map[lane]) begin
+        checked_map = checked_map | i_lane_align_map[lane];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_seen_r  <= 1'b0;
@@ -344,7 +362,7 @@ module gsl_ml_rx
     end else begin
       if (i_lane_active == '0) up_seen_r <= 1'b0;
       else if (o_rx_up) up_seen_r <= 1'b1;
-      stranded_r <= up_seen_r && ((o_rx_map & o_lane_locked) == '0);
+      stranded_r <= up_seen_r && ((checked_map & o_lane_locked) == '0);
     end
   end
 

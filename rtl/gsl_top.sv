@@ -84,6 +84,8 @@ module gsl_top
   logic                                                partner_report;
   logic            [   NUM_LANES-1:0]                  lane_tx_asleep;
   logic            [   NUM_LANES-1:0]                  lane_rx_asleep;
+  logic            [   NUM_LANES-1:0]                  lane_rx_left_map;
+  logic            [   NUM_LANES-1:0][  NUM_LANES-1:0] lane_rx_align_map;
   logic            [   NUM_LANES-1:0]                  lane_unhealthy;
   logic            [             2:0]                  lane_count_now;
   gsl_word_t       [   NUM_LANES-1:0]                  lane_rx_word;
@@ -326,6 +328,8 @@ module gsl_top
         .o_partner_active    (lane_partner_active[lane]),
         .o_tx_asleep         (lane_tx_asleep[lane]),
         .o_rx_asleep         (lane_rx_asleep[lane]),
+        .o_rx_left_map       (lane_rx_left_map[lane]),
+        .o_rx_align_map      (lane_rx_align_map[lane]),
         .o_nack_valid        (fast_nack_valid[lane]),
         .o_nack_field        (fast_nack_field[lane]),
         .o_code_error        (lane_code_error[lane]),
@@ -381,6 +385,8 @@ module gsl_top
       .i_lane_align    (lane_rx_align),
       .i_lane_active   (lane_active),
       .i_lane_healthy  (lane_rx_healthy),
+      .i_lane_left_map (lane_rx_left_map),
+      .i_lane_align_map(lane_rx_align_map),
       .o_word          (deskew_word),
       .o_valid         (deskew_valid),
       .o_error         (deskew_error),

@@ -31,6 +31,8 @@ module tb_lane;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog expired at cycle %0d", cycle);
   end
 
+  typedef logic [NUM_LANES-1:0] lane_map_t;
+
   // Unit signals, A talks to B, or to C when the lanes are crossed
   logic      [NUM_UNITS-1:0]               enable;
   logic      [          7:0]               threshold;
@@ -52,6 +54,8 @@ module tb_lane;
   logic      [NUM_UNITS-1:0]               tx_awake;
   logic      [NUM_UNITS-1:0]               tx_asleep;
   logic      [NUM_UNITS-1:0]               rx_asleep;
+  logic      [NUM_UNITS-1:0]               left_map;
+  lane_map_t [NUM_UNITS-1:0]               align_map;
   logic      [NUM_UNITS-1:0]               unhealthy;
   logic      [NUM_UNITS-1:0]               strobe;
   logic      [NUM_UNITS-1:0]               skip_row;
@@ -111,6 +115,8 @@ module tb_lane;
         .o_partner_active    (),
         .o_tx_asleep         (tx_asleep[unit]),
         .o_rx_asleep         (rx_asleep[unit]),
+        .o_rx_left_map       (left_map[unit]),
+        .o_rx_align_map      (align_map[unit]),
         .o_nack_valid        (nack_valid[unit]),
         .o_nack_field        (nack_field[unit]),
         .o_code_error        (code_error[unit]),
@@ -880,6 +886,76 @@ module tb_lane;
     $display("  lane still in its own ALIGN map: %0d unhealthy events", unhealthy_events[UNIT_A]);
     if (unhealthy_events[UNIT_A] != 1)
       $fatal(1, "FAIL: sleep of a mapped lane gave %0d health losses", unhealthy_events[UNIT_A]);
+    run_traffic(400);
+
+    // A STANDBY after the lane's own ALIGN word left it out of the map marks the lane for the
+    // multi-lane unit, with that map. The mark stays through a wake and falls once the lane is
+    // healthy. A STANDBY on a lane in its own map leaves no mark.
+    $display("tb_lane: lane marked out of its own map after STANDBY");
+    for (int unsigned mapped = 0; mapped < 2; mapped++) begin
+      lane_map_t   map;
+      int unsigned marked_cycles;
+      logic        expect_mark;
+      map         = (mapped != 0) ? 5'h06 : 5'h0a;
+      expect_mark = (mapped == 0);
+      send_from_b(gsl_align_word('{intent: 5'h00, health: 5'h1f, map: map, row: 5'h0b}));
+      if (align_map[UNIT_A] != map)
+        $fatal(1, "FAIL: lane reports map %h after an ALIGN word with %h", align_map[UNIT_A], map);
+      words_lost = 1'b1;
+      send_from_b(gsl_ctrl_word(CW_STANDBY, '0));
+      marked_cycles = 0;
+      repeat (200) begin
+        @(negedge clk);
+        if (rx_req[UNIT_A] && left_map[UNIT_A] == expect_mark) marked_cycles++;
+      end
+      $display("  map %h: %0d of 200 cycles asleep with the mark at %0d", map, marked_cycles,
+               expect_mark);
+      if (marked_cycles < 150)
+        $fatal(1, "FAIL: map %h, mark %b, asleep %b", map, left_map[UNIT_A], rx_req[UNIT_A]);
+
+      // Wake the receiver and send commas for it to align on
+      rx_wake[UNIT_A] = 1'b1;
+      @(negedge clk);
+      rx_wake[UNIT_A] = 1'b0;
+      if (left_map[UNIT_A] != expect_mark) $fatal(1, "FAIL: mark changed by the wake");
+      special_word[UNIT_B]    = gsl_ctrl_word(CW_IDLE, '0);
+      special_repeat[UNIT_B]  = 16;
+      special_pending[UNIT_B] = 1'b1;
+      took                    = 0;
+      while (!healthy[UNIT_A]) begin
+        @(negedge clk);
+        took++;
+        if (took > INIT_TIMEOUT) $fatal(1, "FAIL: receiver did not wake on the wake input");
+        if (left_map[UNIT_A] != expect_mark)
+          $fatal(1, "FAIL: mark fell before the lane was healthy");
+      end
+      @(negedge clk);
+      if (left_map[UNIT_A]) $fatal(1, "FAIL: mark still set with the lane healthy");
+      $display("  woken and healthy after %0d cycles, mark cleared", took);
+      words_lost = 1'b0;
+      run_traffic(400);
+    end
+
+    // Keep the mark through a disable of the lane, which the deskewed map may not have seen yet
+    send_from_b(gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h0a, row: 5'h0c}));
+    words_lost = 1'b1;
+    send_from_b(gsl_ctrl_word(CW_STANDBY, '0));
+    enable[UNIT_A] = 1'b0;
+    repeat (100) @(negedge clk);
+    if (state[UNIT_A] != 3'(LS_DISABLED) || !left_map[UNIT_A])
+      $fatal(1, "FAIL: state %0d, mark %b after a disable", state[UNIT_A], left_map[UNIT_A]);
+    enable[UNIT_A] = 1'b1;
+    wait_active(UNIT_B, took);
+    took = 0;
+    while (!healthy[UNIT_A]) begin
+      @(negedge clk);
+      took++;
+      if (took > INIT_TIMEOUT) $fatal(1, "FAIL: lane not healthy after the disable");
+    end
+    @(negedge clk);
+    if (left_map[UNIT_A]) $fatal(1, "FAIL: mark still set with the lane healthy after a restart");
+    $display("  mark kept through a disable and cleared once the lane was healthy again");
+    words_lost = 1'b0;
     run_traffic(400);
 
     // SKIP rows from B are removed by A without a trace, the data around them stays in order

@@ -59,6 +59,9 @@ module tb_ml;
   lane_mask_t                 tx_awake      [SIDES];
   lane_mask_t                 rx_awake      [SIDES];
   lane_mask_t                 rx_healthy    [SIDES];
+  lane_mask_t                 left_map      [SIDES];
+  lane_mask_t [NUM_LANES-1:0] align_map     [SIDES];
+  lane_mask_t                 unmapped      [SIDES];
   lane_mask_t                 health_raw    [SIDES];
   logic                       busy          [SIDES];
   logic                       count_fixed   [SIDES];
@@ -114,6 +117,8 @@ module tb_ml;
         .i_lane_align    (lane_rx_align[side]),
         .i_lane_active   (lane_active),
         .i_lane_healthy  (rx_healthy[side]),
+        .i_lane_left_map (left_map[side]),
+        .i_lane_align_map(align_map[side]),
         .o_word          (merged_word[side]),
         .o_valid         (merged_valid[side]),
         .o_error         (merged_error[side]),
@@ -950,6 +955,132 @@ module tb_ml;
     end
   endtask
 
+  // Orderly sleep as the lane unit reports it. Each far receiver keeps the map of the last ALIGN
+  // word on its own lane. A sleep while that map leaves the lane out marks the lane until it is
+  // healthy again or an ALIGN word on it maps it.
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        gsl_align_t align;
+        logic       align_seen;
+        align = gsl_align_field(lane_rx_word[side][lane]);
+        align_seen = lane_rx_valid[side][lane] && lane_rx_align[side][lane];
+        if (!rst_n) begin
+          align_map[side][lane] <= '0;
+          left_map[side][lane]  <= 1'b0;
+        end else begin
+          if (align_seen) align_map[side][lane] <= align.map;
+          if (lane_active[lane] && rx_sleep_at[side][lane] >= 0 &&
+              longint'(cycle) >= rx_sleep_at[side][lane])
+            left_map[side][lane] <= unmapped[side][lane];
+          else if (rx_healthy[side][lane] || (align_seen && align.map[lane]))
+            left_map[side][lane] <= 1'b0;
+        end
+        if (!rst_n || !lane_active[lane]) unmapped[side][lane] <= 1'b0;
+        else if (align_seen) unmapped[side][lane] <= !align.map[lane];
+      end
+    end
+  end
+
+  // Side A moves its one-lane map from lane 0 to lane 1 and sleeps lane 0, with lane 0 early and
+  // lane 1 late at B. B must leave the slept receivers asleep, and must still wake every receiver
+  // when the late lane is lost before or after its ALIGN row merges.
+  task automatic orderly_sleep_case(input logic lose_late_lane);
+    longint unsigned moved;
+    longint unsigned woken;
+    int unsigned     settled;
+    lane_mask_t      first_wake;
+    lane_mask_t      slept;
+    int unsigned     waited;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      skew[0][lane] = (lane == 1) ? MAX_SKEW : 0;
+      skew[1][lane] = $urandom_range(MAX_SKEW);
+    end
+    start_case(
+        lose_late_lane ? "orderly sleep, late lane lost with the new map" :
+                   "orderly sleep of the only lane on a skewed link",
+        3'd1);
+    print_skews();
+    health_hide[0] = 5'b00001;
+    lane_active    = 5'b11111;
+
+    // Wait for the map to leave lane 0 at its start guard's end
+    waited         = 0;
+    while (tx_map[0] != 5'b00010) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: map %b, lane 1 never took over", tx_map[0]);
+    end
+    moved = cycle;
+    if (lose_late_lane) stop[0][1] = 1'b1;
+    $display("  map moved to lane 1 at cycle %0d, B still merges map %b", moved, rx_map[1]);
+
+    // Watch B's receiver wake while A sleeps every lane but lane 1
+    woken      = 0;
+    first_wake = '0;
+    slept      = '0;
+    while (cycle < moved + 2000) begin
+      @(negedge clk);
+      slept = slept | (~rx_awake[1] & ~rx_waking[1]);
+      if (rx_wake[1] != '0 && woken == 0) begin
+        woken      = cycle;
+        first_wake = rx_wake[1];
+        $display("  B wakes %b at cycle %0d, B map %b, locked %b, asleep %b", rx_wake[1], cycle,
+                 rx_map[1], lane_locked[1], ~rx_awake[1]);
+      end
+    end
+
+    if (!lose_late_lane) begin
+      if (woken != 0)
+        $fatal(
+            1,
+            "FAIL: B woke receivers %b %0d cycles after an orderly sleep",
+            first_wake,
+            woken - moved
+        );
+      if (!slept[0] || rx_awake[1][0] || rx_waking[1][0])
+        $fatal(1, "FAIL: B's lane 0 receiver is awake while A's transmitter sleeps");
+      $display("  B's receivers %b asleep and left asleep, map %b", ~rx_awake[1], rx_map[1]);
+      woken = 0;
+
+      // Lose lane 1 later, B must wake every receiver and A must move the map
+      stop[0][1] = 1'b1;
+      moved      = cycle;
+      while (woken == 0 || !rx_awake[1][0]) begin
+        @(negedge clk);
+        if (cycle > moved + SETTLE_TIMEOUT)
+          $fatal(1, "FAIL: B left receivers %b asleep with lane 1 lost", ~rx_awake[1]);
+        if (rx_wake[1] == '1 && woken == 0) woken = cycle;
+      end
+      $display("  lane 1 lost later, B wakes every receiver %0d cycles after the loss",
+               woken - moved);
+    end else begin
+      if (woken == 0) $fatal(1, "FAIL: B never woke its receivers with the late lane lost");
+      $display("  late lane lost, B wakes %b %0d cycles after the map moved", first_wake,
+               woken - moved);
+    end
+
+    // Check that A finds another lane and B follows it
+    waited = 0;
+    while (!(tx_map[0] != '0 && !tx_map[0][1] && rx_map[1] == tx_map[0] &&
+             (lane_locked[1] & tx_map[0]) == tx_map[0])) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT)
+        $fatal(
+            1,
+            "FAIL: no recovery, A map %b, B map %b, B locked %b",
+            tx_map[0],
+            rx_map[1],
+            lane_locked[1]
+        );
+    end
+    $display("  recovered on map %b after %0d cycles", tx_map[0], waited);
+    stop[0][1]     = 1'b0;
+    health_hide[0] = '0;
+    wait_settled(5'b11111, settled);
+  endtask
+
   logic            [2:0] policy_steps  [    4] = '{3'd1, 3'd3, 3'd4, 3'd2};
   real                   policy_loads  [    4] = '{0.1, 0.6, 0.95, 0.3};
 
@@ -1369,6 +1500,10 @@ module tb_ml;
     lane_count[0] = 3'd4;
     lane_count[1] = 3'd4;
     wait_settled(5'b11111, took);
+
+    // Orderly sleep of the only lane of the old map on a skewed link
+    orderly_sleep_case(1'b0);
+    orderly_sleep_case(1'b1);
 
     // SKIP rows with PHY drops and repeats on every lane. The PHY skew stays within 24 cycles,
     // so with the elastic buffers the lanes stay within 32.
