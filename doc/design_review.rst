@@ -686,3 +686,23 @@ given.
        cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
        that resets a side, partner ``partner_reset_mid_word``. The gate-level
        reset check has not run with this design
+   * - 51
+     - One-way latencies of 10, 31, 27, 13 and 30 cycles on lanes 0 to 4. The
+       partner moves its one-lane map from lane 3 to lane 1 with an ALIGN row
+       and sends STANDBY on lane 3 two rows later. Lane 3 takes the STANDBY
+       and sleeps while the deskew still waits 19 cycles for the row on lane
+       1, so the deskewed map names lane 3 alone and no lane of it is healthy.
+       The receiver then wakes every sleeping receiver, lane 3 included, and
+       they stay awake while the partner's transmitters sleep. The earlier
+       repair of the same lag covered only the health count.
+     - Target miss (standby share)
+     - Each lane passes the map of its latest good ALIGN word and marks an
+       orderly sleep to the multi-lane receiver from flops. For the
+       no-healthy-lane rule a marked lane of the deskewed map is replaced by
+       its own map, so the rule decides on the newer map at once. A lost late
+       lane therefore still wakes every receiver without delay. The mark
+       survives a wake and a disable and falls once the lane is healthy or its
+       own ALIGN word maps it.
+     - ``dv/unit/ml`` orderly sleep cases, with the late lane kept, lost
+       after the merge and lost with the new map. ``dv/unit/lane`` mark and
+       map through a wake and a disable. No top-level test of the case yet

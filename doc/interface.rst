@@ -1651,8 +1651,8 @@ three cases:
 * A good ALIGN word on any active lane names the lane in its wake intent. The
   request falls by the fifth cycle after that word's last symbol, or once the
   PHY has acknowledged the standby if it has not yet.
-* No lane of the partner's announced map is healthy (see `Recovery when no
-  lane is left`_).
+* The receiver finds no healthy lane in the partner's map, as `Recovery when
+  no lane is left`_ gives it.
 * Signal detect rises again after it fell. The request falls in the fourth
   cycle after the edge that samples signal detect high, or once the PHY has
   acknowledged the standby if it has not yet. A receiver woken this way stays
@@ -1864,10 +1864,12 @@ word has arrived on the lane since the lane became ACTIVE, because only a
 partner lane in ACTIVE sends those and acts on a STANDBY. The words that follow
 STANDBY are given in `Lane state machine`_. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
-counts no errors and reports the lane unhealthy, which is expected. That fall
-of health is not counted as a health loss when the last good ALIGN word on the
-lane before its STANDBY word left the lane out of the map, even while the
-deskewed map still holds the lane. The receiver keeps the words already in its
+counts no errors and reports the lane unhealthy, which is expected. The sleep
+is orderly when the last good ALIGN word on the lane before its STANDBY word
+left the lane out of the map. The fall of health after an orderly sleep is not
+counted as a health loss, even while the deskewed map still holds the lane,
+and `Recovery when no lane is left`_ gives how such a lane counts for the
+receiver's wake of every lane. The receiver keeps the words already in its
 deskew FIFO, so rows that another lane of the map delivers up to 32 cycles
 later still merge.
 
@@ -1951,6 +1953,19 @@ being stranded when its last lane breaks.
   that sleeps, without the hold and without an intent. Once awake, each of
   these lanes sends ALIGN in every row, and the transmitter maps the lanes the
   partner reports healthy.
+
+The announced map is the one the deskew has merged, and on a skewed link it
+changes only when the late lane brings the ALIGN row. A lane that slept orderly
+(see `Sleep and wake`_) has already received a newer map on its own ALIGN
+words. While the announced map still holds such a lane, the first rule takes
+the map of the last good ALIGN word on that lane in the lane's place. This
+holds from the lane's STANDBY word until the lane is healthy again or a good
+ALIGN word on it maps it, also when its receiver is woken or the lane is
+disabled in the meantime. For example, when the partner moves its one-lane map
+from lane 3 to lane 1 and then sleeps lane 3, and lane 3 arrives ahead of lane
+1, the rule looks at lane 1 as soon as lane 3 sleeps. Lane 3's receiver stays
+asleep while lane 1 is healthy, and every sleeping receiver wakes at once if
+lane 1 is not.
 
 An ALIGN row with an empty map means that no lane carries data from the next
 row. The transmitter sends one whenever it has no usable lane, for example when
