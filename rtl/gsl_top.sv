@@ -253,6 +253,27 @@ module gsl_top
   gsl_ecc_report_t                                     retry_ecc_report;
   logic            [             4:0]                  bc_restart_drops;
 
+  // Words that leave the framer
+  logic                                                start_waiting;
+  logic                                                start_out;
+  logic                                                start_dropped;
+  logic                                                start_first;
+  logic                                                start_bcast;
+  logic            [        VC_W-1:0]                  start_vc;
+  logic            [       SEQ_W-1:0]                  start_seq;
+  logic                                                start_waiting_r;
+  logic                                                start_first_r;
+  logic                                                start_bcast_r;
+  logic            [        VC_W-1:0]                  start_vc_r;
+  logic            [       SEQ_W-1:0]                  start_seq_r;
+  logic                                                retry_waiting_r;
+  logic                                                first_owed_r;
+  logic            [       SEQ_W-1:0]                  first_owed_seq_r;
+  logic            [      NUM_VC-1:0]                  vc_frame_out_r;
+  logic                                                bc_frame_out_r;
+  logic                                                resent_out_r;
+  logic                                                retry_out_r;
+
   // ECC reports
   import gsl_regs_pkg::ECC_REPORTS;
   gsl_ecc_report_t [ECC_REPORTS-1:0] ecc_report;
@@ -760,6 +781,60 @@ module gsl_top
     status.sched_slot      = sched_slot;
   end
 
+  // Follow the word waiting in the framer. The retry transmitter reports a START in the cycle
+  // after the framer takes it, when the word already waits in the framer's output register.
+  assign start_waiting = sdf_sent || start_waiting_r;
+  assign start_seq     = sdf_sent ? last_sent[SEQ_W-1:0] : start_seq_r;
+  assign start_bcast   = sdf_sent ? sdf_bcast : start_bcast_r;
+  assign start_vc      = sdf_sent ? sdf_vc : start_vc_r;
+  assign start_out     = start_waiting && framer_pull;
+  assign start_dropped = start_waiting && !framer_pull && !link_up;
+
+  // Count the resend of a first START that the framer dropped at link-down as the frame's first
+  // transmission. The retry transmitter marks it as resent after a resume, although the partner
+  // has never seen the frame.
+  assign start_first   = (sdf_sent ? sdf_first : start_first_r) ||
+                         (first_owed_r && (start_seq == first_owed_seq_r));
+
+  // Count frames and RETRY words as they leave the framer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_waiting_r  <= 1'b0;
+      start_first_r    <= 1'b0;
+      start_bcast_r    <= 1'b0;
+      start_vc_r       <= '0;
+      start_seq_r      <= '0;
+      retry_waiting_r  <= 1'b0;
+      first_owed_r     <= 1'b0;
+      first_owed_seq_r <= '0;
+      vc_frame_out_r   <= '0;
+      bc_frame_out_r   <= 1'b0;
+      resent_out_r     <= 1'b0;
+      retry_out_r      <= 1'b0;
+    end else begin
+      start_waiting_r <= start_waiting && !framer_pull && link_up;
+      start_first_r   <= start_first;
+      start_bcast_r   <= start_bcast;
+      start_vc_r      <= start_vc;
+      start_seq_r     <= start_seq;
+      retry_waiting_r <= framer_pull ? retry_sent : (retry_waiting_r && link_up);
+
+      if (link_restart) begin
+        first_owed_r <= 1'b0;
+      end else if (start_dropped && start_first) begin
+        first_owed_r     <= 1'b1;
+        first_owed_seq_r <= start_seq;
+      end else if (start_out && start_first) begin
+        first_owed_r <= 1'b0;
+      end
+
+      vc_frame_out_r <= (start_out && start_first && !start_bcast) ? NUM_VC'(1) << start_vc : '0;
+      bc_frame_out_r <= start_out && start_first && start_bcast;
+      resent_out_r   <= start_out && !start_first;
+      retry_out_r    <= framer_pull && retry_waiting_r;
+    end
+  end
+
   // Events
   always_comb begin
     events                       = '0;
@@ -767,8 +842,7 @@ module gsl_top
     events.lane_align_error      = lane_align_error;
     events.lane_word_crc_error   = lane_word_crc_error;
     events.lane_unhealthy        = lane_unhealthy;
-    events.vc_tx_frame           = (sdf_sent && sdf_first && !sdf_bcast) ?
-                                   NUM_VC'(1) << sdf_vc : '0;
+    events.vc_tx_frame           = vc_frame_out_r;
     events.vc_rx_frame           = vc_rx_frame;
     events.vc_tx_packet          = vc_tx_packet;
     events.vc_rx_packet          = vc_rx_packet;
@@ -785,8 +859,8 @@ module gsl_top
     events.nack_sent             = nack_event;
     events.nack_received         = nack_received;
     events.nack_ignored          = nack_ignored;
-    events.retry_sent            = retry_sent;
-    events.frame_resent          = frame_resent;
+    events.retry_sent            = retry_out_r;
+    events.frame_resent          = resent_out_r;
     events.link_restart          = link_restart;
     events.credit_resync         = credit_resync;
     events.bc_local_accepted     = bc_local_accepted;
@@ -794,11 +868,43 @@ module gsl_top
     events.bc_local_rejected     = bc_local_rejected;
     events.bc_link_rejected      = bc_link_rejected;
     events.bc_dropped            = bc_dropped;
-    events.bc_tx_frame           = sdf_sent && sdf_first && sdf_bcast;
+    events.bc_tx_frame           = bc_frame_out_r;
     events.bc_rx_frame           = rx_bc_valid;
     events.bc_ecc_single         = bc_ecc_single;
     events.bc_ecc_double         = bc_ecc_double;
     events.bc_restart_drops      = bc_restart_drops;
   end
+
+`ifndef SYNTHESIS
+  // Counted words against the framer's output word
+  logic framer_word_ctrl;
+  logic framer_word_start;
+  logic framer_word_retry;
+
+  assign framer_word_ctrl  = (framer_word.k == 4'b0001) && (framer_word.d[7:0] == COMMA_CTRL);
+  assign framer_word_start = framer_word_ctrl &&
+                             (gsl_ctrl_type(framer_word) inside {CW_SDF, CW_SBF});
+  assign framer_word_retry = framer_word_ctrl && (gsl_ctrl_type(framer_word) == CW_RETRY);
+
+  a_start_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_waiting == framer_word_start)
+  else $error("START tracking disagrees with the framer's word");
+
+  a_retry_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_waiting_r == framer_word_retry)
+  else $error("RETRY tracking disagrees with the framer's word");
+
+  a_resent_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_resent == (sdf_sent && !sdf_first))
+  else $error("resent START flag disagrees with the first flag");
+
+  a_owed_dropped_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      first_owed_r
+  ) |-> $past(
+      start_dropped
+  ))
+  else $error("first transmission owed without a dropped START");
+`endif
 
 endmodule
