@@ -253,26 +253,57 @@ module gsl_top
   gsl_ecc_report_t                                     retry_ecc_report;
   logic            [             4:0]                  bc_restart_drops;
 
-  // Words that leave the framer
-  logic                                                start_waiting;
-  logic                                                start_out;
-  logic                                                start_dropped;
-  logic                                                start_first;
-  logic                                                start_bcast;
-  logic            [        VC_W-1:0]                  start_vc;
-  logic            [       SEQ_W-1:0]                  start_seq;
-  logic                                                start_waiting_r;
-  logic                                                start_first_r;
-  logic                                                start_bcast_r;
-  logic            [        VC_W-1:0]                  start_vc_r;
-  logic            [       SEQ_W-1:0]                  start_seq_r;
-  logic                                                retry_waiting_r;
-  logic                                                first_owed_r;
-  logic            [       SEQ_W-1:0]                  first_owed_seq_r;
-  logic            [      NUM_VC-1:0]                  vc_frame_out_r;
-  logic                                                bc_frame_out_r;
-  logic                                                resent_out_r;
-  logic                                                retry_out_r;
+  // Sent frames and RETRY words
+  localparam int unsigned ROW_STARTS = 2;
+  localparam int unsigned TAG_DEPTH = 4;
+  localparam int unsigned TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
+
+  logic                               start_waiting;
+  logic                               start_out;
+  logic                               start_dropped;
+  logic                               start_first;
+  logic                               start_bcast;
+  logic [       VC_W-1:0]             start_vc;
+  logic [      SEQ_W-1:0]             start_seq;
+  logic                               start_waiting_r;
+  logic                               start_first_r;
+  logic                               start_bcast_r;
+  logic [       VC_W-1:0]             start_vc_r;
+  logic [      SEQ_W-1:0]             start_seq_r;
+  logic [  TAG_DEPTH-1:0]             tag_first_r;
+  logic [  TAG_DEPTH-1:0]             tag_first_nxt;
+  logic [  TAG_DEPTH-1:0]             tag_bcast_r;
+  logic [  TAG_DEPTH-1:0]             tag_bcast_nxt;
+  logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_r;
+  logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_nxt;
+  logic [  TAG_DEPTH-1:0][ SEQ_W-1:0] tag_seq_r;
+  logic [  TAG_DEPTH-1:0][ SEQ_W-1:0] tag_seq_nxt;
+  logic [TAG_COUNT_W-1:0]             tag_count_r;
+  logic [TAG_COUNT_W-1:0]             tag_count_nxt;
+  logic [  NUM_LANES-1:0]             lane_start_word;
+  logic [  NUM_LANES-1:0]             lane_retry_word;
+  logic [TAG_COUNT_W-1:0]             row_start_count;
+  logic [TAG_COUNT_W-1:0]             row_retry_count;
+  logic [TAG_COUNT_W-1:0]             row_pop;
+  logic [ ROW_STARTS-1:0]             row_start_lane_active;
+  logic [ ROW_STARTS-1:0]             row_start_valid;
+  logic [ ROW_STARTS-1:0]             row_start_sent;
+  logic [ ROW_STARTS-1:0]             row_start_first;
+  logic [ ROW_STARTS-1:0][SLOT_W-1:0] row_start_slot;
+  logic [ ROW_STARTS-1:0][NUM_VC-1:0] row_vc_frame;
+  logic [ ROW_STARTS-1:0]             row_bc_frame;
+  logic [ ROW_STARTS-1:0]             row_resent;
+  logic [ ROW_STARTS-1:0]             row_retry;
+  logic [RETRY_SLOTS-1:0]             first_owed_r;
+  logic [RETRY_SLOTS-1:0]             first_owed_nxt;
+  logic [     NUM_VC-1:0]             vc_frame_out_r;
+  logic                               bc_frame_out_r;
+  logic                               resent_out_r;
+  logic                               retry_out_r;
+  logic [     NUM_VC-1:0]             vc_frame_later_r;
+  logic                               bc_frame_later_r;
+  logic                               resent_later_r;
+  logic                               retry_later_r;
 
   // ECC reports
   import gsl_regs_pkg::ECC_REPORTS;
@@ -784,19 +815,99 @@ module gsl_top
   // Follow the word waiting in the framer. The retry transmitter reports a START in the cycle
   // after the framer takes it, when the word already waits in the framer's output register.
   assign start_waiting = sdf_sent || start_waiting_r;
-  assign start_seq     = sdf_sent ? last_sent[SEQ_W-1:0] : start_seq_r;
+  assign start_first   = sdf_sent ? sdf_first : start_first_r;
   assign start_bcast   = sdf_sent ? sdf_bcast : start_bcast_r;
   assign start_vc      = sdf_sent ? sdf_vc : start_vc_r;
+  assign start_seq     = sdf_sent ? last_sent[SEQ_W-1:0] : start_seq_r;
   assign start_out     = start_waiting && framer_pull;
   assign start_dropped = start_waiting && !framer_pull && !link_up;
 
-  // Count the resend of a first START that the framer dropped at link-down as the frame's first
-  // transmission. The retry transmitter marks it as resent after a resume, although the partner
-  // has never seen the frame.
-  assign start_first   = (sdf_sent ? sdf_first : start_first_r) ||
-                         (first_owed_r && (start_seq == first_owed_seq_r));
+  // Find the START and RETRY words that the lanes start on the PHY. At a row strobe the lane
+  // words hold the words taken in the row before, in lane order, which is also the order of
+  // the takes. A lane that has left ACTIVE sends its own word in place of its row word.
+  always_comb begin
+    row_start_count       = '0;
+    row_retry_count       = '0;
+    row_start_lane_active = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_start_word[lane] = lane_tx_word_valid[lane] &&
+                              (lane_tx_word[lane].k == 4'b0001) &&
+                              (lane_tx_word[lane].d[7:0] == COMMA_CTRL) &&
+                              (gsl_ctrl_type(lane_tx_word[lane]) inside {CW_SDF, CW_SBF});
+      lane_retry_word[lane] = lane_tx_word_valid[lane] &&
+                              (lane_tx_word[lane].k == 4'b0001) &&
+                              (lane_tx_word[lane].d[7:0] == COMMA_CTRL) &&
+                              (gsl_ctrl_type(lane_tx_word[lane]) == CW_RETRY);
+      if (lane_start_word[lane]) begin
+        if (row_start_count < TAG_COUNT_W'(ROW_STARTS)) begin
+          row_start_lane_active[row_start_count[0]] = lane_active[lane];
+        end
+        row_start_count = row_start_count + 1'b1;
+      end
+      if (lane_retry_word[lane] && lane_active[lane]) row_retry_count = row_retry_count + 1'b1;
+    end
+  end
 
-  // Count frames and RETRY words as they leave the framer
+  // Classify the STARTs of the row from their tags
+  for (genvar index = 0; index < ROW_STARTS; index++) begin : g_row_start
+    assign row_start_valid[index] = row_strobe && (row_start_count > TAG_COUNT_W'(index));
+    assign row_start_sent[index]  = row_start_valid[index] && row_start_lane_active[index];
+    assign row_start_slot[index]  = tag_seq_r[index][SLOT_W-1:0];
+    assign row_start_first[index] = tag_first_r[index] || first_owed_r[row_start_slot[index]];
+    assign row_vc_frame[index]    = (row_start_sent[index] && row_start_first[index] &&
+                                     !tag_bcast_r[index]) ? NUM_VC'(1) << tag_vc_r[index] : '0;
+    assign row_bc_frame[index]    = row_start_sent[index] && row_start_first[index] &&
+                                    tag_bcast_r[index];
+    assign row_resent[index]      = row_start_sent[index] && !row_start_first[index];
+    assign row_retry[index]       = row_strobe && (row_retry_count > TAG_COUNT_W'(index));
+  end
+
+  // Keep a tag for every START taken until its row starts
+  always_comb begin
+    tag_first_nxt = tag_first_r;
+    tag_bcast_nxt = tag_bcast_r;
+    tag_vc_nxt    = tag_vc_r;
+    tag_seq_nxt   = tag_seq_r;
+    row_pop       = row_strobe ? row_start_count : '0;
+
+    for (int entry = 0; entry < TAG_DEPTH; entry++) begin
+      if (32'(entry) + 32'(row_pop) < TAG_DEPTH) begin
+        tag_first_nxt[entry] = tag_first_r[32'(entry)+32'(row_pop)];
+        tag_bcast_nxt[entry] = tag_bcast_r[32'(entry)+32'(row_pop)];
+        tag_vc_nxt[entry]    = tag_vc_r[32'(entry)+32'(row_pop)];
+        tag_seq_nxt[entry]   = tag_seq_r[32'(entry)+32'(row_pop)];
+      end
+    end
+    tag_count_nxt = tag_count_r - row_pop;
+
+    if (start_out) begin
+      tag_first_nxt[tag_count_nxt[1:0]] = start_first;
+      tag_bcast_nxt[tag_count_nxt[1:0]] = start_bcast;
+      tag_vc_nxt[tag_count_nxt[1:0]]    = start_vc;
+      tag_seq_nxt[tag_count_nxt[1:0]]   = start_seq;
+      tag_count_nxt                     = tag_count_nxt + 1'b1;
+    end
+  end
+
+  // Owe a first transmission to every frame whose first START was dropped by the framer at
+  // link-down or by a lane that left ACTIVE. The retry transmitter resends such a frame as a
+  // resend, although the partner has never seen it, so its first START on the PHY counts as
+  // the first transmission.
+  always_comb begin
+    first_owed_nxt = first_owed_r;
+    if (start_dropped && start_first) first_owed_nxt[start_seq[SLOT_W-1:0]] = 1'b1;
+    for (int index = 0; index < ROW_STARTS; index++) begin
+      if (row_start_sent[index]) begin
+        first_owed_nxt[row_start_slot[index]] = 1'b0;
+      end else if (row_start_valid[index] && row_start_first[index]) begin
+        first_owed_nxt[row_start_slot[index]] = 1'b1;
+      end
+    end
+    if (link_restart) first_owed_nxt = '0;
+  end
+
+  // Count the words of a row over two cycles, because a row can start two STARTs or two RETRY
+  // words and each event counts one per cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_waiting_r  <= 1'b0;
@@ -804,34 +915,40 @@ module gsl_top
       start_bcast_r    <= 1'b0;
       start_vc_r       <= '0;
       start_seq_r      <= '0;
-      retry_waiting_r  <= 1'b0;
-      first_owed_r     <= 1'b0;
-      first_owed_seq_r <= '0;
+      tag_first_r      <= '0;
+      tag_bcast_r      <= '0;
+      tag_vc_r         <= '0;
+      tag_seq_r        <= '0;
+      tag_count_r      <= '0;
+      first_owed_r     <= '0;
       vc_frame_out_r   <= '0;
       bc_frame_out_r   <= 1'b0;
       resent_out_r     <= 1'b0;
       retry_out_r      <= 1'b0;
+      vc_frame_later_r <= '0;
+      bc_frame_later_r <= 1'b0;
+      resent_later_r   <= 1'b0;
+      retry_later_r    <= 1'b0;
     end else begin
-      start_waiting_r <= start_waiting && !framer_pull && link_up;
-      start_first_r   <= start_first;
-      start_bcast_r   <= start_bcast;
-      start_vc_r      <= start_vc;
-      start_seq_r     <= start_seq;
-      retry_waiting_r <= framer_pull ? retry_sent : (retry_waiting_r && link_up);
-
-      if (link_restart) begin
-        first_owed_r <= 1'b0;
-      end else if (start_dropped && start_first) begin
-        first_owed_r     <= 1'b1;
-        first_owed_seq_r <= start_seq;
-      end else if (start_out && start_first) begin
-        first_owed_r <= 1'b0;
-      end
-
-      vc_frame_out_r <= (start_out && start_first && !start_bcast) ? NUM_VC'(1) << start_vc : '0;
-      bc_frame_out_r <= start_out && start_first && start_bcast;
-      resent_out_r   <= start_out && !start_first;
-      retry_out_r    <= framer_pull && retry_waiting_r;
+      start_waiting_r  <= start_waiting && !framer_pull && link_up;
+      start_first_r    <= start_first;
+      start_bcast_r    <= start_bcast;
+      start_vc_r       <= start_vc;
+      start_seq_r      <= start_seq;
+      tag_first_r      <= tag_first_nxt;
+      tag_bcast_r      <= tag_bcast_nxt;
+      tag_vc_r         <= tag_vc_nxt;
+      tag_seq_r        <= tag_seq_nxt;
+      tag_count_r      <= tag_count_nxt;
+      first_owed_r     <= first_owed_nxt;
+      vc_frame_out_r   <= row_strobe ? row_vc_frame[0] : vc_frame_later_r;
+      bc_frame_out_r   <= row_strobe ? row_bc_frame[0] : bc_frame_later_r;
+      resent_out_r     <= row_strobe ? row_resent[0] : resent_later_r;
+      retry_out_r      <= row_strobe ? row_retry[0] : retry_later_r;
+      vc_frame_later_r <= row_strobe ? row_vc_frame[1] : '0;
+      bc_frame_later_r <= row_strobe && row_bc_frame[1];
+      resent_later_r   <= row_strobe && row_resent[1];
+      retry_later_r    <= row_strobe && row_retry[1];
     end
   end
 
@@ -876,35 +993,38 @@ module gsl_top
   end
 
 `ifndef SYNTHESIS
-  // Counted words against the framer's output word
+  // Counted words against the framer's output word and the lane words
   logic framer_word_ctrl;
   logic framer_word_start;
-  logic framer_word_retry;
 
   assign framer_word_ctrl  = (framer_word.k == 4'b0001) && (framer_word.d[7:0] == COMMA_CTRL);
   assign framer_word_start = framer_word_ctrl &&
                              (gsl_ctrl_type(framer_word) inside {CW_SDF, CW_SBF});
-  assign framer_word_retry = framer_word_ctrl && (gsl_ctrl_type(framer_word) == CW_RETRY);
 
   a_start_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_waiting == framer_word_start)
   else $error("START tracking disagrees with the framer's word");
 
-  a_retry_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_waiting_r == framer_word_retry)
-  else $error("RETRY tracking disagrees with the framer's word");
-
   a_resent_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_resent == (sdf_sent && !sdf_first))
   else $error("resent START flag disagrees with the first flag");
 
-  a_owed_dropped_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      first_owed_r
-  ) |-> $past(
-      start_dropped
-  ))
-  else $error("first transmission owed without a dropped START");
+  a_row_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_strobe |-> row_start_count == tag_count_r)
+  else $error("START words of a row disagree with the STARTs taken");
+
+  a_row_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_strobe |-> ($countones(
+      lane_start_word
+  ) <= ROW_STARTS) && ($countones(
+      lane_retry_word
+  ) <= ROW_STARTS))
+  else $error("more STARTs or RETRY words in a row than the count allows");
+
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tag_count_r) < TAG_DEPTH)
+  else $error("START tags overflow");
 `endif
 
 endmodule
