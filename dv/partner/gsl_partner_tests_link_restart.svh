@@ -298,11 +298,13 @@ endtask
 // Every lane cut in both directions in the middle of a block frame, each lane and direction
 // restored after its own 50 to 400 cycles
 task automatic test_lanes_cut_in_frame();
-  int     hold_out [PT_LANES];
-  int     hold_in  [PT_LANES];
+  int     hold_out     [PT_LANES];
+  int     hold_in      [PT_LANES];
   int     longest;
   int     shortest;
   int     words;
+  int     first_frames;
+  int     counted;
   longint start;
   lane_count = 4;
   partner.tx_map = 5'h0F;
@@ -377,5 +379,20 @@ task automatic test_lanes_cut_in_frame();
   drain(300000);
   $display("RESULT %s: %0d failed checks", test_name, link_restart_failures);
   require(link_restart_failures == 0, $sformatf("%0d failed checks", link_restart_failures));
+
+  // Every frame the partner accepted went out once as a first transmission, because every cut
+  // resumes the link. VC_TX_FRAMES(n) sits at 300 + 32n and BCAST_TX_FRAMES at 2C4.
+  $display("[%0d] first transmissions against the frames accepted", cycle);
+  first_frames = 0;
+  for (int vc = 0; vc < PT_VCS; vc++) begin
+    report_counter($sformatf("VC %0d frames sent", vc), 12'h300 + 12'(32 * vc), counted);
+    first_frames += counted;
+  end
+  report_counter("broadcast frames sent", 12'h2C4, counted);
+  first_frames += counted;
+  $display("RESULT %s: %0d first transmissions counted, %0d frames accepted by the partner",
+           test_name, first_frames, partner.frames_accepted);
+  require(first_frames == partner.frames_accepted,
+          "the sent-frame counters disagree with the frames the partner accepted");
   finish();
 endtask
