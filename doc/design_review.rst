@@ -686,3 +686,28 @@ given.
        cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
        that resets a side, partner ``partner_reset_mid_word``. The gate-level
        reset check has not run with this design
+   * - 51
+     - The block streams on every VC and the partner goes through a block
+       reset. The retry transmitter hands the framer the SDF of a new VC 1
+       frame, and VC_TX_FRAMES(1) counts it. Every lane then leaves ACTIVE
+       before the multi-lane transmitter takes the word, the link leaves UP
+       and the framer replaces the SDF by IDLE. After the restart
+       VC_TX_FRAMES(1) reads 31 while 30 VC 1 frames went out for the first
+       time. BCAST_TX_FRAMES, FRAMES_RESENT and RETRIES_SENT counted at the
+       same point, when the framer chose the word.
+     - Minor
+     - The four counters count a word when a lane in ACTIVE starts it on the
+       PHY. The top level follows the word waiting in the framer, keeps a tag
+       for every SDF or SBF that the multi-lane transmitter takes, and matches
+       the tags with the START words that the lanes start at the next row. A
+       first transmission whose SDF or SBF the framer replaced, or a lane
+       that left ACTIVE did not send, is owed to its frame, and the frame's
+       next SDF or SBF on the PHY counts as the first transmission. The
+       retry transmitter, the framer and the multi-lane transmitter are
+       unchanged.
+     - Partner ``partner_lanes_cut_in_frame`` compares the sent-frame counters
+       with the frames the partner accepted after 12 cuts of every lane that
+       the link resumes from. The ``gsl_top`` assertions that tie the tags to
+       the framer's word and to the lane words run in every top and partner
+       test. The case itself, a partner block reset under traffic compared
+       with the frames on the wire, has no test yet.
