@@ -706,6 +706,7 @@ given.
      - ``dv/unit/ml`` orderly sleep cases, with the late lane kept, lost
        after the merge and lost with the new map. ``dv/unit/lane`` mark and
        map through a wake and a disable. No top-level test of the case yet
+   * - 52
      - The block streams on every VC and the partner goes through a block
        reset. The retry transmitter hands the framer the SDF of a new VC 1
        frame, and VC_TX_FRAMES(1) counts it. Every lane then leaves ACTIVE
