@@ -167,7 +167,7 @@ module tb_ml;
     logic planned;
 
     assign planned = g_side[side].u_ml_tx.last_phase && g_side[side].u_ml_tx.align_row &&
-                     (g_side[side].u_ml_tx.join_due || g_side[side].u_ml_tx.start_due);
+                     g_side[side].u_ml_tx.join_due;
 
     // From the cycle after a NACK until the word after its RETRY, plan no other ALIGN or SKIP row
     always @(posedge clk) begin
@@ -175,7 +175,7 @@ module tb_ml;
           !(pull[side] && retry_pulled[side]) &&
           g_side[side].u_ml_tx.last_phase && !g_side[side].u_ml_tx.skip_ahead_r &&
           (g_side[side].u_ml_tx.align_row || g_side[side].u_ml_tx.skip_row) &&
-          !g_side[side].u_ml_tx.join_due && !g_side[side].u_ml_tx.start_due)
+          !g_side[side].u_ml_tx.join_due)
         $fatal(
             1,
             "FAIL: side %0d, ALIGN or SKIP row planned %0d cycles after a NACK",
@@ -185,6 +185,21 @@ module tb_ml;
       if (!rst_n) exempt_rows[side] <= 0;
       else if (pull[side]) exempt_rows[side] <= planned ? 1 : 0;
       else if (planned) exempt_rows[side] <= exempt_rows[side] + 1;
+    end
+  end
+
+  // Two join rows are never planned back to back
+  logic join_planned_r[SIDES];
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_join_gap
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        join_planned_r[side] <= 1'b0;
+      end else if (g_side[side].u_ml_tx.last_phase) begin
+        if (join_planned_r[side] && g_exempt[side].planned)
+          $fatal(1, "FAIL: side %0d, join rows planned back to back at cycle %0d", side, cycle);
+        join_planned_r[side] <= g_exempt[side].planned;
+      end
     end
   end
 
@@ -214,6 +229,13 @@ module tb_ml;
               cycle - retry_pull_cycle[side]
           );
         if (retry_pulled[side] && exempt_rows[side] != 0) joins_in_resend <= joins_in_resend + 1;
+        if (retry_pulled[side] && exempt_rows[side] > 1)
+          $fatal(
+              1,
+              "FAIL: side %0d, %0d join rows between RETRY and the next word",
+              side,
+              exempt_rows[side]
+          );
         retry_pulled[side]     <= (source_word[side] == RETRY_WORD);
         retry_pull_cycle[side] <= cycle;
         if (retry_pulled[side] && source_word[side] != RETRY_WORD) nack_armed[side] <= 1'b0;
@@ -320,6 +342,9 @@ module tb_ml;
   lane_mask_t  rx_waking   [SIDES];
   int unsigned intents_seen[SIDES] [NUM_LANES];
 
+  // A test can keep a transmit PHY from ever acknowledging its wake
+  lane_mask_t  phy_stuck   [SIDES];
+
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -342,6 +367,8 @@ module tb_ml;
               tx_timer[side][lane] <= 0;
               rx_sleep_at[far][lane] <= longint'(cycle + LANE_LATENCY + skew[side][lane] + 12);
             end
+          end else if (!tx_sleep[side][lane] && !tx_on[side][lane] && phy_stuck[side][lane]) begin
+            tx_timer[side][lane] <= 0;
           end else if (!tx_sleep[side][lane] && !tx_on[side][lane]) begin
             if (tx_timer[side][lane] == 0)
               wake_draw[side][lane] <= $urandom_range(max_wake, MIN_WAKE);
@@ -914,6 +941,124 @@ module tb_ml;
     if (cycle - start > 4) $fatal(1, "FAIL: the RETRY missed the row before the join");
   endtask
 
+  // Put a RETRY, with its NACK, on side A every few rows until stopped
+  logic retry_storm;
+
+  task automatic retry_every_few_rows();
+    while (retry_storm) begin
+      repeat ($urandom_range(24, 6)) @(negedge clk);
+      if (!retry_storm) break;
+      force_retry[0]   = 1'b1;
+      force_nack[0]    = 1'b1;
+      extra_retries[0] = extra_retries[0] + 1;
+      @(negedge clk);
+      force_nack[0] = 1'b0;
+      while (force_retry[0]) @(negedge clk);
+    end
+  endtask
+
+  // Raise side A's lane count from one lane and time every wake it starts. Every request of the
+  // raise must fall in one cycle, and each lane the count needs must carry data within the wake
+  // part after its own PHY wake.
+  task automatic raise_case(input logic [2:0] count, input logic storm);
+    lane_mask_t      asleep;
+    lane_mask_t      needed;
+    lane_mask_t      woken;
+    lane_mask_t      joined;
+    longint unsigned fell       [NUM_LANES];
+    longint unsigned awake_at   [NUM_LANES];
+    longint unsigned first_fall;
+    longint unsigned raised;
+    int unsigned     taken;
+    asleep = tx_sleep[0];
+    needed = '0;
+    taken  = $countones(tx_map[0]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (asleep[lane] && (taken < int'(count))) begin
+        needed[lane] = 1'b1;
+        taken++;
+      end
+    end
+    woken         = '0;
+    joined        = '0;
+    first_fall    = 0;
+    retry_storm   = storm;
+    raised        = cycle;
+    lane_count[0] = count;
+    fork
+      if (storm) retry_every_few_rows();
+      begin
+        while ((joined & needed) != needed) begin
+          @(negedge clk);
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (asleep[lane] && !woken[lane] && !tx_sleep[0][lane]) begin
+              woken[lane] = 1'b1;
+              fell[lane]  = cycle;
+              if (first_fall == 0) first_fall = cycle;
+              if (cycle != first_fall)
+                $fatal(
+                    1,
+                    "FAIL: lane %0d's request fell %0d cycles after the first of the raise",
+                    lane,
+                    cycle - first_fall
+                );
+            end
+            if (woken[lane] && tx_on[0][lane] && awake_at[lane] < fell[lane])
+              awake_at[lane] = cycle;
+            if (woken[lane] && !joined[lane] && awake_at[lane] >= fell[lane] && strobe[0] &&
+                lane_tx_valid[0][lane] && (lane_tx_word[0][lane].k == 4'h0 ||
+                                           lane_tx_word[0][lane] == RETRY_WORD)) begin
+              joined[lane] = 1'b1;
+              $display("  lane %0d: request at +%0d, PHY wake %0d, ack to first data word %0d",
+                       lane, fell[lane] - first_fall, wake_draw[0][lane], cycle - awake_at[lane]);
+              if (cycle - awake_at[lane] > WAKE_PART_LIMIT)
+                $fatal(
+                    1,
+                    "FAIL: lane %0d took %0d cycles past its PHY wake",
+                    lane,
+                    cycle - awake_at[lane]
+                );
+            end
+          end
+          if (first_fall != 0 && cycle > first_fall + 2000)
+            $fatal(
+                1, "FAIL: lanes %b of %b carry data 2000 cycles after the raise", joined, needed
+            );
+          if (first_fall == 0 && cycle > raised + 4000)
+            $fatal(1, "FAIL: no request fell after the raise");
+        end
+        retry_storm = 1'b0;
+      end
+    join
+  endtask
+
+  // Keep one transmit PHY of side A from waking during a raise, the other lanes must still join
+  task automatic stuck_case(input logic [2:0] count, input int unsigned stuck_lane,
+                            input lane_mask_t expect_map);
+    int unsigned waited;
+    phy_stuck[0][stuck_lane] = 1'b1;
+    lane_count[0]            = count;
+    waited                   = 0;
+    while (tx_map[0] != expect_map || rx_map[1] != expect_map) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 4000)
+        $fatal(
+            1,
+            "FAIL: map %b, sleeping %b 4000 cycles after the raise to %0d with lane %0d stuck",
+            tx_map[0],
+            tx_sleep[0],
+            count,
+            stuck_lane
+        );
+    end
+    $display("  lane %0d stuck, count %0d: map %b after %0d cycles, sleeping %b", stuck_lane,
+             count, tx_map[0], waited, tx_sleep[0]);
+    repeat (2000) @(negedge clk);
+    if (tx_map[0] != expect_map) $fatal(1, "FAIL: map %b did not stay %b", tx_map[0], expect_map);
+    phy_stuck[0][stuck_lane] = 1'b0;
+  endtask
+
   function automatic int unsigned lowest_lane(input lane_mask_t lanes);
     for (int lane = 0; lane < NUM_LANES; lane++) if (lanes[lane]) return lane;
     return 0;
@@ -974,6 +1119,7 @@ module tb_ml;
     max_wake       = 100;
     retries_pulled = 0;
     joins_in_resend = 0;
+    retry_storm    = 1'b0;
     slips_on       = 1'b0;
     skip_gap_exact = 1'b0;
     skip_rows      = 0;
@@ -995,6 +1141,7 @@ module tb_ml;
       flag[side]        = '0;
       force_retry[side] = 1'b0;
       force_nack[side]  = 1'b0;
+      phy_stuck[side]   = '0;
       extra_retries[side] = 0;
       damage_skip[side] = '0;
       health_hide[side] = '0;
@@ -1007,6 +1154,38 @@ module tb_ml;
       good_words[side]  = 0;
     end
     random_skews();
+
+    // Raise the count from one lane with the other lanes asleep, every needed lane wakes at once
+    random_skews();
+    start_case("raise from one lane", 3'd1);
+    print_skews();
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    for (int i = 0; i < 8; i++) begin
+      repeat (4 * 16) @(negedge clk);
+      raise_case((i % 2 == 0) ? 3'd4 : 3'd3, i >= 2);
+      wait_settled(5'b11111, took);
+      lane_count[0] = 3'd1;
+      wait_settled(5'b11111, took);
+    end
+    if (extra_retries[0] != 0)
+      $fatal(1, "FAIL: %0d extra RETRY words not received", extra_retries[0]);
+    strict = 1'b0;
+
+    // A transmit PHY that never wakes holds back no other lane
+    start_case("transmit PHY that never wakes", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    repeat (4 * 16) @(negedge clk);
+    stuck_case(3'd4, 1, 5'b11101);
+    wait_settled(5'b11111, took);
+    lane_count[0] = 3'd1;
+    wait_settled(5'b11111, took);
+    repeat (4 * 16) @(negedge clk);
+    stuck_case(3'd3, 1, 5'b01101);
+    lane_count[0] = 3'd1;
+    wait_settled(5'b11111, took);
 
     // Clean runs for every lane count, random skews and lock order
     for (int count = 4; count >= 1; count--) begin
