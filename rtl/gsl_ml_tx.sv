@@ -251,7 +251,6 @@ module gsl_ml_tx
   logic        [         ROW_W-1:0] row_r;
   logic                             align_due;
   logic                             join_due;
-  logic                             start_due;
   logic                             align_ready;
   logic        [        SKIP_W-1:0] skip_count_r;
   logic                             skip_ahead_r;
@@ -267,14 +266,15 @@ module gsl_ml_tx
 
   assign align_due = (period_r == '1) || (wanted_map != map_r) || (health_r != sent_health_r) ||
                      (intent_r != sent_intent_r);
-  // Send a join or the first row of a wake even in a hold, because the wake lead has no room
-  // for a held row. The resent SDF then follows the join.
+  // Send a join even in a hold, because the wake lead has no room for a held row. The resent SDF
+  // then follows the join. The first row of a wake waits, and the lane's PHY with it.
   assign join_due = (waking & wanted_map) != '0;
-  assign start_due = (intent_r & ~sent_intent_r & waking) != '0;
-  assign align_ready = align_due && (join_due || start_due || (!resend_hold && !pull_retry));
+  assign align_ready = align_due && (join_due || (!resend_hold && !pull_retry));
 
-  // Put a SKIP row in front of an ALIGN row once 511 rows have gone, but never into a wake
-  assign skip_block = (waking != '0) || ((intent_r & ~sent_intent_r) != '0) || joined_r;
+  // Put a SKIP row in front of an ALIGN row once 511 rows have gone, but never into a wake. A
+  // lane whose PHY has not woken yet does not block it, so a PHY that never wakes stops no SKIP.
+  assign skip_block = ((waking & i_lane_tx_awake) != '0) || ((intent_r & ~sent_intent_r) != '0) ||
+                      joined_r;
   assign skip_row = align_ready && (skip_count_r == '1) && !skip_ahead_r && !skip_block;
   assign align_row = (align_ready && !skip_row) || skip_ahead_r;
   assign next_map = align_row ? wanted_map : map_r;
@@ -417,6 +417,15 @@ module gsl_ml_tx
     last_phase && skip_ahead_r |=> (sent_intent_r & ~$past(
       sent_intent_r
   )) == '0);
+
+  // Only a join goes while a resend holds ALIGN rows, besides the one behind a SKIP row
+  a_hold_joins_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_phase && align_row && (resend_hold || pull_retry) && !skip_ahead_r |-> join_due);
+  // Join rows are never planned back to back
+  a_joins_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_phase && align_row && join_due && (i_wake_lead >= 8'd3) |-> !joined_r);
 
   // At most four lanes carry data
   a_map_width :

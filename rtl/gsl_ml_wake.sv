@@ -38,27 +38,29 @@ module gsl_ml_wake
 );
 
   localparam int unsigned HOLD_W = $clog2(HOLD_ROWS + 1);
-  localparam int unsigned JOIN_GAP_ROWS = 3;
-  localparam int unsigned JOIN_GAP_W = $clog2(JOIN_GAP_ROWS + 1);
-  localparam int unsigned LANE_COUNT_W = $clog2(NUM_LANES + 1);
+  localparam int unsigned SILENT_ROWS = 64;
+  localparam int unsigned SILENT_W = $clog2(SILENT_ROWS + 1);
+  localparam int unsigned SUM_W = $clog2(2 * NUM_LANES + 1);
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
 
-  lane_mask_t              sleep_r;
-  lane_mask_t              waking_r;
-  lane_mask_t              grace_r;
-  lane_mask_t              withdrawn_r;
-  lane_mask_t              mapped_before_r;
-  logic       [       7:0] lead_r          [NUM_LANES];
-  logic       [       7:0] guard_r         [NUM_LANES];
-  logic       [HOLD_W-1:0] hold_r          [NUM_LANES];
-  logic       [HOLD_W-1:0] quiet_r         [NUM_LANES];
-  logic       [HOLD_W-1:0] settle_r;
+  lane_mask_t                sleep_r;
+  lane_mask_t                standby_r;
+  lane_mask_t                waking_r;
+  lane_mask_t                grace_r;
+  lane_mask_t                withdrawn_r;
+  lane_mask_t                mapped_before_r;
+  logic       [         7:0] lead_r          [NUM_LANES];
+  logic       [         7:0] guard_r         [NUM_LANES];
+  logic       [  HOLD_W-1:0] hold_r          [NUM_LANES];
+  logic       [  HOLD_W-1:0] quiet_r         [NUM_LANES];
+  logic       [SILENT_W-1:0] silent_r        [NUM_LANES];
+  logic       [  HOLD_W-1:0] settle_r;
 
   // Usable lanes, awake and not waiting for their join
-  lane_mask_t              guarded;
-  lane_mask_t              settled;
-  lane_mask_t              usable;
+  lane_mask_t                guarded;
+  lane_mask_t                settled;
+  lane_mask_t                usable;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) guarded[lane] = (guard_r[lane] != '0);
@@ -67,7 +69,7 @@ module gsl_ml_wake
   assign settled  = i_lane_enable & i_lane_active & i_lane_tx_awake & ~sleep_r & ~waking_r;
   assign usable   = settled & (i_partner_health | grace_r | guarded);
   assign o_usable = usable;
-  assign o_sleep  = sleep_r;
+  assign o_sleep  = standby_r;
   assign o_waking = (waking_r | grace_r) & i_lane_enable;
 
   // Keep an awake spare in the intent while the partner reports it unhealthy, so a receiver left
@@ -78,27 +80,47 @@ module gsl_ml_wake
   assign o_intent   = (waking_r | ({NUM_LANES{full_count}} & settled & ~i_partner_health &
                                    ~grace_r & ~guarded & ~i_map & ~i_wanted_map)) & i_lane_enable;
 
-  // Wake one lane with an intent at a time, and not within three rows of the last join, so that
-  // at most one row of a wake falls between a NACK and its resent SDF
-  logic [JOIN_GAP_W-1:0] join_gap_r;
-  logic                  one_wake;
+  // Make every lane ready that would be ready one row later, once one lane is ready, so lanes
+  // whose PHYs wake a row apart share one join row. Two join rows in one resend would each
+  // delay the resent SDF by a row.
+  lane_mask_t counting;
+  lane_mask_t due_now;
+  lane_mask_t due_next;
+  lane_mask_t ready;
 
-  assign one_wake = ((waking_r | grace_r) & i_lane_enable & i_lane_active) == '0 &&
-                    (join_gap_r == JOIN_GAP_W'(JOIN_GAP_ROWS));
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      counting[lane] = waking_r[lane] && i_lane_active[lane] && i_lane_tx_awake[lane];
+      due_now[lane]  = counting[lane] && ((9'(lead_r[lane]) + 9'd2) >= 9'(i_wake_lead));
+      due_next[lane] = counting[lane] && ((9'(lead_r[lane]) + 9'd3) >= 9'(i_wake_lead));
+    end
+  end
+
+  assign ready = (due_now != '0) ? due_next : '0;
+
+  // Stop counting a wake as a lane once its PHY has stayed asleep for 64 rows, so another lane
+  // wakes in its place
+  lane_mask_t silent;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      silent[lane] = waking_r[lane] && (silent_r[lane] == SILENT_W'(SILENT_ROWS));
+    end
+  end
 
   // Pick lanes to wake and lanes to sleep at the end of a row
-  lane_mask_t                    may_wake;
-  lane_mask_t                    candidates;
-  lane_mask_t                    lead_wake;
-  lane_mask_t                    plain_wake;
-  lane_mask_t                    to_sleep;
-  logic       [LANE_COUNT_W-1:0] have;
+  lane_mask_t             may_wake;
+  lane_mask_t             lead_wake;
+  lane_mask_t             plain_wake;
+  lane_mask_t             to_sleep;
+  logic       [SUM_W-1:0] have;
+  logic       [SUM_W-1:0] picked;
 
   always_comb begin
     have = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      have = have + LANE_COUNT_W'(usable[lane]) +
-             LANE_COUNT_W'(i_lane_enable[lane] && (waking_r[lane] || grace_r[lane]));
+      have = have + SUM_W'(usable[lane]) +
+             SUM_W'(i_lane_enable[lane] && (waking_r[lane] || grace_r[lane]) && !silent[lane]);
     end
 
     may_wake = '0;
@@ -106,20 +128,32 @@ module gsl_ml_wake
       may_wake[lane] = i_lane_enable[lane] && i_lane_active[lane] && sleep_r[lane] &&
                        (hold_r[lane] == HOLD_W'(HOLD_ROWS));
     end
-    candidates = ((may_wake & ~withdrawn_r) != '0) ? (may_wake & ~withdrawn_r) : may_wake;
 
-    // With no usable lane every sleeping lane wakes, without an intent. Start no wake with an
-    // intent during a resend, because its first ALIGN row would go between RETRY and the SDF.
+    // With no usable lane every sleeping lane wakes, without an intent. Decide no wake during a
+    // resend, its first ALIGN row would wait for the resent SDF anyway.
     plain_wake = '0;
     lead_wake  = '0;
+    picked     = '0;
     if (usable == '0) begin
       plain_wake = i_lane_enable & sleep_r;
-    end else if (i_wake_hold || !one_wake) begin
+    end else if (i_wake_hold) begin
       lead_wake = '0;
     end else if (full_count) begin
-      lead_wake = may_wake & (~may_wake + 1'b1);
-    end else if (have < LANE_COUNT_W'(i_lane_count)) begin
-      lead_wake = candidates & (~candidates + 1'b1);
+      lead_wake = may_wake;
+    end else begin
+      // Take the lowest lanes the count lacks, lanes the join guard withdrew last
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (may_wake[lane] && !withdrawn_r[lane] && (have + picked < SUM_W'(i_lane_count))) begin
+          lead_wake[lane] = 1'b1;
+          picked          = picked + 1'b1;
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (may_wake[lane] && withdrawn_r[lane] && (have + picked < SUM_W'(i_lane_count))) begin
+          lead_wake[lane] = 1'b1;
+          picked          = picked + 1'b1;
+        end
+      end
     end
 
     // Sleep a lane two rows after the ALIGN row that took it out of the map, and 12 rows after its
@@ -145,19 +179,15 @@ module gsl_ml_wake
       withdrawn_r     <= '0;
       mapped_before_r <= '0;
       settle_r        <= '0;
-      join_gap_r      <= JOIN_GAP_W'(JOIN_GAP_ROWS);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lead_r[lane]  <= '0;
-        guard_r[lane] <= '0;
-        hold_r[lane]  <= '0;
-        quiet_r[lane] <= '0;
+        lead_r[lane]   <= '0;
+        guard_r[lane]  <= '0;
+        hold_r[lane]   <= '0;
+        quiet_r[lane]  <= '0;
+        silent_r[lane] <= '0;
       end
     end else if (i_row_end) begin
       mapped_before_r <= i_map;
-
-      // Count rows since the last join
-      if (((grace_r & i_lane_enable) != '0) && i_align_row) join_gap_r <= '0;
-      else if (join_gap_r != JOIN_GAP_W'(JOIN_GAP_ROWS)) join_gap_r <= join_gap_r + 1'b1;
 
       // Count rows since the map last held no usable lane
       if ((i_map == '0) || (usable == '0)) settle_r <= '0;
@@ -166,6 +196,9 @@ module gsl_ml_wake
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (i_sent_intent[lane]) quiet_r[lane] <= '0;
         else if (quiet_r[lane] != HOLD_W'(HOLD_ROWS)) quiet_r[lane] <= quiet_r[lane] + 1'b1;
+
+        if (!waking_r[lane] || i_lane_tx_awake[lane]) silent_r[lane] <= '0;
+        else if (!silent[lane]) silent_r[lane] <= silent_r[lane] + 1'b1;
 
         if (!i_lane_enable[lane]) begin
           sleep_r[lane]     <= 1'b0;
@@ -191,13 +224,11 @@ module gsl_ml_wake
 
           // Count rows of ALIGN words on the awake lane, the one it loads next included. Make the
           // lane ready at the last but one, because the join row takes a row to plan.
-          if (waking_r[lane] && i_lane_active[lane] && i_lane_tx_awake[lane]) begin
-            if ((9'(lead_r[lane]) + 9'd2) >= 9'(i_wake_lead)) begin
-              waking_r[lane] <= 1'b0;
-              grace_r[lane]  <= 1'b1;
-            end else begin
-              lead_r[lane] <= lead_r[lane] + 1'b1;
-            end
+          if (ready[lane]) begin
+            waking_r[lane] <= 1'b0;
+            grace_r[lane]  <= 1'b1;
+          end else if (counting[lane]) begin
+            lead_r[lane] <= lead_r[lane] + 1'b1;
           end
 
           // The join starts the guard, an ALIGN row without the lane ends the grace
@@ -215,16 +246,44 @@ module gsl_ml_wake
     end
   end
 
+  // Drop the standby request of a waking lane once its intent has gone in an ALIGN row. The
+  // ALIGN row can wait for a resend or a SKIP row, and a PHY woken earlier would eat the lead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      standby_r <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (i_row_end && (!i_lane_enable[lane] || plain_wake[lane])) standby_r[lane] <= 1'b0;
+        else if (i_row_end && to_sleep[lane]) standby_r[lane] <= 1'b1;
+        else if (waking_r[lane] && i_sent_intent[lane]) standby_r[lane] <= 1'b0;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   // A lane is asleep, waking, waiting for its join or in its guard, one at a time
   a_one_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sleep_r & waking_r) == '0 && (sleep_r & grace_r) == '0 && (waking_r & grace_r) == '0);
-  // At most one lane wakes with an intent at a time
-  a_one_wake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      (waking_r | grace_r) & i_lane_enable & i_lane_active
-  ) <= 1);
+  // A lane's standby request is high exactly while it sleeps or waits for its first ALIGN row
+  a_request_follows_intent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((standby_r ^ sleep_r) & ~(waking_r & ~$past(
+      i_sent_intent
+  )) & i_lane_enable) == '0);
+  // Lanes become ready to join no more often than every other row, with a lead of three or more
+  logic ready_before_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_before_r <= 1'b0;
+    else if (i_row_end) ready_before_r <= (ready != '0);
+  end
+
+  a_ready_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row_end && ready_before_r && (i_wake_lead >= 8'd3) && $stable(
+      i_wake_lead
+  ) |-> ready == '0);
   // Nothing sleeps while four lanes are wanted
   a_spare_awake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
