@@ -632,8 +632,9 @@ given.
      - Two or three lanes that join within one NACK window each put a row
        without data ahead of the resent SDF, 25 and 29 cycles on one lane.
      - Target miss
-     - Lanes wake with an intent one at a time, and not within three rows of
-       the last join, so at most one such row falls in a NACK window.
+     - Lanes woke with an intent one at a time, and not within three rows of
+       the last join. Replaced by the rule of row 51, because the rule held
+       back every lane behind another lane's wake.
      - ``dv/unit/ml`` join count check, partner ``partner_wake_after_nack``
    * - 49
      - With the link-down gates moved from the deframer's outputs to the
@@ -686,3 +687,29 @@ given.
        cycles, top ``a_tx_cut_marked`` and ``a_tx_zero_asleep`` in every test
        that resets a side, partner ``partner_reset_mid_word``. The gate-level
        reset check has not run with this design
+   * - 51
+     - With lanes woken one at a time, a raise of the lane count from 1 to 4
+       wakes lane 2 about 108 cycles and lane 3 about 224 cycles after lane
+       1, so the controller adds up to about 300 cycles to their wakes, and a
+       lane whose PHY never wakes keeps every other lane asleep. Waking every
+       needed lane at once instead lets lanes whose PHYs wake a row apart join
+       in back-to-back rows. Counted row by row through the framer's pulls,
+       two such joins in one NACK window put the resent SDF 25 cycles after
+       the NACK on one lane, three put it 29 cycles after, and a periodic
+       ALIGN row or a wake start in the same window adds 3 to 4 more. A stuck
+       wake also blocked SKIP rows for good.
+     - Target miss
+     - Every lane the count lacks is woken at the same row end. A lane that
+       would reach the end of its lead one row after another joins with it,
+       one row early, so two join rows are never back to back. The first row
+       of a wake waits in a resend like any other ALIGN row, and the PHY's
+       standby request falls only once that row is planned. A waking lane
+       whose PHY has not acknowledged holds back no SKIP row, and after 64
+       rows it no longer counts as a lane. Counted the same way, the worst
+       NACK response is then 24 cycles on one lane, with an ALIGN row planned
+       just before the NACK and a join in its window.
+     - ``dv/unit/ml`` raise from one lane, NACK response across joins (the
+       framer's pulls modelled, an ALIGN row just before the NACK not
+       forced) and transmit PHY that never wakes, top ``nack_latency``,
+       ``wake_latency``, ``skip_in_wake``, partner ``partner_wake`` and
+       ``partner_wake_after_nack``

@@ -671,11 +671,11 @@ ready, so nothing lies between RETRY and that SDF in the word stream. From the
 processing of a NACK until its RETRY has gone, the framer sends no SIF and
 fills any gap with IDLE words. In the rows that the multi-lane transmitter
 plans from the cycle in which a NACK is processed until the resent SDF has
-gone, it starts no SKIP row and no ALIGN row other than a join or the first
-row of a wake (see `Sleep and wake`_), and it starts no wake. Such a row goes at
-once, even between RETRY and the SDF, and an ALIGN row that falls due otherwise
-waits until the SDF has gone. A row planned before that cycle is sent as
-planned, and the ALIGN row behind a SKIP row follows it. When there is
+gone, it starts no SKIP row and no ALIGN row other than a join (see
+`Sleep and wake`_), and it starts no wake. A join goes at once, even between
+RETRY and the SDF. Any other ALIGN row that falls due, the first row of a wake
+included, waits until the SDF has gone. A row planned before that cycle is
+sent as planned, and the ALIGN row behind a SKIP row follows it. When there is
 nothing to resend, or the first resend
 waits for credit after a resynchronization, RETRY goes at once and idle frames
 or new frames may follow it.
@@ -1787,10 +1787,10 @@ Lane maps, promotion and degraded operation
 
 These are rules the block follows. The transmitter maps the m lowest-numbered
 usable lanes, where m is the lane count (see `Lane-count policy`_). When fewer
-than m lanes are usable and an enabled lane's transmitter sleeps, it wakes the
-lowest-numbered such lane and maps it at its join, using the lanes it has in the
-meantime. At start-up every enabled lane is awake, lanes 0 to 3 form the map and
-lane 4 is the hot spare.
+than m lanes are usable and enabled lanes' transmitters sleep, it wakes the
+lowest-numbered such lanes it lacks and maps each at its join, using the lanes
+it has in the meantime. At start-up every enabled lane is awake, lanes 0 to 3
+form the map and lane 4 is the hot spare.
 
 When a mapped lane becomes unusable, the transmitter sends an ALIGN row whose
 map holds the spare in its place, so the receiver knows the exact row from which
@@ -1876,26 +1876,36 @@ before it is woken with an intent. Because of these two holds, a wake intent
 and a STANDBY word for the same lane never arrive in the wrong order, even when
 one travels on a lane 32 cycles later than the other.
 
-The transmitter wakes a lane in two cases. When fewer than m lanes are usable,
-counting the lanes already waking, it wakes the lowest-numbered enabled lane
-whose transmitter sleeps. A lane that the join guard has withdrawn is chosen
-only when no other sleeping lane is left. When the count is 4, it wakes every
-sleeping lane, so that the spare is awake. It wakes one lane at a time. A
-wake starts only while no other enabled, active lane is waking or waiting for
-its join, and no earlier than three rows after the last join, so that at most
-one row of a wake falls between a NACK and its resent SDF.
+The transmitter wakes lanes in two cases. When fewer than m lanes are usable,
+counting the lanes already waking, it wakes as many of the lowest-numbered
+enabled lanes whose transmitters sleep as it lacks, all at the same row end.
+Lanes that the join guard has withdrawn are chosen after every other sleeping
+lane. When the count is 4, it wakes every sleeping lane at once, so that the
+spare is awake. A wake never waits for the wake or join of another lane. A
+lane in its sleep hold (see above) is not woken until the hold has ended, so
+it can start later than the others. A waking lane whose transmit acknowledge
+is still high 64 rows after the wake started no longer counts among the lanes,
+so another sleeping lane is woken in its place. It stays in the wake intent
+and joins if its PHY wakes later.
 
-To wake a lane, the transmitter drops its transmit standby request and sends an
-ALIGN row with the lane set in the wake intent. The partner's lane receivers
-read the intent before deskew, and the partner drops its receive standby
-request for that lane. Both PHYs then wake in parallel, and the block assumes
-the two ends' PHYs take the same wake time. Once the transmit acknowledge has
-fallen, the lane sends an ALIGN word in every row. After ``wake_lead`` such rows
-the transmitter sends the ALIGN row that adds the lane to the map and clears its
-intent bit. This map-changing ALIGN row is the join, and the lane carries data
-from the next row. Both sides switch at that row without waiting for a round
-trip. A lane that wakes as the spare clears its intent bit in the same way
-without joining the map.
+To wake lanes, the transmitter sends an ALIGN row with the lanes set in the
+wake intent and drops their transmit standby requests only once that row has
+been planned, so no PHY starts to wake before its intent is on the way. When
+that ALIGN row waits, for a resend or behind a SKIP row, the requests wait with
+it. The partner's lane receivers read the intent before deskew, and the partner
+drops its receive standby request for each lane in it. Both PHYs then wake in
+parallel, and the block assumes the two ends' PHYs take the same wake time.
+Once the transmit acknowledge has fallen, the lane sends an ALIGN word in every
+row. After ``wake_lead`` such rows the transmitter sends the ALIGN row that adds
+the lane to the map and clears its intent bit. This map-changing ALIGN row is
+the join, and the lane carries data from the next row. Both sides switch at that
+row without waiting for a round trip. A lane that wakes as the spare clears its
+intent bit in the same way without joining the map.
+
+Lanes whose PHYs wake a row apart share one join row. When a lane reaches the
+end of its lead, every waking lane that would reach it one row later joins in
+the same row, one row early. Two join rows are therefore never sent back to
+back, and at most one join delays a resent SDF.
 
 While the count is 4, the wake intent also holds every awake, enabled lane
 outside the map that the partner's bitmap marks unhealthy, outside its join
@@ -1908,7 +1918,10 @@ covers only the partner's wake, alignment and deskew lock. The default lead is
 to be asked, 32 cycles of skew in case the lane that carried the intent is the
 late one, and 15 cycles from the fall of the receive acknowledge to alignment
 on two ALIGN words and deskew lock. The lane receiver takes symbols from the
-first cycle in which its acknowledge is low.
+first cycle in which its acknowledge is low. A join row always leaves at least
+4 x ``wake_lead`` cycles after the fall of the lane's transmit acknowledge, one
+row early included, because the lane's first ALIGN word leaves 4 to 7 cycles
+after that fall.
 
 The controller's part of a wake of lane l is measured at the transmitter's PHY
 ports. It starts in the first cycle in which ``i_phy_tx_standby_ack[l]`` is low
@@ -1917,8 +1930,8 @@ after ``o_phy_tx_standby_req[l]`` fell, and it ends in the cycle in which
 time from the fall of the request to the fall of the acknowledge is the PHY
 wake time and is not counted. The controller's part is 4 x ``wake_lead`` + 8
 to 4 x ``wake_lead`` + 11 cycles, depending on the row phase in which the
-acknowledge falls, so it is 60 to 63 cycles with the default lead. A resend
-never delays the join.
+acknowledge falls, so it is 60 to 63 cycles with the default lead. A lane that
+joins one row early takes 4 cycles less. A resend never delays the join.
 
 After a join, the transmitter ignores the lane's unhealthy bit in the partner's
 bitmap for ``join_guard`` rows, counted from the join row, which must exceed
@@ -1990,9 +2003,13 @@ period. The SKIP row and its ALIGN row wait together from the processing of a
 NACK until its resent SDF has gone, and once the SKIP row has gone its ALIGN
 row follows at once.
 
-A SKIP row never delays a wake. None is placed in front of the ALIGN row that
-starts a wake, and none is sent during a waking lane's ``wake_lead`` rows or
-right after its join. The SKIP row then goes in front of the next ALIGN row.
+A SKIP row never lengthens the controller's part of a wake. None is placed in
+front of the ALIGN row that starts a wake, and none is sent during a waking
+lane's ``wake_lead`` rows or right after its join. The SKIP row then goes in
+front of the next ALIGN row. A waking lane whose transmit acknowledge has not
+yet fallen holds back no SKIP row. When a wake is decided in the row end that
+plans a SKIP row, the ALIGN row behind that SKIP row does not start it, and the
+wake starts with the next row, its standby requests with it.
 
 A PHY receiver's elastic buffer may drop a received SKIP word or send it twice,
 on each lane on its own and at any SKIP row. It keeps ``i_phy_rx_valid`` high
@@ -2568,6 +2585,9 @@ values.
      - derived in `Health and usable lanes`_
    * - Sleep hold before a wake with an intent
      - 12 rows
+     - fixed
+   * - PHY wake after which another lane is woken in its place
+     - 64 rows
      - fixed
    * - Policy decision after the end of its window
      - 12 cycles
