@@ -11,7 +11,7 @@ module tb_ml;
   localparam int unsigned STABLE_CYCLES = 200;
   localparam int unsigned DRAIN_CYCLES = 300;
   localparam int unsigned MEASURE_CYCLES = 8192;
-  localparam longint unsigned WATCHDOG_CYCLES = 800000;
+  localparam longint unsigned WATCHDOG_CYCLES = 3000000;
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
 
@@ -97,7 +97,7 @@ module tb_ml;
         .o_pull               (pull[side]),
         .i_word               (source_word[side]),
         .i_busy               (busy[side]),
-        .i_fast_nack_valid    ('0),
+        .i_fast_nack_valid    ({{(NUM_LANES - 1) {1'b0}}, nack_arrive[side]}),
         .i_nack_valid         (1'b0),
         .i_nack_taken         (nack_taken[side]),
         .o_tx_map             (tx_map[side]),
@@ -138,15 +138,18 @@ module tb_ml;
     return (count % RETRY_EVERY) == 0;
   endfunction
 
-  // A test can put one extra RETRY, with its NACK, in front of the next counted word
+  // A test can put one extra RETRY, with its NACK, in front of the next counted word, show
+  // that NACK on lane 0's fast path as well, and turn the periodic RETRY words off
   logic force_retry[SIDES];
   logic force_nack[SIDES];
+  logic nack_arrive[SIDES];
+  logic periodic_retry;
   int extra_retries[SIDES];
 
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
-      source_word[side] = (force_retry[side] || is_retry_slot(source_count[side])) ?
-          RETRY_WORD : '{k: 4'h0, d: source_count[side]};
+      source_word[side] = (force_retry[side] || (periodic_retry && is_retry_slot(source_count[side])
+                           )) ? RETRY_WORD : '{k: 4'h0, d: source_count[side]};
     end
   end
 
@@ -205,7 +208,8 @@ module tb_ml;
 
   always_comb begin
     for (int side = 0; side < SIDES; side++)
-    nack_taken[side] = rst_n && (force_nack[side] || (pull[side] && !force_retry[side] &&
+    nack_taken[side] = rst_n && (force_nack[side] || (periodic_retry && pull[side] &&
+                                                       !force_retry[side] &&
                                                        is_retry_slot(source_count[side] + 2)));
   end
 
@@ -333,17 +337,18 @@ module tb_ml;
   localparam int unsigned STANDBY_ROWS = 2;
   localparam int unsigned MIN_WAKE = 8;
   int unsigned max_wake;
-  lane_mask_t  tx_on       [SIDES];
-  int unsigned tx_timer    [SIDES] [NUM_LANES];
-  int unsigned wake_draw   [SIDES] [NUM_LANES];
-  int unsigned rx_timer    [SIDES] [NUM_LANES];
-  int unsigned rx_words    [SIDES] [NUM_LANES];
-  longint      rx_sleep_at [SIDES] [NUM_LANES];
-  lane_mask_t  rx_waking   [SIDES];
-  int unsigned intents_seen[SIDES] [NUM_LANES];
+  lane_mask_t  tx_on       [    SIDES];
+  int unsigned tx_timer    [    SIDES] [NUM_LANES];
+  int unsigned wake_draw   [    SIDES] [NUM_LANES];
+  int unsigned rx_timer    [    SIDES] [NUM_LANES];
+  int unsigned rx_words    [    SIDES] [NUM_LANES];
+  longint      rx_sleep_at [    SIDES] [NUM_LANES];
+  lane_mask_t  rx_waking   [    SIDES];
+  int unsigned intents_seen[    SIDES] [NUM_LANES];
 
-  // A test can keep a transmit PHY from ever acknowledging its wake
-  lane_mask_t  phy_stuck   [SIDES];
+  // A test can keep a transmit PHY from ever acknowledging its wake, or fix its wake time
+  lane_mask_t  phy_stuck   [    SIDES];
+  int unsigned fixed_wake  [NUM_LANES];
 
   always @(posedge clk) begin
     for (int side = 0; side < SIDES; side++) begin
@@ -371,7 +376,9 @@ module tb_ml;
             tx_timer[side][lane] <= 0;
           end else if (!tx_sleep[side][lane] && !tx_on[side][lane]) begin
             if (tx_timer[side][lane] == 0)
-              wake_draw[side][lane] <= $urandom_range(max_wake, MIN_WAKE);
+              wake_draw[side][lane] <= (fixed_wake[lane] != 0) ? fixed_wake[lane] : $urandom_range(
+                  max_wake, MIN_WAKE
+              );
             tx_timer[side][lane] <= tx_timer[side][lane] + 1;
             if (tx_timer[side][lane] > 0 && tx_timer[side][lane] >= wake_draw[side][lane]) begin
               tx_on[side][lane]    <= 1'b1;
@@ -547,6 +554,7 @@ module tb_ml;
   localparam int unsigned SKIP_GAP_STEADY = SKIP_PERIOD_ROWS + 1;
   logic            skip_gap_exact;
   int unsigned     skip_rows;
+  int unsigned     side_skips     [SIDES];
   longint unsigned skip_gap_min;
   longint unsigned skip_gap_max;
   longint unsigned rows_sent      [SIDES];
@@ -581,6 +589,7 @@ module tb_ml;
           longint unsigned gap;
           gap = rows_sent[side] - last_skip[side];
           skip_rows <= skip_rows + 1;
+          side_skips[side] <= side_skips[side] + 1;
           if (last_skip[side] != 0) begin
             if (gap < SKIP_PERIOD_ROWS)
               $fatal(1, "FAIL: side %0d SKIP rows %0d rows apart", side, gap);
@@ -640,19 +649,20 @@ module tb_ml;
             $fatal(1, "FAIL: side %0d error word in a clean run at cycle %0d", side, cycle);
           errors_seen[side] <= errors_seen[side] + 1;
           synced[side]      <= 1'b0;
-        end else if (merged_word[side] == RETRY_WORD && extra_retries[1-side] > 0 && !is_retry_slot(
+        end else if (merged_word[side] == RETRY_WORD && extra_retries[1-side] > 0 &&
+                     !(periodic_retry && is_retry_slot(
                 expect_data[side]
-            )) begin
+            ))) begin
           extra_retries[1-side] <= extra_retries[1-side] - 1;
         end else if (merged_word[side] == RETRY_WORD) begin
-          if (synced[side] && !is_retry_slot(expect_data[side]))
+          if (synced[side] && !(periodic_retry && is_retry_slot(expect_data[side])))
             $fatal(1, "FAIL: side %0d RETRY in place of %h", side, expect_data[side]);
           expect_data[side] <= expect_data[side] + 1;
           good_words[side]  <= good_words[side] + 1;
         end else begin
           if (merged_word[side].k != 4'h0)
             $fatal(1, "FAIL: side %0d received a non-data word %h", side, merged_word[side]);
-          if (is_retry_slot(merged_word[side].d))
+          if (periodic_retry && is_retry_slot(merged_word[side].d))
             $fatal(1, "FAIL: side %0d data word in a RETRY slot", side);
           good_words[side] <= good_words[side] + 1;
           if (synced[side] && merged_word[side].d == expect_data[side]) begin
@@ -805,6 +815,7 @@ module tb_ml;
     strict        = 1'b0;
     rst_n         = 1'b0;
     lane_active   = '0;
+    periodic_retry = 1'b1;
     lane_count[0] = count;
     lane_count[1] = count;
     lock_order    = "";
@@ -1036,6 +1047,7 @@ module tb_ml;
   task automatic stuck_case(input logic [2:0] count, input int unsigned stuck_lane,
                             input lane_mask_t expect_map);
     int unsigned waited;
+    int unsigned skips;
     phy_stuck[0][stuck_lane] = 1'b1;
     lane_count[0]            = count;
     waited                   = 0;
@@ -1054,9 +1066,65 @@ module tb_ml;
     end
     $display("  lane %0d stuck, count %0d: map %b after %0d cycles, sleeping %b", stuck_lane,
              count, tx_map[0], waited, tx_sleep[0]);
-    repeat (2000) @(negedge clk);
+
+    // SKIP rows must go on, at least one every 1,400 rows
+    skips = side_skips[0];
+    repeat (4 * 1400) @(negedge clk);
     if (tx_map[0] != expect_map) $fatal(1, "FAIL: map %b did not stay %b", tx_map[0], expect_map);
+    if (side_skips[0] - skips < 2)
+      $fatal(
+          1,
+          "FAIL: %0d SKIP rows in 1,400 rows with lane %0d stuck",
+          side_skips[0] - skips,
+          stuck_lane
+      );
+    $display("  %0d SKIP rows in the next 1,400 rows", side_skips[0] - skips);
     phy_stuck[0][stuck_lane] = 1'b0;
+  endtask
+
+  // Time a NACK on side A through the framer's pull pipeline. The framer selects RETRY at the
+  // first pull after the NACK is taken, so the lanes take RETRY at the second pull and the resent
+  // SDF at the third. The result counts from the NACK's last symbol, three cycles before it is
+  // taken, to byte 0 of the SDF, one cycle after the strobe that starts its row.
+  localparam int unsigned NACK_TARGET = 24;
+
+  task automatic nack_response(output int unsigned latency, output int unsigned joins);
+    longint unsigned taken;
+    int unsigned     pulls;
+    force_nack[0]    = 1'b1;
+    nack_arrive[0]   = 1'b1;
+    extra_retries[0] = extra_retries[0] + 1;
+    taken            = cycle;
+    pulls            = 0;
+    joins            = 0;
+    @(negedge clk);
+    force_nack[0]  = 1'b0;
+    nack_arrive[0] = 1'b0;
+    while (pulls < 3) begin
+      if (g_exempt[0].planned) joins++;
+      if (pull[0]) begin
+        pulls++;
+        if (pulls == 2) force_retry[0] = 1'b1;
+      end
+      if (pulls < 3) @(negedge clk);
+      if (cycle > taken + 200) $fatal(1, "FAIL: no resent word 200 cycles after a NACK");
+    end
+    do @(negedge clk); while (!strobe[0]);
+    latency = int'(cycle + 1 - (taken - 3));
+  endtask
+
+  // Raise side A's count and put a NACK a set number of cycles after the write
+  task automatic nack_in_raise(input logic [2:0] from, input logic [2:0] to,
+                               input int unsigned after, output int unsigned latency,
+                               output int unsigned joins);
+    int unsigned took;
+    lane_count[0] = from;
+    wait_settled(5'b11111, took);
+    repeat (4 * 16) @(negedge clk);
+    lane_count[0] = to;
+    repeat (after) @(negedge clk);
+    nack_response(latency, joins);
+    wait_settled(5'b11111, took);
   endtask
 
   function automatic int unsigned lowest_lane(input lane_mask_t lanes);
@@ -1096,6 +1164,8 @@ module tb_ml;
   endtask
 
   logic            [2:0] policy_steps  [    4] = '{3'd1, 3'd3, 3'd4, 3'd2};
+  logic            [2:0] raise_from    [    3] = '{3'd1, 3'd1, 3'd2};
+  logic            [2:0] raise_to      [    3] = '{3'd4, 3'd3, 3'd4};
   real                   policy_loads  [    4] = '{0.1, 0.6, 0.95, 0.3};
 
   int unsigned           seed;
@@ -1120,9 +1190,12 @@ module tb_ml;
     retries_pulled = 0;
     joins_in_resend = 0;
     retry_storm    = 1'b0;
+    periodic_retry = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) fixed_wake[lane] = 0;
     slips_on       = 1'b0;
     skip_gap_exact = 1'b0;
     skip_rows      = 0;
+    side_skips     = '{0, 0};
     skip_gap_min   = '1;
     skip_gap_max   = 0;
     skips_dropped  = 0;
@@ -1142,6 +1215,7 @@ module tb_ml;
       force_retry[side] = 1'b0;
       force_nack[side]  = 1'b0;
       phy_stuck[side]   = '0;
+      nack_arrive[side] = 1'b0;
       extra_retries[side] = 0;
       damage_skip[side] = '0;
       health_hide[side] = '0;
@@ -1169,6 +1243,82 @@ module tb_ml;
       lane_count[0] = 3'd1;
       wait_settled(5'b11111, took);
     end
+    if (extra_retries[0] != 0)
+      $fatal(1, "FAIL: %0d extra RETRY words not received", extra_retries[0]);
+    strict = 1'b0;
+
+    // The same with the intent on a lane 32 cycles behind the waking lanes, so lanes that join a
+    // row early must still be locked at the far end by their join
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
+    end
+    start_case("raise from one lane, intent on the late lane", 3'd1);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    for (int i = 0; i < 8; i++) begin
+      repeat (4 * 16) @(negedge clk);
+      raise_case((i % 2 == 0) ? 3'd4 : 3'd3, 1'b0);
+      wait_settled(5'b11111, took);
+      lane_count[0] = 3'd1;
+      wait_settled(5'b11111, took);
+    end
+    strict = 1'b0;
+
+    // NACK response with joins in the resend. PHY wake times a row apart make every lane of a raise
+    // ready a row after the last, and the NACK is swept across the joins. The periodic RETRY words
+    // stay off until the next reset.
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = 0;
+    end
+    start_case("NACK response across joins", 3'd1);
+    periodic_retry = 1'b0;
+    lane_active    = 5'b11111;
+    wait_settled(5'b11111, took);
+    go_strict();
+    for (int count = 1; count <= 4; count++) begin
+      int unsigned worst;
+      int unsigned latency;
+      int unsigned joins;
+      lane_count[0] = 3'(count);
+      wait_settled(5'b11111, took);
+      worst = 0;
+      for (int i = 0; i < 8; i++) begin
+        repeat (40 + i) @(negedge clk);
+        nack_response(latency, joins);
+        if (latency > worst) worst = latency;
+      end
+      $display("  no wake, %0d lanes: NACK to resent SDF at most %0d cycles", count, worst);
+    end
+    for (int lane = 1; lane < NUM_LANES; lane++) fixed_wake[lane] = 30 + 4 * lane;
+    foreach (raise_from[i]) begin
+      int unsigned worst;
+      int unsigned latency;
+      int unsigned joins;
+      int unsigned with_join;
+      worst     = 0;
+      with_join = 0;
+      for (int after = 70; after < 170; after++) begin
+        nack_in_raise(raise_from[i], raise_to[i], after, latency, joins);
+        if (latency > worst) worst = latency;
+        if (joins != 0) with_join++;
+        if (latency > NACK_TARGET)
+          $fatal(
+              1,
+              "FAIL: NACK %0d cycles after a raise from %0d to %0d lanes took %0d cycles",
+              after,
+              raise_from[i],
+              raise_to[i],
+              latency
+          );
+      end
+      $display(
+          "  raise from %0d to %0d: NACK to resent SDF at most %0d cycles, %0d of 100 with a join",
+          raise_from[i], raise_to[i], worst, with_join);
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) fixed_wake[lane] = 0;
+    lane_count[0] = 3'd1;
+    wait_settled(5'b11111, took);
     if (extra_retries[0] != 0)
       $fatal(1, "FAIL: %0d extra RETRY words not received", extra_retries[0]);
     strict = 1'b0;
