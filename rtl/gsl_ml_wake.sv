@@ -114,7 +114,8 @@ module gsl_ml_wake
   lane_mask_t             plain_wake;
   lane_mask_t             to_sleep;
   logic       [SUM_W-1:0] have;
-  logic       [SUM_W-1:0] picked;
+  logic       [SUM_W-1:0] lacking;
+  logic       [SUM_W-1:0] ahead;
 
   always_comb begin
     have = '0;
@@ -122,6 +123,7 @@ module gsl_ml_wake
       have = have + SUM_W'(usable[lane]) +
              SUM_W'(i_lane_enable[lane] && (waking_r[lane] || grace_r[lane]) && !silent[lane]);
     end
+    lacking = (have < SUM_W'(i_lane_count)) ? (SUM_W'(i_lane_count) - have) : '0;
 
     may_wake = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -133,7 +135,7 @@ module gsl_ml_wake
     // resend, its first ALIGN row would wait for the resent SDF anyway.
     plain_wake = '0;
     lead_wake  = '0;
-    picked     = '0;
+    ahead      = '0;
     if (usable == '0) begin
       plain_wake = i_lane_enable & sleep_r;
     end else if (i_wake_hold) begin
@@ -141,17 +143,19 @@ module gsl_ml_wake
     end else if (full_count) begin
       lead_wake = may_wake;
     end else begin
-      // Take the lowest lanes the count lacks, lanes the join guard withdrew last
+      // Take the lowest lanes the count lacks, lanes the join guard withdrew last. The lanes
+      // ahead of each one are counted from may_wake alone, which keeps the count of usable
+      // lanes to one compare.
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (may_wake[lane] && !withdrawn_r[lane] && (have + picked < SUM_W'(i_lane_count))) begin
-          lead_wake[lane] = 1'b1;
-          picked          = picked + 1'b1;
+        if (may_wake[lane] && !withdrawn_r[lane]) begin
+          lead_wake[lane] = (ahead < lacking);
+          ahead           = ahead + 1'b1;
         end
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (may_wake[lane] && withdrawn_r[lane] && (have + picked < SUM_W'(i_lane_count))) begin
-          lead_wake[lane] = 1'b1;
-          picked          = picked + 1'b1;
+        if (may_wake[lane] && withdrawn_r[lane]) begin
+          lead_wake[lane] = (ahead < lacking);
+          ahead           = ahead + 1'b1;
         end
       end
     end
