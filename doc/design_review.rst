@@ -713,3 +713,15 @@ given.
        forced) and transmit PHY that never wakes, top ``nack_latency``,
        ``wake_latency``, ``skip_in_wake``, partner ``partner_wake`` and
        ``partner_wake_after_nack``
+   * - 52
+     - A lane put to sleep in the row end that plans a SKIP row, or the ALIGN
+       row behind one, sends its STANDBY word in that ALIGN row, because the
+       lane defers STANDBY past a SKIP row. The partner then sees a SKIP word
+       followed by STANDBY instead of ALIGN. Seen on the spare when the count
+       fell from 4 to 2 just after a raise to 4, with a SKIP row due.
+     - Minor
+     - No sleep starts while a SKIP row is due or the ALIGN row behind one
+       is next. The sleep waits for the SKIP row, which goes in front of the
+       ALIGN row that changes the map.
+     - ``dv/unit/ml`` check of the word after every SKIP row. No test of the
+       project forces this timing yet

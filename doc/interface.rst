@@ -1861,8 +1861,10 @@ no usable lane or an empty map, no STANDBY word is sent, because the partner's
 receivers stay awake until they have deskewed a map that holds a lane and drop
 a STANDBY word that arrives earlier. It also waits until a good ALIGN or STANDBY
 word has arrived on the lane since the lane became ACTIVE, because only a
-partner lane in ACTIVE sends those and acts on a STANDBY. The words that follow
-STANDBY are given in `Lane state machine`_. When the partner's lane receives
+partner lane in ACTIVE sends those and acts on a STANDBY. No sleep starts while
+a SKIP row is due (see `Clock tolerance`_) or the ALIGN row behind one is next,
+so a STANDBY word never takes the place of the ALIGN word behind a SKIP word.
+The words that follow STANDBY are given in `Lane state machine`_. When the partner's lane receives
 STANDBY, it raises its receive standby request. A lane receiver that sleeps
 counts no errors and reports the lane unhealthy, which is expected. That fall
 of health is not counted as a health loss when the last good ALIGN word on the

@@ -148,6 +148,9 @@ module gsl_ml_tx
   // never names can hand over to an awake lane without emptying the map
   assign sleep_allowed = i_partner_known && (((start_r | start_now) & map_r) == '0);
 
+  // A SKIP row may be planned at this row end, or the ALIGN row behind one
+  logic skip_near;
+
   gsl_ml_wake u_wake (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -156,6 +159,7 @@ module gsl_ml_tx
       .i_map                (map_r),
       .i_wanted_map         (wanted_map),
       .i_sent_intent        (sent_intent_r),
+      .i_skip_near          (skip_near),
       .i_lane_count         (policy_count),
       .i_wake_lead          (i_wake_lead),
       .i_join_guard         (i_join_guard),
@@ -276,6 +280,7 @@ module gsl_ml_tx
   assign skip_block = ((waking & i_lane_tx_awake) != '0) || ((intent_r & ~sent_intent_r) != '0) ||
                       joined_r;
   assign skip_row = align_ready && (skip_count_r == '1) && !skip_ahead_r && !skip_block;
+  assign skip_near = (skip_count_r == '1) || skip_ahead_r;
   assign align_row = (align_ready && !skip_row) || skip_ahead_r;
   assign next_map = align_row ? wanted_map : map_r;
 

@@ -14,6 +14,7 @@ module gsl_ml_wake
     input logic [NUM_LANES-1:0] i_map,
     input logic [NUM_LANES-1:0] i_wanted_map,
     input logic [NUM_LANES-1:0] i_sent_intent,
+    input logic                 i_skip_near,
 
     // Lane count and configuration
     input logic [          2:0] i_lane_count,
@@ -164,8 +165,10 @@ module gsl_ml_wake
     // intent bit was last sent, so an intent on a late lane cannot follow the STANDBY word
     // Also wait 12 rows after the map last held no lane. The partner's receivers stay awake until
     // they have deskewed a map with a lane in it, and would drop an earlier STANDBY word.
+    // Start no sleep while a SKIP row is due or its ALIGN row is next, because the lane would send
+    // STANDBY in place of the ALIGN word that must follow the SKIP word
     to_sleep = '0;
-    if (!full_count && i_partner_known && (usable != '0) && (i_map != '0) &&
+    if (!full_count && i_partner_known && (usable != '0) && (i_map != '0) && !i_skip_near &&
         (settle_r == HOLD_W'(HOLD_ROWS))) begin
       to_sleep = i_lane_enable & ~sleep_r & ~waking_r & ~grace_r & ~guarded & ~i_map &
                  ~mapped_before_r & ~i_wanted_map & ~i_sent_intent & i_lane_partner_active;
