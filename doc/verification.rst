@@ -1105,6 +1105,48 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        the 16 cycles before the join, and the worst NACK response is 18
        cycles
      - T3, T4, R7
+   * - ``partner_wake_raise``
+     - 56
+     - Lane 0 alone, lanes 1 to 4 asleep for more than 12 rows, skew drawn up
+       to 32 cycles, and PHY wake times of 20 to 60 cycles drawn for each
+       lane and raise, no two alike. ``LANE_COUNT`` goes from ``101`` to
+       ``104`` three times, from ``101`` to ``103`` and from ``102`` to
+       ``104``, back to fewer lanes in between. It fails when a transmit
+       standby request that the new count needs does not fall, when a lane
+       carries its first word after the join row later than its own PHY wake
+       time plus 64 cycles after the first request that fell, when a
+       controller's part is outside 60 to 63 cycles, or when the map at both
+       ends and the awake spare are not reached within 4,000 cycles
+     - T4, R7
+   * - ``partner_wake_raise_stuck``
+     - 57
+     - The same raises to four lanes, each with one transmit PHY that never
+       drops its acknowledge (lanes 1, 2, 3 and 4 from one lane, lane 3 from
+       two lanes). It fails when any other lane misses the limits above or
+       when the map does not reach the four lowest lanes that woke, with the
+       spare in place of the held lane
+     - T4, R7
+   * - ``partner_nack_joins``
+     - 58
+     - The partner on four lanes whose skews toward the block are 0 to 3
+       cycles, and no skew toward the partner. ``LANE_COUNT`` goes from
+       ``101`` or ``102`` to ``104`` 264 times with PHY wake times within 8
+       cycles of each other, so the joins fall in neighbouring rows. A damaged
+       data word makes the partner send a NACK that reaches the block from
+       about 26 cycles before the first join to 6 cycles after it, one cycle
+       further each time. The partner sends a NACK on the lowest lane of its
+       map, so it bars its lanes below lane 1, 2 and 3 in turn to make the
+       NACK arrive in every row phase. It fails when a NACK's last symbol and
+       the first symbol of the resent SDF are more than 24 cycles apart, when
+       a round gives no response, when no NACK has two or more joins before
+       its resent SDF, or when a row phase is never hit
+     - T3, T4
+   * - ``partner_nack_joins_skewed``
+     - 59
+     - The same with skews of 0, 9, 18, 31 and 4 cycles toward the block and
+       lane 0, which carries the wake intent, 32 cycles late toward the
+       partner
+     - T3, T4
    * - ``partner_reset_mid_word``
      - 55
      - Four lanes with the block's traffic and lane 4 the spare. The block is

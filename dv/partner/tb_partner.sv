@@ -564,6 +564,7 @@ module tb_partner;
   `include "gsl_partner_tests_link_restart.svh"
   `include "gsl_partner_tests_lane_events.svh"
   `include "gsl_partner_tests_reset_cut.svh"
+  `include "gsl_partner_tests_wake_raise.svh"
 
   // Pick the test
   initial begin

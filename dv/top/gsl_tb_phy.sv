@@ -59,6 +59,7 @@ package gsl_tb_phy_pkg;
     int               skew;
     int               wake_delay;
     int               sleep_delay;
+    bit               tx_held_asleep;
     bit               failed;
     fail_e            fail_mode;
     int               code_error_ppm;
@@ -121,6 +122,7 @@ package gsl_tb_phy_pkg;
       skew = 0;
       wake_delay = 100;
       sleep_delay = 2;
+      tx_held_asleep = 0;
       failed = 0;
       fail_mode = FAIL_NONE;
       wake_low = 0;
@@ -161,7 +163,10 @@ package gsl_tb_phy_pkg;
       bit      error;
       longint  first;
       if (tx_asleep && !tx_request && tx_timer == 0) tx_wake_now = draw_wake();
-      tx_timer = step_standby(tx_request, tx_asleep, tx_timer, tx_wake_now);
+
+      // Hold a stuck transmitter in standby whatever the request
+      if (tx_held_asleep && tx_asleep) tx_timer = 0;
+      else tx_timer = step_standby(tx_request, tx_asleep, tx_timer, tx_wake_now);
 
       // A broken lane loses what enters it, the tail already on the wire still arrives
       if (failed && fail_mode == FAIL_NONE) fail_mode = FAIL_LOSS;
