@@ -1111,7 +1111,9 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        to 32 cycles, and PHY wake times of 20 to 60 cycles drawn for each
        lane and raise, no two alike. ``LANE_COUNT`` goes from ``101`` to
        ``104`` three times, from ``101`` to ``103`` and from ``102`` to
-       ``104``, back to fewer lanes in between. It fails when a transmit
+       ``104``, then from ``101`` and from ``102`` to ``104`` with the wake
+       times within 5 cycles of each other, back to fewer lanes in between.
+       It fails when a transmit
        standby request that the new count needs does not fall, when a lane
        carries its first word after the join row later than its own PHY wake
        time plus 64 cycles after the first request that fell, when a
@@ -1120,11 +1122,12 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
      - T4, R7
    * - ``partner_wake_raise_stuck``
      - 57
-     - The same raises to four lanes, each with one transmit PHY that never
-       drops its acknowledge (lanes 1, 2, 3 and 4 from one lane, lane 3 from
-       two lanes). It fails when any other lane misses the limits above or
-       when the map does not reach the four lowest lanes that woke, with the
-       spare in place of the held lane
+     - The same raises, all to four lanes, each with one transmit PHY that
+       never drops its acknowledge (lanes 1, 2, 3, 4, 4, 2 and 3). The last
+       PHY stays held for another 6,000 cycles, so the partner's check of a
+       SKIP row every 1,400 rows also covers an open wake. It fails when any
+       other lane misses the limits above or when the map does not reach the
+       four lowest lanes that woke, with the spare in place of the held lane
      - T4, R7
    * - ``partner_nack_joins``
      - 58

@@ -113,13 +113,15 @@ function automatic bit raise_done(logic [4:0] needed, logic [4:0] carriers);
   return 1;
 endfunction
 
-// Distinct PHY wake times of 20 to 60 cycles for lanes 1 to 4
-function automatic void draw_spread_wakes();
+// Distinct PHY wake times of 20 to 60 cycles for lanes 1 to 4, all within 5 cycles when close
+function automatic void draw_spread_wakes(bit close);
   bit distinct;
+  int base;
+  base = 20 + int'($urandom % 36);
   raise_wake[0] = 0;
   for (int l = 1; l < PT_LANES; l++) begin
     do begin
-      raise_wake[l] = 20 + int'($urandom % 41);
+      raise_wake[l] = close ? base + int'($urandom % 6) : 20 + int'($urandom % 41);
       distinct = 1;
       for (int k = 1; k < l; k++) if (raise_wake[k] == raise_wake[l]) distinct = 0;
     end while (!distinct);
@@ -302,17 +304,18 @@ endtask
 // The lane count is raised from one lane to four and from fewer lanes, with each lane's PHY
 // taking its own wake time. With stuck set, one lane's transmit PHY stays in standby.
 task automatic test_wake_raise(bit stuck);
-  int           from          [5] = '{1, 1, 1, 1, 2};
-  int           to            [5] = '{4, 4, 4, 3, 4};
-  int           held          [5];
+  int           from          [7] = '{1, 1, 1, 1, 2, 1, 2};
+  int           to            [7] = '{4, 4, 4, 3, 4, 4, 4};
+  bit           close         [7] = '{0, 0, 0, 0, 0, 1, 1};
+  int           held          [7];
   longint       first_request;
   logic   [4:0] carriers;
   max_skew = int'($urandom % 33);
   if (stuck) begin
-    held = '{1, 2, 3, 4, 3};
-    to   = '{4, 4, 4, 4, 4};
+    held = '{1, 2, 3, 4, 4, 2, 3};
+    to   = '{4, 4, 4, 4, 4, 4, 4};
   end else begin
-    held = '{-1, -1, -1, -1, -1};
+    held = '{-1, -1, -1, -1, -1, -1, -1};
   end
   start_one_lane();
   load_in_background(300);
@@ -320,16 +323,16 @@ task automatic test_wake_raise(bit stuck);
   repeat (12 * 4 + 40) @(posedge clk);
   foreach (from[r]) begin
     if (r > 0) settle_count(from[r], held[r-1], 5'h01);
-    draw_spread_wakes();
+    draw_spread_wakes(close[r]);
     raise_count(from[r], to[r], held[r], first_request, carriers);
   end
 
   // Keep the last held PHY in standby past the partner's SKIP limit of 1,400 rows
   if (stuck) begin
-    $display("[%0d] lane %0d's transmit PHY stays in standby for 6,000 cycles", cycle, held[4]);
+    $display("[%0d] lane %0d's transmit PHY stays in standby for 6,000 cycles", cycle, held[6]);
     repeat (6000) @(posedge clk);
   end
-  settle_count(1, held[4], 5'h01);
+  settle_count(1, held[6], 5'h01);
   raise_watch = 0;
 
   $display(
@@ -389,6 +392,9 @@ task automatic test_nack_joins(bit skewed);
   int           wake_faults;
   int           faults_before;
   logic   [4:0] partner_map;
+  int           join_rows;
+  int           join_rows_now;
+  int           join_rows_most;
   latency = 8;
   skews_fixed = 1;
   out_skew = skewed ? '{32, 0, 0, 0, 0} : '{0, 0, 0, 0, 0};
@@ -420,6 +426,7 @@ task automatic test_nack_joins(bit skewed);
   worst_by_joins = '{0, 0, 0, 0};
   phases = '{0, 0, 0, 0};
   wake_faults = 0;
+  join_rows_most = 0;
   rounds = 4 * 2 * OFFSETS;
   partner_map = 5'h0F;
   for (int r = 0; r < rounds; r++) begin
@@ -512,12 +519,21 @@ task automatic test_nack_joins(bit skewed);
     // Joins between the NACK and the resent SDF
     response = int'(sdf - nack);
     joins = 0;
+    join_rows = 0;
     first_join = -1;
     foreach (raise_join[l]) begin
       if (raise_join[l] < 0) continue;
       if (first_join < 0 || raise_join[l] < first_join) first_join = raise_join[l];
-      if (raise_join[l] >= nack && raise_join[l] <= sdf) joins++;
+      if (raise_join[l] >= nack && raise_join[l] <= sdf) begin
+        joins++;
+
+        // Count each join row once, whatever number of lanes it adds
+        join_rows_now = 1;
+        for (int k = 0; k < l; k++) if (raise_join[k] == raise_join[l]) join_rows_now = 0;
+        join_rows += join_rows_now;
+      end
     end
+    if (join_rows > join_rows_most) join_rows_most = join_rows;
     measured++;
     if (response > worst) begin
       worst = response;
@@ -528,9 +544,9 @@ task automatic test_nack_joins(bit skewed);
     if (response > worst_by_joins[joins]) worst_by_joins[joins] = response;
     if (first_join >= 0) phases[int'((nack-first_join)%4+4)%4]++;
     $display(
-        "RESULT %s: round %0d, raise %0d to 4, PHY wakes %0d to %0d, NACK %0d cycles from the first join, %0d joins before the resent SDF, NACK to resent SDF %0d cycles",
+        "RESULT %s: round %0d, raise %0d to 4, PHY wakes %0d to %0d, NACK %0d cycles from the first join, %0d joins in %0d rows before the resent SDF, NACK to resent SDF %0d cycles",
         test_name, r, from, fastest_wake, slowest_wake, first_join >= 0 ? nack - first_join : 0,
-        joins, response);
+        joins, join_rows, response);
     if (response > RAISE_NACK_LIMIT) begin
       raise_fault($sformatf(
                   "round %0d: NACK to resent SDF %0d cycles with %0d joins in between (limit %0d)",
@@ -549,8 +565,8 @@ task automatic test_nack_joins(bit skewed);
   event_watch = 0;
 
   $display(
-      "RESULT %s: %0d NACKs, NACK to resent SDF at most %0d cycles (target %0d), worst with %0d joins in between",
-      test_name, measured, worst, RAISE_NACK_LIMIT, worst_joins);
+      "RESULT %s: %0d NACKs, NACK to resent SDF at most %0d cycles (target %0d), worst with %0d joins in between, at most %0d join rows before one resent SDF",
+      test_name, measured, worst, RAISE_NACK_LIMIT, worst_joins, join_rows_most);
   for (int j = 0; j < 4; j++) begin
     $display("RESULT %s: %0d NACKs met %0d%s joins, at most %0d cycles", test_name, by_joins[j], j,
              j == 3 ? " or more" : "", worst_by_joins[j]);
