@@ -2596,6 +2596,19 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
+   * - ``partner_wake_raise``
+     - A raise of the lane count by more than one lane wakes one lane at a
+       time, so the second and third lanes carry data 159 to 307 cycles
+       beyond their own PHY wake time, counted from the first request that
+       fell
+   * - ``partner_wake_raise_stuck``
+     - A transmit PHY that never acknowledges its wake keeps every other lane
+       asleep, so after a raise to four lanes the map stays at lane 0 alone,
+       and the block sends no SKIP row while that wake is open
+   * - ``partner_nack_joins``, ``partner_nack_joins_skewed``
+     - Because lanes wake one at a time, no NACK has two joins before its
+       resent SDF, so the case is not reached. Every NACK is answered within
+       21 cycles
 
 Not verified yet
 ----------------
