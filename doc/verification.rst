@@ -1117,7 +1117,9 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        standby request that the new count needs does not fall, when a lane
        carries its first word after the join row later than its own PHY wake
        time plus 64 cycles after the first request that fell, when a
-       controller's part is outside 60 to 63 cycles, or when the map at both
+       controller's part is outside 60 to 63 cycles (56 to 59 for a lane
+       whose PHY woke a row after another lane's, which joins one row
+       early), or when the map at both
        ends and the awake spare are not reached within 4,000 cycles
      - T4, R7
    * - ``partner_wake_raise_stuck``
@@ -2596,19 +2598,6 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
-   * - ``partner_wake_raise``
-     - A raise of the lane count by more than one lane wakes one lane at a
-       time, so the second and third lanes carry data 159 to 307 cycles
-       beyond their own PHY wake time, counted from the first request that
-       fell
-   * - ``partner_wake_raise_stuck``
-     - A transmit PHY that never acknowledges its wake keeps every other lane
-       asleep, so after a raise to four lanes the map stays at lane 0 alone,
-       and the block sends no SKIP row while that wake is open
-   * - ``partner_nack_joins``, ``partner_nack_joins_skewed``
-     - Because lanes wake one at a time, no NACK has two joins before its
-       resent SDF, so the case is not reached. Every NACK is answered within
-       21 cycles
 
 Not verified yet
 ----------------

@@ -152,6 +152,18 @@ task automatic settle_count(int count, int stuck, logic [4:0] partner_map);
   repeat (12 * 4 + 40) @(posedge clk);
 endtask
 
+// Find a lane whose acknowledge fell one row before this lane's, which lets this lane join one
+// row early in the same join row
+function automatic logic woke_row_before(int lane);
+  foreach (raise_ack[other]) begin
+    if (other == lane || raise_ack[other] < 0) continue;
+    if (raise_ack[lane] - raise_ack[other] >= 1 && raise_ack[lane] - raise_ack[other] <= 7) begin
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
 // Write the count and collect each lane's wake. The first request that the write lowers starts
 // every lane's allowance of its own PHY wake time plus 64 cycles.
 task automatic raise_count(int from, int to, int stuck, output longint first_request,
@@ -248,14 +260,21 @@ task automatic raise_count(int from, int to, int stuck, output longint first_req
                   RAISE_ADDED_LIMIT
                   ));
     end
-    if (part < RAISE_PART_LOW || part > RAISE_PART_HIGH) begin
+    if (part < RAISE_PART_LOW - 4 || part > RAISE_PART_HIGH) begin
       raise_fault($sformatf(
                   "%s: lane %0d's controller's part is %0d cycles, outside %0d to %0d",
                   label,
                   l,
                   part,
-                  RAISE_PART_LOW,
+                  RAISE_PART_LOW - 4,
                   RAISE_PART_HIGH
+                  ));
+    end else if (part < RAISE_PART_LOW && !woke_row_before(l)) begin
+      raise_fault($sformatf(
+                  "%s: lane %0d joined one row early (controller's part %0d) with no lane whose PHY woke a row before",
+                  label,
+                  l,
+                  part
                   ));
     end
   end
