@@ -172,9 +172,11 @@ synth:
 	  PROJECT_DIR=$(CURDIR) WORK_HOME=$(SYNTH_WORK) UNIT=gsl_top synth
 	set -o pipefail; python3 syn/synth_cells.py $(SYNTH_WORK)/reports/asap7/gsl_top/base/synth_stat.txt \
 	  | tee $(SYNTH_WORK)/cells.txt
-	SYNTH_RESULTS=$(SYNTH_WORK)/results/asap7/gsl_top/base FLOW_HOME=$(FLOW_HOME) \
+	set -o pipefail; SYNTH_RESULTS=$(SYNTH_WORK)/results/asap7/gsl_top/base FLOW_HOME=$(FLOW_HOME) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/sta.log
-	@grep -q 'worst setup slack' $(SYNTH_WORK)/sta.log || { echo "synth: no timing report"; exit 1; }
+	@for part in 'SS worst setup slack' 'SS worst hold slack' 'through paths:' 'SS worst setup slack from other' \
+	  'FF worst setup slack' 'FF worst hold slack' 'FF worst setup slack from other'; do \
+	  grep -q "$$part" $(SYNTH_WORK)/sta.log || { echo "synth: no '$$part' in the timing report"; exit 1; }; done
 	SYNTH_RESULTS=$(SYNTH_WORK)/results/asap7/gsl_top/base FLOW_HOME=$(FLOW_HOME) \
 	  BUDGET_DIR=$(SYNTH_WORK)/budgets sta -no_init -exit syn/budget.tcl > $(SYNTH_WORK)/budget.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_WORK)/budget.log; echo "synth: port budgets failed"; exit 1; }

@@ -2,8 +2,14 @@
 set results $::env(SYNTH_RESULTS)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
-# Name the units beyond a pin, looking through the few cells at the top level
+# Name the units beyond a pin, looking through the cells at the top level. A flop at the top
+# level ends the search, because the path is registered there.
 proc units_beyond {pin downstream} {
+  global beyond_memo top_flops
+  set key "[get_full_name $pin] $downstream"
+  if {[info exists beyond_memo($key)]} {
+    return $beyond_memo($key)
+  }
   if {[sta::Pin_is_top_level_port $pin]} {
     return pin
   }
@@ -11,9 +17,13 @@ proc units_beyond {pin downstream} {
   if {[llength $path] > 2} {
     return [lindex $path 0]
   }
+  set cell [get_cells -of_objects $pin]
+  if {[info exists top_flops([get_full_name $cell])]} {
+    return flop
+  }
   set units {}
   set direction [expr {$downstream ? "output" : "input"}]
-  foreach next [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == $direction"] {
+  foreach next [get_pins -of_objects $cell -filter "direction == $direction"] {
     set iterator [$next connected_pin_iterator]
     while {[$iterator has_next]} {
       set far [$iterator next]
@@ -24,17 +34,29 @@ proc units_beyond {pin downstream} {
     }
     $iterator finish
   }
-  return $units
+  set beyond_memo($key) [lsort -unique $units]
+  return $beyond_memo($key)
 }
 
 proc outside {units unit} {
-  return [lsearch -all -inline -not -exact [lsearch -all -inline -not -exact $units pin] $unit]
+  foreach drop [list pin flop $unit] {
+    set units [lsearch -all -inline -not -exact $units $drop]
+  }
+  return $units
 }
 
 # List every path that enters a kept module and leaves it again without a flop
 # A path that comes from one unit and goes on to another crosses three units, which the
 # architecture does not allow, so it is marked for a register in the RTL.
 proc report_through_paths {} {
+  global beyond_memo top_flops
+  array unset beyond_memo
+  array unset top_flops
+  foreach flop [all_registers -cells] {
+    if {[string first / [get_full_name $flop]] < 0} {
+      set top_flops([get_full_name $flop]) 1
+    }
+  }
   set total 0
   set flagged 0
   foreach inst [concat [get_cells *] [get_cells */*]] {
@@ -126,4 +148,9 @@ foreach corner {SS FF} {
   if {$corner eq "SS"} {
     report_through_paths
   }
+
+  # Time the paths that start elsewhere than the reset pin, whose net has no buffers before placement
+  set_false_path -from [get_ports i_rst_n]
+  puts "corner $corner worst setup slack from other start points\
+        [sta::format_time [sta::worst_slack_cmd max] 0]"
 }
