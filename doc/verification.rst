@@ -1115,6 +1115,41 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        good word through the zero symbols of the reset, and no good ALIGN word
        with an empty map may end during the reset or in the 8 cycles after it
      - RST, C3, I1
+   * - ``partner_skewed_orderly_sleep``
+     - 56
+     - The partner carries data on lane 3 alone and keeps lane 1 awake and
+       healthy at the block, with lanes 0, 2 and 4 asleep. One-way latency to
+       the block is 10, 31, 27, 13 and 30 cycles on lanes 0 to 4, so lane 3
+       arrives 18 cycles before lane 1. The partner's ALIGN row r moves its
+       map to lane 1, and lane 3 sends STANDBY in row r + 2. The block's
+       receive standby request of lane 3 must be high from 100 cycles after
+       the STANDBY word reaches the block's port through the 30,000 cycles
+       watched, the requests of lanes 0, 2 and 4 must never fall, and
+       ``LANE_HEALTH_LOSSES`` must stay 0
+     - T4
+   * - ``partner_aligned_orderly_sleep``
+     - 57
+     - The same at 10 cycles of latency on every lane
+     - T4
+   * - ``partner_counters_after_reset``
+     - 58, 59
+     - Drawn, one lane (58) and four lanes with up to 20 cycles of skew
+       (59). The block streams packets of 1 to 100 bytes on every VC and a
+       local broadcast every 300 to 600 cycles while the partner is reset as
+       at power-up 40 times, so every lane of the block leaves ACTIVE and the
+       link restarts. The reset moves over 300 cycles from one round to the
+       next, and every other round it follows the partner's NACK by 0 to 200
+       cycles, so the link can leave UP among the resent frames. A
+       monitor at the block's transmit pins merges the words of the
+       announced map and counts the data frames of each VC and the broadcast
+       frames whose start word went out for the first time, the RETRY words
+       and the resends. A frame cut after its start word went out counts as
+       sent. After the traffic drains, ``VC_TX_FRAMES(n)``,
+       ``BCAST_TX_FRAMES``, ``RETRIES_SENT`` and ``FRAMES_RESENT`` must equal
+       those counts, or lie within the frames left open by a cut right after
+       RETRY. A lane of the map that sends no LANE_STATE word after a reset
+       also fails the test
+     - RST
 
 Requirements and their top-level tests
 --------------------------------------

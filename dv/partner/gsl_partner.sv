@@ -75,6 +75,7 @@ package gsl_partner_pkg;
     bit             standby_check;
     int             standby_tag;
     bit             intent_seen;
+    int             standby_row;
 
     // Set once a lane error word has shifted the lane's rows
     bit             slipped;
@@ -111,6 +112,7 @@ package gsl_partner_pkg;
       standby_cycle = -1;
       standby_check = 0;
       intent_seen = 0;
+      standby_row = -1;
       lose_alignment();
     endfunction
 
@@ -270,6 +272,7 @@ package gsl_partner_pkg;
     int                   lead_skips_sent;
     logic           [4:0] health_masked;
     logic           [4:0] lanes_barred;
+    logic           [4:0] lanes_kept_awake;
 
     // Lanes
     pt_lane               lanes                [PT_LANES];
@@ -289,6 +292,7 @@ package gsl_partner_pkg;
     int                   tx_map_changes;
     bit                   joined_last_row;
     int                   rows_since_remap;
+    int                   remap_row;
 
     // Multi-lane receive
     bit                   health_known;
@@ -500,6 +504,7 @@ package gsl_partner_pkg;
       lead_skips_sent = 0;
       health_masked = '0;
       lanes_barred = '0;
+      lanes_kept_awake = '0;
       foreach (lanes[l]) lanes[l] = new(l);
       next_packet_id = 1;
       reset();
@@ -518,6 +523,7 @@ package gsl_partner_pkg;
       rows_since_skip = 0;
       joined_last_row = 0;
       rows_since_remap = 0;
+      remap_row = -1;
       wake_intent = '0;
       rx_map = '0;
       merge_started = 0;
@@ -1756,6 +1762,7 @@ package gsl_partner_pkg;
 
     function bit may_sleep(int l);
       if (!sleep_unmapped || map_announced != tx_map || tx_map[l] || lanes[l].waking) return 0;
+      if (lanes_kept_awake[l]) return 0;
       if (rows_since_remap < standby_after_rows) return 0;
       if (!auto_map) return 1;
       return health_known && count_lanes(map_announced) >= lane_target && l != spare_lane();
@@ -2245,6 +2252,7 @@ package gsl_partner_pkg;
             end else if (may_sleep(l)) begin
               lanes[l].tx_word = pt_control(PT_TYPE_STANDBY, 12'h000);
               lanes[l].tx_parked = 1;
+              lanes[l].standby_row = row_count;
             end else begin
               lanes[l].tx_word = align_other;
             end
@@ -2256,6 +2264,7 @@ package gsl_partner_pkg;
         if (map_announced != tx_map) begin
           tx_map_changes++;
           rows_since_remap = 0;
+          remap_row = row_count;
         end
         align_wanted = 0;
         rows_since_align = 0;

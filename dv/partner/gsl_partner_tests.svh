@@ -2203,6 +2203,9 @@ task automatic run_test(string name);
     "partner_soft_reset_in_flight": test_soft_reset_in_flight();
     "partner_credit_violation_init": test_credit_violation_init();
     "partner_lanes_cut_in_frame": test_lanes_cut_in_frame();
+    "partner_skewed_orderly_sleep": test_orderly_sleep(1);
+    "partner_aligned_orderly_sleep": test_orderly_sleep(0);
+    "partner_counters_after_reset": test_counters_after_reset();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

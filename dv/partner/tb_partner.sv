@@ -564,6 +564,8 @@ module tb_partner;
   `include "gsl_partner_tests_link_restart.svh"
   `include "gsl_partner_tests_lane_events.svh"
   `include "gsl_partner_tests_reset_cut.svh"
+  `include "gsl_partner_tests_orderly_sleep.svh"
+  `include "gsl_partner_tests_counters.svh"
 
   // Pick the test
   initial begin
