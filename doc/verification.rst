@@ -1144,11 +1144,14 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        announced map and counts the data frames of each VC and the broadcast
        frames whose start word went out for the first time, the RETRY words
        and the resends. A frame cut after its start word went out counts as
-       sent. After the traffic drains, ``VC_TX_FRAMES(n)``,
-       ``BCAST_TX_FRAMES``, ``RETRIES_SENT`` and ``FRAMES_RESENT`` must equal
-       those counts, or lie within the frames left open by a cut right after
-       RETRY. A lane of the map that sends no LANE_STATE word after a reset
-       also fails the test
+       sent, with the sequence number that follows the frame before it or,
+       right after RETRY, the last NACK at the block's receive pins.
+       ``VC_TX_FRAMES(n)``, ``BCAST_TX_FRAMES``, ``RETRIES_SENT`` and
+       ``FRAMES_RESENT`` must equal those counts in every round once the
+       lanes of the map have left ACTIVE, and again after the traffic drains.
+       The test also fails when a whole frame ends with a sequence number
+       other than the one the monitor predicted, or when a lane of the map
+       sends no LANE_STATE word within 5,000 cycles of a reset
      - RST
 
 Requirements and their top-level tests

@@ -16,13 +16,19 @@ pt_word_t       count_row_word       [PT_LANES];
 logic     [4:0] count_map;
 logic     [4:0] count_left_active;
 
+// NACK words at the block's receive pins
+bit             count_rx_aligned     [PT_LANES];
+int             count_rx_position    [PT_LANES];
+pt_word_t       count_rx_word        [PT_LANES];
+int             count_nack_sequence;
+
 // Frames in the word stream of the block's map, in link order
 bit             count_in_frame;
 int             count_frame_vc;
 int             count_frame_sequence;
 bit             count_after_retry;
 int             count_last_sequence;
-bit             count_sent_sequence  [     128];
+int             count_last_new;
 bit             count_epoch_open;
 int             count_first_vc       [  PT_VCS];
 int             count_first_bcast;
@@ -33,20 +39,35 @@ int             count_unsure_vc      [  PT_VCS];
 int             count_unsure_bcast;
 int             count_unsure_words;
 int             count_epochs;
+int             count_predicted;
+int             count_misses;
+int             count_frame_words;
+int             count_orphan_ends;
+bit             count_trace;
 
-initial count_watch = 0;
+initial begin
+  count_watch = 0;
+  count_trace = $test$plusargs("COUNT_TRACE");
+end
 
 function automatic void count_clear();
   foreach (count_aligned[l]) begin
-    count_aligned[l]  = 0;
+    count_aligned[l] = 0;
     count_position[l] = 0;
+    count_rx_aligned[l] = 0;
+    count_rx_position[l] = 0;
   end
+  count_nack_sequence = -1;
+  count_predicted = 0;
+  count_misses = 0;
+  count_frame_words = 0;
+  count_orphan_ends = 0;
   count_map = '0;
   count_left_active = '0;
   count_in_frame = 0;
   count_after_retry = 0;
   count_last_sequence = 127;
-  foreach (count_sent_sequence[s]) count_sent_sequence[s] = 0;
+  count_last_new = 127;
   count_epoch_open = 0;
   foreach (count_first_vc[vc]) begin
     count_first_vc[vc]  = 0;
@@ -61,8 +82,19 @@ function automatic void count_clear();
   count_epochs = 0;
 endfunction
 
+// A sequence number is new when it lies up to 16 frames past the highest sent since the restart
+function automatic bit count_is_new(int sequence_number);
+  int distance;
+  distance = (sequence_number - count_last_new + 128) % 128;
+  return distance >= 1 && distance <= PT_WINDOW;
+endfunction
+
+function automatic void count_mark_new(int sequence_number);
+  count_last_new = sequence_number;
+endfunction
+
 // A frame whose start word went out and whose end word did not. Its sequence number follows
-// the last frame's, except right after RETRY, where it is not known.
+// the last frame's, or right after RETRY the sequence of the last NACK that reached the block.
 function automatic void count_cut(string reason);
   count_in_frame = 0;
   if (count_frame_sequence < 0) begin
@@ -72,10 +104,10 @@ function automatic void count_cut(string reason);
              count_frame_vc < 0 ? "broadcast" : $sformatf("VC %0d", count_frame_vc), reason);
     return;
   end
-  if (count_sent_sequence[count_frame_sequence]) begin
+  if (!count_is_new(count_frame_sequence)) begin
     count_resent_cut++;
   end else begin
-    count_sent_sequence[count_frame_sequence] = 1;
+    count_mark_new(count_frame_sequence);
     if (count_frame_vc < 0) count_first_bcast++;
     else count_first_vc[count_frame_vc]++;
   end
@@ -92,6 +124,10 @@ function automatic void count_stream_word(pt_word_t word);
   int              sequence_number;
   kind  = pt_classify(word);
   field = pt_field(word);
+  if (kind inside {PT_SDF, PT_SBF, PT_END, PT_RETRY}) count_frame_words++;
+  if (count_trace && kind inside {PT_SDF, PT_SBF, PT_END, PT_RETRY, PT_INIT}) begin
+    $display("[%0d] port counter: %s %09h", cycle, kind.name(), word);
+  end
   case (kind)
     PT_INIT: begin
       if (count_in_frame) count_cut("the link leaving UP");
@@ -101,8 +137,9 @@ function automatic void count_stream_word(pt_word_t word);
         count_epoch_open = 1;
         count_epochs++;
         count_after_retry = 0;
+        count_nack_sequence = -1;
         count_last_sequence = 127;
-        foreach (count_sent_sequence[s]) count_sent_sequence[s] = 0;
+        count_last_new = 127;
       end
     end
     PT_SDF, PT_SBF: begin
@@ -110,21 +147,35 @@ function automatic void count_stream_word(pt_word_t word);
       count_epoch_open = 0;
       count_in_frame = 1;
       count_frame_vc = (kind == PT_SDF) ? int'(field[2:0]) : -1;
-      count_frame_sequence = count_after_retry ? -1 : (count_last_sequence + 1) % 128;
+      if (!count_after_retry) count_frame_sequence = (count_last_sequence + 1) % 128;
+      else if (count_nack_sequence >= 0) count_frame_sequence = (count_nack_sequence + 1) % 128;
+      else count_frame_sequence = -1;
     end
     PT_END: begin
       if (count_in_frame) begin
         sequence_number = int'(word.d[14:8]);
-        if (count_sent_sequence[sequence_number]) begin
+        if (count_frame_sequence >= 0) begin
+          count_predicted++;
+          if (count_frame_sequence != sequence_number) begin
+            count_misses++;
+            $display("[%0d] port counter: frame %0d ended where frame %0d was expected", cycle,
+                     sequence_number, count_frame_sequence);
+          end
+        end
+        if (!count_is_new(sequence_number)) begin
           count_resent_whole++;
         end else begin
-          count_sent_sequence[sequence_number] = 1;
+          count_mark_new(sequence_number);
           if (count_frame_vc < 0) count_first_bcast++;
           else count_first_vc[count_frame_vc]++;
         end
         count_last_sequence = sequence_number;
         count_after_retry = 0;
         count_in_frame = 0;
+      end else begin
+        count_orphan_ends++;
+        $display("[%0d] port counter: end word of frame %0d with no start word before it", cycle,
+                 word.d[14:8]);
       end
     end
     PT_RETRY: begin
@@ -135,6 +186,35 @@ function automatic void count_stream_word(pt_word_t word);
     default: ;
   endcase
 endfunction
+
+// Note the sequence of every NACK at the receive pins
+always @(negedge clk) begin
+  bit comma;
+  if (count_watch && rst_n) begin
+    for (int l = 0; l < PT_LANES; l++) begin
+      if (phy_rx_valid[l] !== 1'b1 || phy_rx_standby_ack[l]) begin
+        count_rx_aligned[l] = 0;
+        continue;
+      end
+      comma = phy_rx_k[l] && !phy_rx_code_error[l] &&
+              phy_rx_symbol[l] inside {PT_COMMA_CTRL, PT_COMMA_ALIGN, PT_COMMA_END};
+      if (comma) begin
+        count_rx_aligned[l]  = 1;
+        count_rx_position[l] = 0;
+      end
+      if (!count_rx_aligned[l]) continue;
+      if (count_rx_position[l] == 0) count_rx_word[l] = '0;
+      count_rx_word[l].d[8*count_rx_position[l]+:8] = phy_rx_symbol[l];
+      count_rx_word[l].k[count_rx_position[l]] = phy_rx_k[l];
+      count_rx_position[l]++;
+      if (count_rx_position[l] < 4) continue;
+      count_rx_position[l] = 0;
+      if (pt_classify(count_rx_word[l]) == PT_NACK) begin
+        count_nack_sequence = int'(pt_field(count_rx_word[l]) & 12'h07F);
+      end
+    end
+  end
+end
 
 // Assemble words at the transmit pins and take each row over the announced map
 always @(negedge clk) begin
@@ -205,21 +285,39 @@ function automatic int count_sum(int counts[PT_VCS]);
   return total;
 endfunction
 
-// Compare one counter with the figure seen at the port, which is exact unless a frame cut
-// right after RETRY or a cut word leaves some frames open
-int count_mismatches;
-
-task automatic count_compare(string label, logic [11:0] address, int seen, int unsure);
+// Compare one counter with the figure seen at the pins, which is exact unless a frame cut right
+// after RETRY before any NACK was seen, or a cut word, leaves some frames open
+task automatic count_compare(string when, string label, logic [11:0] address, int seen, int unsure,
+                             bit report, inout int bad);
   logic [31:0] value;
   apb_read(address, value);
   if (int'(value) >= seen && int'(value) <= seen + unsure) begin
-    $display("RESULT %s: %s read %0d, sent on the wire %0d (up to %0d open)", test_name, label,
-             value, seen, unsure);
+    if (report) begin
+      $display("RESULT %s: %s %s read %0d, sent on the wire %0d (up to %0d open)", test_name, when,
+               label, value, seen, unsure);
+    end
   end else begin
-    count_mismatches++;
-    $display("RESULT %s: MISMATCH %s read %0d, sent on the wire %0d (up to %0d open)", test_name,
-             label, value, seen, unsure);
+    bad++;
+    $display("RESULT %s: MISMATCH %s %s read %0d, sent on the wire %0d (up to %0d open)",
+             test_name, when, label, value, seen, unsure);
   end
+endtask
+
+task automatic count_compare_all(string when, bit report, output int bad);
+  int unsure;
+  bad = 0;
+  for (int vc = 0; vc < PT_VCS; vc++) begin
+    count_compare(when, $sformatf("VC_TX_FRAMES(%0d)", vc),
+                  REG_VC_TX_FRAMES + 12'(VC_COUNTER_STRIDE * vc), count_first_vc[vc],
+                  count_unsure_vc[vc] + count_unsure_words, report, bad);
+  end
+  count_compare(when, "BCAST_TX_FRAMES", REG_BCAST_TX_FRAMES, count_first_bcast,
+                count_unsure_bcast + count_unsure_words, report, bad);
+  count_compare(when, "RETRIES_SENT", REG_RETRIES_SENT, count_retries, count_unsure_words, report,
+                bad);
+  unsure = count_sum(count_unsure_vc) + count_unsure_bcast + count_unsure_words;
+  count_compare(when, "FRAMES_RESENT", REG_FRAMES_RESENT, count_resent_whole + count_resent_cut,
+                unsure, report, bad);
 endtask
 
 // Offer local broadcasts, each on a channel of its own so the filter accepts it
@@ -242,16 +340,19 @@ endtask
 // every other round it follows the partner's NACK by up to COUNT_NACK_SWEEP cycles, so the link
 // leaves UP among the resent frames. After the last restart the traffic drains, and VC_TX_FRAMES(n),
 // BCAST_TX_FRAMES, RETRIES_SENT and FRAMES_RESENT must match the frames, RETRY words and
-// resends that left the block's transmit pins.
+// resends that left the block's transmit pins, both after the drain and in every round once the
+// lanes of the map have left ACTIVE.
 task automatic test_counters_after_reset();
   logic   [4:0] map_then;
-  logic   [4:0] left_before;
   longint       start;
   int           offset;
   int           nacks;
-  int           unsure;
   int           restarts;
   int           restarts_before;
+  int           words;
+  int           bad;
+  int           mismatches;
+  int           round_mismatches;
   errors_expected = 1;
   watchdog_limit = 2000000;
   if ($urandom % 2 == 0) begin
@@ -264,6 +365,7 @@ task automatic test_counters_after_reset();
     partner.tx_map = 5'h0F;
     max_skew = int'($urandom % 33);
   end
+  round_mismatches = 0;
   count_watch = 1;
   start_link();
   report_counter("restarts at the start", REG_RESTARTS, restarts_before);
@@ -299,16 +401,29 @@ task automatic test_counters_after_reset();
       $display("[%0d] round %0d: partner reset at offset %0d", cycle, round, offset);
     end
     map_then = count_map;
-    left_before = count_left_active;
     count_left_active = '0;
     partner_power_reset();
+
+    // Compare the counters while every lane of the map is out of ACTIVE and nothing is sent
+    start = cycle;
+    while ((count_left_active & map_then) != map_then) begin
+      @(posedge clk);
+      give_up(start, 5000, "a lane of the block's map did not leave ACTIVE");
+    end
+    if (count_in_frame) count_cut("the lanes leaving ACTIVE");
+    words = count_frame_words;
+    count_compare_all($sformatf("round %0d", round), 0, bad);
+    if (count_frame_words != words) begin
+      $display("[%0d] round %0d: frame words went out during the counter reads", cycle, round);
+    end else if (bad > 0) begin
+      round_mismatches++;
+      $display("[%0d] round %0d: %0d counters disagree once the lanes left ACTIVE", cycle, round,
+               bad);
+    end
     wait_link_up(40000);
     $display(
         "[%0d] round %0d: link back up, block map before the reset %05b, lanes that sent LANE_STATE since %05b",
         cycle, round, map_then, count_left_active);
-    require((count_left_active & map_then) == map_then,
-            "a lane of the block's map did not leave ACTIVE at the partner's reset");
-    count_left_active = left_before | count_left_active;
   end
 
   // Drain and let the counters settle
@@ -323,23 +438,22 @@ task automatic test_counters_after_reset();
       "RESULT %s: %0d lanes, %0d partner resets, %0d link restarts, %0d epochs at the port, partner resumes %0d",
       test_name, lane_count, COUNT_ROUNDS, restarts - restarts_before, count_epochs,
       partner.resumes);
-  $display("RESULT %s: %0d words cut at the pins of mapped lanes", test_name, count_unsure_words);
-  count_mismatches = 0;
-  for (int vc = 0; vc < PT_VCS; vc++) begin
-    count_compare($sformatf("VC_TX_FRAMES(%0d)", vc),
-                  REG_VC_TX_FRAMES + 12'(VC_COUNTER_STRIDE * vc), count_first_vc[vc],
-                  count_unsure_vc[vc] + count_unsure_words);
-  end
-  count_compare("BCAST_TX_FRAMES", REG_BCAST_TX_FRAMES, count_first_bcast,
-                count_unsure_bcast + count_unsure_words);
-  count_compare("RETRIES_SENT", REG_RETRIES_SENT, count_retries, count_unsure_words);
-  unsure = count_sum(count_unsure_vc) + count_unsure_bcast + count_unsure_words;
-  count_compare("FRAMES_RESENT", REG_FRAMES_RESENT, count_resent_whole + count_resent_cut, unsure);
+  $display("RESULT %s: %0d words cut at the pins of mapped lanes, %0d end words with no start word",
+           test_name, count_unsure_words, count_orphan_ends);
+  $display("RESULT %s: %0d whole frames whose sequence number was predicted, %0d of them wrongly",
+           test_name, count_predicted, count_misses);
+  count_compare_all("after the drain", 1, mismatches);
+  $display("RESULT %s: %0d rounds with counters that disagree once the lanes left ACTIVE",
+           test_name, round_mismatches);
   require(restarts - restarts_before >= COUNT_ROUNDS, "the link did not restart at every reset");
   require(partner.resumes == 0, "the link resumed, so sequence numbers did not restart at 0");
   require(count_sum(count_first_vc) > 0 && count_first_bcast > 0 && count_retries > 0,
           "no data frame, broadcast frame or RETRY went out");
-  require(count_mismatches == 0, $sformatf(
-          "%0d transmit counters disagree with the frames that went out", count_mismatches));
+  require(count_misses == 0, "the port monitor lost track of the sequence numbers");
+  require(mismatches == 0 && round_mismatches == 0, $sformatf(
+          "%0d transmit counters disagree with the frames that went out, and %0d rounds did",
+          mismatches,
+          round_mismatches
+          ));
   finish();
 endtask
