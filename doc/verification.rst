@@ -2589,6 +2589,16 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
+   * - ``partner_skewed_orderly_sleep``
+     - After an orderly sleep of lane 3, which runs 18 cycles ahead of lane
+       1, the block wakes every sleeping receiver from the deskewed map that
+       still holds lane 3, and lane 3's receive standby request stays low for
+       the 29,873 cycles watched
+   * - ``partner_counters_after_reset``
+     - The transmit counters count frames and RETRY words that never reach
+       the transmit pins when the lanes leave ACTIVE, for example
+       ``RETRIES_SENT`` reads 20 with 19 RETRY words on the pins (seed 58) and
+       ``VC_TX_FRAMES(5)`` reads 121 with 118 first transmissions (seed 59)
 
 Not verified yet
 ----------------
