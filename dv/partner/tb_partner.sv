@@ -565,6 +565,8 @@ module tb_partner;
   `include "gsl_partner_tests_lane_events.svh"
   `include "gsl_partner_tests_reset_cut.svh"
   `include "gsl_partner_tests_wake_raise.svh"
+  `include "gsl_partner_tests_orderly_sleep.svh"
+  `include "gsl_partner_tests_counters.svh"
 
   // Pick the test
   initial begin
