@@ -1245,7 +1245,8 @@ in the table at the end of `Top-level tests`_.
      - The scoreboard, the count of NACK episodes, ``a_stale_nack``, and a
        RETRY or resend after a stale NACK at the partner
    * - Retransmission within 24 cycles of a NACK's arrival
-     - ``nack_latency``, ``first_resent_error``
+     - ``nack_latency``, ``first_resent_error``, ``partner_nack_joins``,
+       ``partner_nack_joins_skewed``
      - A resent SDF more than 24 cycles after the NACK's last symbol (T3)
    * - Receiver polarity state machine, repeated NACKs until recovery
      - ``lost_nack``, ``idle_after_retry``, ``partner_lost_nack``
@@ -1304,7 +1305,8 @@ in the table at the end of `Top-level tests`_.
      - A damaged word that does not add exactly one lane error, and a lane
        with code errors on every symbol that keeps its health
    * - Standby and wake handshake with the PHY
-     - ``wake_latency``, ``partner_wake``, every test
+     - ``wake_latency``, ``partner_wake``, ``partner_wake_raise``,
+       ``partner_wake_raise_stuck``, every test
      - The controller's part of a wake above 64 cycles (T4), and
        ``a_tx_zero_asleep`` on a symbol sent while the transmitter sleeps
    * - Striping and deskew across up to 32 cycles of skew

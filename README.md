@@ -127,9 +127,9 @@ committed, from random initial state with assertions on.
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 to 0.250 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, and 18 cycles worst over 160 NACKs that each meet a wake | `make test`, top `nack_latency` and partner `partner_wake_after_nack` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, 18 cycles worst over 160 NACKs that each meet a wake, and 21 cycles worst over 528 NACKs swept across the joins of lanes woken together, with up to four lanes joining before the resent SDF | `make test`, top `nack_latency` and partner `partner_wake_after_nack`, `partner_nack_joins`, `partner_nack_joins_skewed` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
-| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 63 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack` |
+| Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 62 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles. On raises of the lane count by up to four lanes, every lane's request falls in the same cycle, and each lane carries data at most 63 cycles after its own PHY wake time, counted from that cycle, over 37 wakes, 19 of them in raises with another lane's PHY that never wakes. Lanes that join one row early with another take 56 to 59 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack`, `partner_wake_raise`, `partner_wake_raise_stuck`, `partner_nack_joins` |
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY, back to back and against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
 | Goodput with each end on its own clock and an elastic buffer per lane between them, four lanes, saturated both ways | at least 92%, no loss, no retry | 94.23% to 94.27% at +100 and -100 ppm, 94.20% to 94.29% at +200 and -200 ppm, no NACK, RETRY or loss | `make test`, top `clock_domains_fast_slow`, `clock_domains_slow_fast`, `clock_domains_wide_fast_slow`, `clock_domains_wide_slow_fast` |
 | A local broadcast's wait from its port to its SBF at the PHY, behind saturated VC frames | the bound the specification's steps give (395 cycles on one lane, 128 on four) | worst 355 and mean 225 cycles on one lane, worst 94 and mean 60 on four | `make test`, top `bcast_wait` |
@@ -139,39 +139,39 @@ committed, from random initial state with assertions on.
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,207 of 3,219), 98.8% of branches (1,346 of 1,362), 71 of 71 cover points hit | `make coverage` |
 | Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 95 rows: 89 killed, 4 proved equivalent by eqy (M22, M26, M29, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | 22 min 24 s for `.ci/run` on a clean clone of `11d497d` with an empty HOME, on a machine running one layout and a gate-level build | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | +16 ps (+662 ps at the fast corner) | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −182 ps (+581 ps at the fast corner), on paths from `i_rst_n`, whose net of 343 loads has no buffers before placement. The paths from every other start point keep +186 ps (+773 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 211,719 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 213,084 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from the netlist of commit `47a98e2`, whose RTL
-is the RTL as committed, and `make gate` ran on that netlist.
-
-Cells of each unit, from `make synth` of commit `47a98e2`, with each VC buffer
-kept as a module of its own:
+The synthesis figures come from `make synth` of commit `6a53af3`, whose RTL
+is the RTL as committed, and `make gate` ran on that netlist. The cells of
+each unit follow, with each VC buffer kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
-| Lane units (5) | 5,314 |
-| Multi-lane | 24,368 |
-| Framer | 858 |
-| Deframer | 1,258 |
-| Retry transmitter | 10,626 and 8 macros |
-| Retry receiver | 734 |
+| Lane units (5) | 5,551 |
+| Multi-lane | 24,831 |
+| Framer | 929 |
+| Deframer | 1,224 |
+| Retry transmitter | 10,675 and 8 macros |
+| Retry receiver | 728 |
 | Link control | 496 |
-| MAC | 22,240 |
-| VC buffers (both banks) | 89,726 and 32 macros |
-| Broadcast unit without its filter | 12,899 |
-| Broadcast filter | 5,086 and 2 macros |
-| Registers and statistics | 38,053 |
-| Block | 211,719 and 42 macros |
+| MAC | 22,000 |
+| VC buffers (both banks) | 89,575 and 32 macros |
+| Broadcast unit without its filter | 12,920 |
+| Broadcast filter | 5,112 and 2 macros |
+| Registers and statistics | 38,210 |
+| Top level (sent-frame counting) | 791 |
+| Block | 213,084 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `47a98e2` there are 93 such port
-pairs, 52 of them between two other units (37 through the framer, 6 through
+leaves it towards another without a flop. At `6a53af3` there are 91 such port
+pairs, 49 of them between two other units (34 through the framer, 6 through
 the retry transmitter, 5 through the retry receiver and 4 through the VC
-receive bank). The SDC gives each its reason.
+receive bank). The SDC gives each its reason. A path that ends at a flop of
+the top level counts as registered there.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
@@ -187,31 +187,34 @@ either corner, the block outputs included:
 | `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
 | `gsl_vc_tx`, one VC and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 8,937 | +81 / +247 ps | +28 / +6.3 ps | +124 / +23 ps | 0 | 0 |
 | `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
-| `gsl_lane` | `5b5656e`, budgets of `8ac2851` | 1,526 | +203 / +298 ps | +26 / +6.5 ps | +116 / +17 ps | 0 | 0 |
+| `gsl_lane` | `3c91e3c`, budgets of `3c91e3c` | 1,565 | +241 / +352 ps | +20 / +6.3 ps | +117 / +18 ps | 0 | 0 |
 | `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_deframer` | `96424e2`, budgets of `ba34d88` | 1,766 | +118 / +229 ps | +50 / +5.7 ps | none | 0 | 0 |
 | `gsl_retry_tx` with 8 macros | `ee6c250`, budgets of `8ac2851` | 11,882 | +14 / +231 ps | +49 / +4.7 ps | none | 0 | 0 |
 | `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
-| `gsl_ml_tx` | `ba34d88`, budgets of `051c992` | 6,179 | +138 / +439 ps | +46 / +6 ps | none | 0 | 0 |
-| `gsl_ml_rx` | `1f38d94`, budgets of `ba34d88` | 22,347 | +95 / +459 ps | +48 / +4.6 ps | none | 0 | 0 |
+| `gsl_ml_tx` | `62710f3`, budgets of `3c91e3c` | 6,800 | +6.0 / +455 ps | +53 / +4.9 ps | none | 0 | 0 |
+| `gsl_ml_rx` | `3c91e3c`, budgets of `3c91e3c` | 22,306 | +49 / +514 ps | +55 / +4.6 ps | none | 0 | 0 |
 | `gsl_regs` with `gsl_stats` | `1fa526b`, budgets of `8ac2851` | 45,236 | +20 / +315 ps | +37 / +3.8 ps | +98 / +9.0 ps | 0 | 0 |
 
-Cells are counted after layout. The detailed routes of the multi-lane
-receiver, the MAC and the broadcast unit were each killed once by the
-kernel's out-of-memory killer while other layouts ran, and restarted from
-their global route. The registers' detailed route alone took 12.6 GB of
-memory and the whole layout 1 h 46 min on two threads. The budgets of
-`051c992` come from a
-synthesis of the block before the link, lane and wake changes, whose ports
-they share, and the multi-lane transmitter's three NACK inputs took the
-default split of the constraints. The budgets of `ba34d88` come from the
+Cells are counted after layout. The detailed routes of the MAC and the
+broadcast unit were each killed once by the kernel's out-of-memory killer
+while other layouts ran, and restarted from their global route. The
+registers' detailed route alone took 12.6 GB of memory and the whole layout
+1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB,
+the multi-lane transmitter 10 min and 2.8 GB and the lane 3 min. The budgets
+of `051c992` come from a synthesis of the block before the link, lane and
+wake changes, whose ports they share. The budgets of `ba34d88` come from the
 synthesis before the deframer's link-down gates moved to the units that take
 its events. Its ports are the same, and its event outputs, now flops, had
 budgets for a path that passed through the unit. The budgets of `8ac2851`
 come from a synthesis before the MAC schedule and retry transmitter timing
-changes, which kept every port.
+changes, which kept every port. The budgets of `3c91e3c` come from a
+synthesis before the simultaneous wake and the sent-frame counting, which
+kept the multi-lane transmitter's ports. The multi-lane transmitter's worst
+path runs from the `join_guard` setting through the count of usable lanes
+and the pick of lanes to wake into the lead counters, and keeps 6.0 ps.
 
 The MAC passed once its schedule formed both following slot masks ahead of
 the tick, which arrives late from its pin, so the tick only selects between
@@ -256,11 +259,11 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps and the retry transmitter 14 ps of setup slack at the slow corner, which leaves little room in a later run. |
-| 52 combinational paths cross a unit between two other units without a flop (37 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps and the retry transmitter 14 ps of setup slack at the slow corner, which leaves little room in a later run. |
+| 49 combinational paths cross a unit between two other units without a flop (34 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | Two mutants are waived as argued equivalents, M74 and M82, the most the requirement allows (reasons in `dv/mutants/waivers.tsv`). | eqy could not prove either, because each agrees with the design only in states reachable from reset. M74's drop flag partition stayed open at induction depth 10, and for M82 both an induction proof and a proof from reset (abc pdr, 15 minutes) were left undecided. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
-| Hold slack is negative before placement (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | Hold is repaired in layout, and every unit that passed layout meets hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
+| Setup slack is negative before placement (−182 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +186 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. The narrow suite runs three back-to-back tests with an 8-cycle unit and a 10-bit stamp. |
@@ -270,7 +273,12 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
-| Lanes wake with an intent one at a time, so raising the lane count by two or more takes one wake after another, and a lane whose PHY never acknowledges its wake holds back every later wake with an intent until its `lane_enable` is cleared. | One wake at a time keeps at most one row without data between a NACK and its resent SDF. Design review row 48. |
+| With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. Design review row 53. |
+| The worst NACK response is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. No test of the project places that case. | The figure comes from counting rows through the framer's pulls and from a bench of the multi-lane transmitter that is not part of the project. The partner tests `partner_nack_joins` and `partner_nack_joins_skewed` sweep NACKs across joins at every row phase without forcing the ALIGN row. Design review row 53. |
+| No test forces a sleep decided in the row end that plans a SKIP row, which sent STANDBY in place of the ALIGN word behind the SKIP word before the fix. | It was seen once in `partner_nack_joins`, and the RTL now starts no sleep while a SKIP row is due. Design review row 54. |
+| The sent-frame and RETRY counters count a word on a lane whose `lane_enable` bit is cleared while it carries data, which the lane does not send. If a NACK is taken in the cycle the framer picks a first SDF or SBF and that word is then lost, the frame's later first transmission is not counted. The counting logic sits in `gsl_top`, which has no unit test, so it has no mutant rows. | The top level cannot see the enable write inside the lane, and the retry transmitter reports the NACK's sequence number in that cycle. The counting is checked by the `gsl_top` assertions in every top and partner test and by `partner_counters_after_reset` and `partner_lanes_cut_in_frame`. |
+| A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
+| After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Every unit has passed layout alone, but the whole block has not been laid out, and the paths through a unit between two others still need flops. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
