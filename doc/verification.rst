@@ -2516,6 +2516,30 @@ with the make target given.
      - Controller's part of the wakes of lanes 1, 2 and 3, 32 cycles of skew
        with the intent lane late, 63 cycles each
      - At most 64 cycles (T4)
+   * - ``make build/partner/partner_wake_raise@56.pass``
+     - 18 wakes in raises of ``LANE_COUNT`` by up to four lanes, every
+       request of a raise in one cycle, controller's part 57 to 63 cycles,
+       at most 63 cycles added to a lane's own PHY wake time
+     - At most 64 cycles (T4)
+   * - ``make build/partner/partner_wake_raise_stuck@57.pass``
+     - 19 wakes beside a transmit PHY that never wakes, the same figures, the
+       map reached with the spare in place of the held lane, and no gap of
+       1,400 rows without SKIP
+     - At most 64 cycles (T4)
+   * - ``make build/partner/partner_nack_joins@58.pass`` and
+       ``partner_nack_joins_skewed@59``
+     - 264 NACKs each, 66 in every row phase, worst NACK to resent SDF 19 and
+       21 cycles, with up to four lanes joining in at most two join rows
+       before one resent SDF
+     - At most 24 cycles (T3)
+   * - ``make build/partner/partner_skewed_orderly_sleep@56.pass``
+     - Lane 3's receive standby request high through the 30,000 cycles after
+       its STANDBY, no other receiver woken, no health loss counted
+     - Standby share (T4)
+   * - ``make build/partner/partner_counters_after_reset@58.pass`` and ``@59``
+     - 40 partner resets each, the four sent-frame counters equal to the
+       words at the transmit pins in every round and after the drain
+     - Statistics as specified
    * - ``make build/partner/partner_standby_quarter@36.pass``
      - 60.0% of lane-cycles in standby each way, two lanes mapped each way,
        one NACK episode of the block during the run
