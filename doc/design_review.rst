@@ -770,3 +770,75 @@ given.
        ALIGN row that changes the map.
      - ``dv/unit/ml`` check of the word after every SKIP row. No test of the
        project forces this timing yet
+   * - 55
+     - One lane mapped, a SKIP row due, and a wake decided in the same row end
+       in which the SKIP row is planned, with a NACK taken in the next cycle.
+       The SKIP row and the ALIGN row forced behind it were planned outside
+       the hold, the ALIGN row behind a SKIP withholds the new intent, and
+       the first row of the wake then passed the hold in the row after. Three
+       rows without data lay between the NACK and the resent SDF, 28 cycles
+       on one lane, 24 on two and 20 on three.
+     - Target miss
+     - The first row of a wake waits in a resend like any other ALIGN row, and
+       the lanes' transmit standby requests wait with it. Only a join passes
+       the hold, so the case gives 24 cycles on one lane.
+     - Not covered by a test of the project. The case needs a wake decided in
+       the row end of a due SKIP row and a NACK one cycle later, which no top,
+       partner or unit test places
+   * - 56
+     - With the early START load, RETRY is ready in the cycle after the NACK
+       is taken, so for a NACK taken in phase 0 the row planned in the phase
+       3 before it holds the first pull that could take RETRY. A health ALIGN
+       row planned there and one join in the window give 24 cycles on one
+       lane, 20 on two and 16 on three. The target is met with no margin, and
+       the first design figures (21, 17 and 15) had left that row out.
+     - Minor
+     - The specification's worst case is 24 cycles on one lane. Any further
+       row let through the hold would miss the target.
+     - Not covered by a test of the project. The unit case sweeps NACKs
+       across joins but does not force an ALIGN row before the NACK
+   * - 57
+     - With a count below 4, a waking lane whose PHY never acknowledges counted
+       as a lane in ``have`` for good, so a raise from one lane to two or
+       three with lane 1 stuck never woke the lane that replaces it.
+     - Target miss
+     - A wake whose PHY has not acknowledged 64 rows after it started no
+       longer counts, and the next lane is woken. That lane still starts about
+       256 cycles late (map 01101 410 cycles after a raise to three), because
+       the specification gives no PHY wake time from which a shorter time-out
+       could be derived.
+     - ``dv/unit/ml`` stuck case at a count of 3 with lane 1 stuck
+   * - 58
+     - A SKIP row planned in the row end that decides a wake pushes the ALIGN
+       row with the intent one row later, and with the requests now following
+       that row, the PHY requests fall two rows (8 cycles) later. Clock
+       tolerance said that a SKIP row never delays a wake.
+     - Minor
+     - The specification now says that a SKIP row never lengthens the
+       controller's part, and that a wake decided in the row end of a SKIP row
+       starts with the next row, its requests with it.
+     - Not covered exactly. ``skip_in_wake`` places the due SKIP point on the
+       ALIGN row that starts a wake and on the rows around it. Whether one of
+       its cases lands in the row end that decides the wake was not checked
+   * - 59
+     - A lane still inside its 12-row sleep hold when the count is raised is
+       woken up to 11 rows after the other lanes of the same write, so its
+       first data word comes up to about 44 cycles later than its PHY wake
+       time plus 64 cycles, counted from the first request of the write.
+     - Minor
+     - No change to the hold, which keeps a wake intent from passing a STANDBY
+       word. The specification states that such a lane is woken when its hold
+       ends and can start later than the others.
+     - Not covered by a test
+   * - 60
+     - Orderly sleep on a skewed link, first design of the repair, with a mark
+       that fell at the receiver's wake. A disable of the slept lane, or a
+       signal detect that falls and rises again, inside the deskew's lag (up to
+       the skew plus 3 cycles) cleared the mark. The check went back to the
+       lagging map, and every other sleeping receiver was woken and stayed
+       awake.
+     - Minor
+     - The mark stays through a wake and a disable and falls only when the lane
+       is healthy again or a good ALIGN word on it maps it.
+     - ``dv/unit/lane`` mark through a wake and a disable. The ML orderly
+       sleep case runs neither inside the lag

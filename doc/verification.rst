@@ -2694,5 +2694,13 @@ No test covers the following.
 * The 49 paths that cross a unit between two others without a flop (see the
   design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
+* The worst NACK response of 24 cycles on one lane, with an ALIGN row planned
+  just before a NACK taken in row phase 0 and a join in its window, and a
+  wake decided in the row end that plans a SKIP row (design review rows 53
+  and 55).
+* A sleep decided while a SKIP row is due (design review row 54), and a raise
+  of the lane count while a lane is still in its 12-row sleep hold (row 59).
+* A lane whose ``lane_enable`` bit is cleared while it carries a counted
+  frame start.
 * Layout of the VC banks' own logic outside their VC buffers, and of the
   whole block.

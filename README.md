@@ -273,7 +273,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | A double-bit error that meets a VC transmit word whose packet end copies were upset twice ends the cut at the wrong word. | Each read of such a word now counts as a corrected error and is shown in ECC_CAPTURE, so software sees the upset, but the cut follows the vote. Design review row 27. |
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
-| With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. Design review row 53. |
+| With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
 | The worst NACK response is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. No test of the project places that case. | The figure comes from counting rows through the framer's pulls and from a bench of the multi-lane transmitter that is not part of the project. The partner tests `partner_nack_joins` and `partner_nack_joins_skewed` sweep NACKs across joins at every row phase without forcing the ALIGN row. Design review row 53. |
 | No test forces a sleep decided in the row end that plans a SKIP row, which sent STANDBY in place of the ALIGN word behind the SKIP word before the fix. | It was seen once in `partner_nack_joins`, and the RTL now starts no sleep while a SKIP row is due. Design review row 54. |
 | The sent-frame and RETRY counters count a word on a lane whose `lane_enable` bit is cleared while it carries data, which the lane does not send. If a NACK is taken in the cycle the framer picks a first SDF or SBF and that word is then lost, the frame's later first transmission is not counted. The counting logic sits in `gsl_top`, which has no unit test, so it has no mutant rows. | The top level cannot see the enable write inside the lane, and the retry transmitter reports the NACK's sequence number in that cycle. The counting is checked by the `gsl_top` assertions in every top and partner test and by `partner_counters_after_reset` and `partner_lanes_cut_in_frame`. |
