@@ -1469,7 +1469,12 @@ Every unit test runs on seed 1.
        withdraw a lane that never locks, no earlier than the guard, and keep a
        lane whose health report is 300 cycles late. When the only mapped lane
        stops in either direction, the map must move to another lane and the
-       other lanes go back to sleep. SKIP rows run for 60,000 cycles with the
+       other lanes go back to sleep. When two lanes withdrawn by the join
+       guard are the only sleeping lanes and two lanes are lacking, both
+       transmit standby requests must fall in the same cycle. When the old
+       lane of a one-lane map breaks after its own ALIGN word carried the new
+       map, but before the late lane merges it, the receiver must wake every
+       sleeping receiver. SKIP rows run for 60,000 cycles with the
        PHY model dropping and repeating SKIP words at PHY skews up to 24
        cycles, and no lane may lose its lock. A damaged SKIP on lane 2 must
        give exactly one error word and keep the lane locked

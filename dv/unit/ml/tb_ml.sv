@@ -1294,6 +1294,143 @@ module tb_ml;
     wait_settled(5'b11111, settled);
   endtask
 
+  // Withdraw lanes 1 and 2 of side A through the join guard, then lose the lanes that stood in for
+  // them. With no other lane asleep both marked lanes must be woken in the same cycle.
+  task automatic withdrawn_wake_case();
+    lane_mask_t  joined;
+    lane_mask_t  asleep;
+    lane_mask_t  fell;
+    int unsigned waited;
+    int unsigned settled;
+    random_skews();
+    start_case("wake of lanes withdrawn by the join guard", 3'd1);
+    print_skews();
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, settled);
+
+    // Raise to three lanes with lanes 1 and 2 silent at B
+    stop[0][1]    = 1'b1;
+    stop[0][2]    = 1'b1;
+    lane_count[0] = 3'd3;
+    joined        = '0;
+    waited        = 0;
+    while (!(tx_map[0] == 5'b11001 && (tx_sleep[0] & 5'b00110) == 5'b00110)) begin
+      @(negedge clk);
+      joined = joined | tx_map[0];
+      waited++;
+      if (waited > SETTLE_TIMEOUT)
+        $fatal(1, "FAIL: map %b, sleeping %b, lanes 1 and 2 not withdrawn", tx_map[0], tx_sleep[0]);
+    end
+    if ((joined & 5'b00110) != 5'b00110)
+      $fatal(1, "FAIL: lanes %b joined, lanes 1 and 2 never did", joined);
+    $display("  lanes 1 and 2 joined, withdrawn and put to sleep, map %b after %0d cycles",
+             tx_map[0], waited);
+
+    // Let the sleep holds end, then lose lanes 3 and 4
+    stop[0][1] = 1'b0;
+    stop[0][2] = 1'b0;
+    repeat (4 * 64) @(negedge clk);
+    asleep = tx_sleep[0] & lane_active & lane_enable;
+    if (asleep != 5'b00110) $fatal(1, "FAIL: lanes %b asleep before the loss", asleep);
+    lane_active[3] = 1'b0;
+    lane_active[4] = 1'b0;
+
+    // Check that both marked lanes wake at once
+    waited = 0;
+    while ((asleep & ~tx_sleep[0]) == '0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT) $fatal(1, "FAIL: no lane woke after lanes 3 and 4 were lost");
+    end
+    fell = asleep & ~tx_sleep[0];
+    $display("  lanes 3 and 4 lost, requests of lanes %b fell %0d cycles later", fell, waited);
+    if (fell != 5'b00110)
+      $fatal(1, "FAIL: lanes %b woke, expected lanes 1 and 2 for two lanes lacking", fell);
+
+    // Check the map takes both and recover
+    wait_settled(5'b00111, settled);
+    $display("  map %b after the wake", tx_map[0]);
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, settled);
+  endtask
+
+  // Side A moves its one-lane map from lane 0 to lane 1 at lane 0's start guard end, lane 1 being
+  // late at B. B's receivers of lanes 2 to 4 are still asleep from before every lane left ACTIVE.
+  // Lane 0 leaves ACTIVE with no STANDBY once its own ALIGN word carried the new map, so until the
+  // late lane merges that map B has no healthy lane and must wake every sleeping receiver.
+  task automatic broken_old_lane_case();
+    lane_mask_t  asleep;
+    lane_mask_t  first_wake;
+    int unsigned waited;
+    int unsigned settled;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      skew[0][lane] = (lane == 1) ? MAX_SKEW : 0;
+      skew[1][lane] = $urandom_range(MAX_SKEW);
+    end
+    start_case("old lane of a moved map breaks before the map merges", 3'd2);
+    print_skews();
+    lane_active = 5'b11111;
+    wait_settled(5'b11111, settled);
+
+    // Take every lane out of ACTIVE, then bring them back at one lane with lane 0 hidden from A
+    lane_active = '0;
+    repeat (400) @(negedge clk);
+    lane_count[0]  = 3'd1;
+    health_hide[0] = 5'b00001;
+    lane_active    = 5'b11111;
+    waited         = 0;
+    while (tx_map[0] != 5'b00010) begin
+      @(negedge clk);
+      waited++;
+      if (waited > SETTLE_TIMEOUT)
+        $fatal(1, "FAIL: map %b, sleeping %b, lane 1 never took over", tx_map[0], tx_sleep[0]);
+    end
+    $display("  map moved to lane 1 at cycle %0d, B receivers %b asleep", cycle,
+             ~rx_awake[1] & ~rx_waking[1]);
+
+    // Break lane 0 once its ALIGN word has carried the new map
+    waited = 0;
+    while (align_map[1][0] != 5'b00010) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200) $fatal(1, "FAIL: no ALIGN word with the new map on lane 0");
+    end
+    asleep = ~rx_awake[1] & ~rx_waking[1];
+    if (rx_map[1] != 5'b00001 || !lane_locked[1][1] || asleep == '0)
+      $fatal(
+          1,
+          "FAIL: B map %b, locked %b, receivers %b asleep when lane 0 broke",
+          rx_map[1],
+          lane_locked[1],
+          asleep
+      );
+    lane_active[0] = 1'b0;
+
+    // Check that B wakes every sleeping receiver before the new map merges
+    first_wake     = '0;
+    waited         = 0;
+    while (rx_map[1] == 5'b00001 && first_wake == '0) begin
+      @(negedge clk);
+      first_wake = rx_wake[1];
+      waited++;
+      if (waited > 200) $fatal(1, "FAIL: B map %b never merged the move", rx_map[1]);
+    end
+    $display("  lane 0 broke with receivers %b asleep, B map %b, B wakes %b after %0d cycles",
+             asleep, rx_map[1], first_wake, waited);
+    if ((first_wake & asleep) != asleep)
+      $fatal(
+          1,
+          "FAIL: B woke %b of sleeping receivers %b with no healthy lane in map 00001",
+          first_wake,
+          asleep
+      );
+
+    // Recover
+    health_hide[0] = '0;
+    lane_active    = 5'b11111;
+    wait_settled(5'b11111, settled);
+  endtask
+
   logic            [2:0] policy_steps  [    4] = '{3'd1, 3'd3, 3'd4, 3'd2};
   logic            [2:0] raise_from    [    3] = '{3'd1, 3'd1, 3'd2};
   logic            [2:0] raise_to      [    3] = '{3'd4, 3'd3, 3'd4};
@@ -1833,6 +1970,12 @@ module tb_ml;
     // Orderly sleep of the only lane of the old map on a skewed link
     orderly_sleep_case(1'b0);
     orderly_sleep_case(1'b1);
+
+    // Wake of lanes withdrawn by the join guard, picked after every other sleeping lane
+    withdrawn_wake_case();
+
+    // Old lane of a moved one-lane map breaks before the late lane merges the new map
+    broken_old_lane_case();
 
     // SKIP rows with PHY drops and repeats on every lane. The PHY skew stays within 24 cycles,
     // so with the elastic buffers the lanes stay within 32.
