@@ -2438,8 +2438,8 @@ a path's slack between its two end units, so a unit in the middle of the path
 keeps its delay before placement and no margin.
 
 The last ``make gate`` ran on the netlist that ``make synth`` wrote from
-commit ``47a98e2``, whose RTL is the RTL as committed, on a machine that was
-also running two layouts.
+commit ``6a53af3``, whose RTL is the RTL as committed, on a machine that was
+also running the test suites and mutant runs.
 
 .. list-table::
    :header-rows: 1
@@ -2450,36 +2450,36 @@ also running two layouts.
      - Peak memory
    * - Both netlist forms from Yosys
      - Written, no library cell left in the flat form
-     - 96 s
-     - 4.7 GB
+     - 107 s
+     - 4.8 GB
    * - Reset from unknown state (Icarus)
      - PASS, every control output known in the last reset cycle, the first
        cycle after it and 64 idle cycles
-     - 17 s
+     - 19 s
      -
    * - Verilator build of the partner bench on the flat netlist
      - Built
-     - 20 min 5 s
-     - 3.5 GB
+     - 23 min 46 s
+     - 3.7 GB
    * - ``partner_four_lanes`` (2)
      - PASS
-     - 3.0 s
+     - 2.8 s
      -
    * - ``partner_one_lane`` (1)
      - PASS
-     - 3.7 s
+     - 4.3 s
      -
    * - ``partner_lost_nack`` (6)
      - PASS
-     - 4.2 s
+     - 3.9 s
      -
    * - ``partner_reset`` (10)
      - PASS
-     - 5.0 s
+     - 5.7 s
      -
    * - ``partner_bcast`` (21)
      - PASS
-     - 2.2 s
+     - 2.4 s
      -
 
 The log of ``partner_four_lanes`` on the netlist matched that of the RTL
