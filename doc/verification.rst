@@ -1835,17 +1835,17 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - Killed
      - Not killed
    * - ``lane``
-     - M01 to M03, M50, M51, M88, M89, M98, M99
-     - 9
-     - 5, 4
-     - 9
+     - M01 to M03, M50, M51, M88, M89, M98, M99, M105
+     - 10
+     - 6, 4
+     - 10
      - none
    * - ``ml``
-     - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94
-     - 13
-     - 7, 6
-     - 12
-     - M82 waived
+     - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94, M102 to M104
+     - 16
+     - 9, 7
+     - 14
+     - M47 equivalent, M82 waived
    * - ``vc``
      - M07 to M12, M58 to M60, M74 to M77, M86, M87, M97
      - 16
@@ -1902,10 +1902,10 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - none
    * - Total
      -
-     - 95
-     - 53, 42
-     - 89
-     - 4 equivalent, 2 waived
+     - 99
+     - 56, 43
+     - 92
+     - 5 equivalent, 2 waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
 log begins with PASS and no line begins with FAIL, ``%Error`` or ``%Fatal``,
@@ -1920,8 +1920,10 @@ log of a mutant that does not build.
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 95 rows, 89 were killed
-in their last run. eqy proves M29 (a length compare in the MAC), M22 (a loop
+``make mutants`` fails on any other survivor. Of the 99 rows, 92 were killed
+in their last run. eqy proves M47 (the count of lanes a raise lacks, which is
+zero in both forms when the lanes held equal the count), M29 (a length
+compare in the MAC), M22 (a loop
 bound one past the last lane statistic, which no address selects), M63 (a
 reset value in the link control) and M26 (a loop bound one past the last VC in
 the retry transmitter's hold update, whose extra pass reads and writes
@@ -1960,10 +1962,20 @@ load term and runs the same test. M100 and M101 were drawn from the new and
 changed lines of the retry transmitter. The MAC schedule's change has no line
 that the operator list applies to, so its draw added no row.
 
+The simultaneous wake removed the lines of M93 and M94, which mutated the
+one-wake rule, and changed the line of M47. M93 now mutates the wake
+time-out's compare, M94 the term that lets a lane join one row early, and M47
+the count of lanes a raise lacks. M102 to M105 were drawn from the new and
+changed lines of the wake unit, the multi-lane receiver and the lane. The
+multi-lane unit test kills M103 with its case of two withdrawn lanes woken
+together and M104 with its case of a mapped lane that breaks after announcing
+a new map. The sent-frame counting in ``gsl_top`` has no row, because the
+script runs unit tests and the top level has none.
+
 The last run of the whole table, by ``make mutants`` within ``.ci/run`` on a
-clean clone of the final RTL with every baseline surviving, killed 89 rows,
-proved M22, M26, M29 and M63 equivalent and left M74 and M82, the two waived
-rows.
+clean clone of the final RTL with every baseline surviving, killed 92 rows,
+proved M22, M26, M29, M47 and M63 equivalent and left M74 and M82, the two
+waived rows.
 
 Coverage
 --------
