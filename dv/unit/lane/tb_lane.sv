@@ -422,6 +422,17 @@ module tb_lane;
     end
   endtask
 
+  // Wait for a lane receiver to report itself healthy
+  task automatic wait_healthy(input int unsigned unit, input int unsigned limit, input string what,
+                              output int unsigned took);
+    took = 0;
+    while (!healthy[unit]) begin
+      @(negedge clk);
+      took++;
+      if (took > limit) $fatal(1, "FAIL: %s", what);
+    end
+  endtask
+
   // Run traffic and require the data to be checked
   task automatic run_traffic(input int unsigned cycles);
     longint unsigned before_a;
@@ -492,13 +503,8 @@ module tb_lane;
     special_word[UNIT_B]    = gsl_ctrl_word(CW_IDLE, '0);
     special_repeat[UNIT_B]  = 16;
     special_pending[UNIT_B] = 1'b1;
-    waited                  = 0;
-    while (!healthy[UNIT_A]) begin
-      @(negedge clk);
-      waited++;
-      if (waited > INIT_TIMEOUT)
-        $fatal(1, "FAIL: gap %0d mode %0d, receiver did not wake", gap, mode);
-    end
+    wait_healthy(UNIT_A, INIT_TIMEOUT, $sformatf(
+                 "gap %0d mode %0d, receiver did not wake", gap, mode), waited);
     if (rx_req[UNIT_A] || deactivations != 0 || asleep_words != 0 || code_errors[UNIT_A] != 0 ||
         align_errors[UNIT_A] != 0 || crc_errors[UNIT_A] != 0 || max_bucket != 0)
       $fatal(
@@ -726,12 +732,7 @@ module tb_lane;
     special_word[UNIT_A]    = gsl_ctrl_word(CW_IDLE, '0);
     special_repeat[UNIT_A]  = 16;
     special_pending[UNIT_A] = 1'b1;
-    took                    = 0;
-    while (!healthy[UNIT_B]) begin
-      @(negedge clk);
-      took++;
-      if (took > INIT_TIMEOUT) $fatal(1, "FAIL: receiver did not wake");
-    end
+    wait_healthy(UNIT_B, INIT_TIMEOUT, "receiver did not wake", took);
     $display("  woken and aligned after %0d cycles", took);
     if (!active[UNIT_A] || !active[UNIT_B]) $fatal(1, "FAIL: lanes left ACTIVE during standby");
     run_traffic(400);
@@ -789,12 +790,8 @@ module tb_lane;
         asked++;
         if (asked > 3) $fatal(1, "FAIL: receive wake not asked within 3 cycles of the intent");
       end
-      took = 0;
-      while (!healthy[UNIT_B]) begin
-        @(negedge clk);
-        took++;
-        if (took > 6 * MAX_WAKE_CYCLES) $fatal(1, "FAIL: receiver %0d not awake and aligned", i);
-      end
+      wait_healthy(UNIT_B, 6 * MAX_WAKE_CYCLES, $sformatf("receiver %0d not awake and aligned", i),
+                   took);
       if (tx_asleep[UNIT_A] || rx_asleep[UNIT_B] || !tx_awake[UNIT_A] || !active[UNIT_B] ||
           code_errors[UNIT_B] != 0 || align_errors[UNIT_B] != 0 || crc_errors[UNIT_B] != 0 ||
           deactivations != 0)
@@ -946,12 +943,7 @@ module tb_lane;
       $fatal(1, "FAIL: state %0d, mark %b after a disable", state[UNIT_A], left_map[UNIT_A]);
     enable[UNIT_A] = 1'b1;
     wait_active(UNIT_B, took);
-    took = 0;
-    while (!healthy[UNIT_A]) begin
-      @(negedge clk);
-      took++;
-      if (took > INIT_TIMEOUT) $fatal(1, "FAIL: lane not healthy after the disable");
-    end
+    wait_healthy(UNIT_A, INIT_TIMEOUT, "lane not healthy after the disable", took);
     @(negedge clk);
     if (left_map[UNIT_A]) $fatal(1, "FAIL: mark still set with the lane healthy after a restart");
     $display("  mark kept through a disable and cleared once the lane was healthy again");

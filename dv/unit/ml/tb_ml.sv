@@ -852,6 +852,13 @@ module tb_ml;
     end
   endtask
 
+  // Put lane 0, which carries the wake intent, 32 cycles behind the other lanes each way
+  task automatic intent_lane_late();
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
+    end
+  endtask
+
   task automatic print_skews();
     $display("  skews A->B %0d %0d %0d %0d %0d, B->A %0d %0d %0d %0d %0d", skew[0][0], skew[0][1],
              skew[0][2], skew[0][3], skew[0][4], skew[1][0], skew[1][1], skew[1][2], skew[1][3],
@@ -1517,9 +1524,7 @@ module tb_ml;
 
     // The same with the intent on a lane 32 cycles behind the waking lanes, so lanes that join a
     // row early must still be locked at the far end by their join
-    for (int side = 0; side < SIDES; side++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
-    end
+    intent_lane_late();
     start_case("raise from one lane, intent on the late lane", 3'd1);
     lane_active = 5'b11111;
     wait_settled(5'b11111, took);
@@ -1818,9 +1823,7 @@ module tb_ml;
     offered[0]   = 1.0;
 
     // Wake intent carried on a lane 32 cycles behind the waking lane
-    for (int side = 0; side < SIDES; side++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
-    end
+    intent_lane_late();
     start_case("wake intent on the late lane", 3'd1);
     print_skews();
     lane_active = 5'b11111;
@@ -1873,9 +1876,7 @@ module tb_ml;
 
     // A RETRY in the row before the join, one lane. The join goes at once and the resent word
     // follows it, so the wake takes no longer than one without a RETRY.
-    for (int side = 0; side < SIDES; side++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) skew[side][lane] = (lane == 0) ? MAX_SKEW : 0;
-    end
+    intent_lane_late();
     start_case("RETRY in the row before a join", 3'd1);
     lane_active = 5'b11111;
     wait_settled(5'b11111, took);
