@@ -674,11 +674,14 @@ plans from the cycle in which a NACK is processed until the resent SDF has
 gone, it starts no SKIP row and no ALIGN row other than a join (see
 `Sleep and wake`_), and it starts no wake. A join goes at once, even between
 RETRY and the SDF. Any other ALIGN row that falls due, the first row of a wake
-included, waits until the SDF has gone. A row planned before that cycle is
-sent as planned, and the ALIGN row behind a SKIP row follows it. When there is
-nothing to resend, or the first resend
-waits for credit after a resynchronization, RETRY goes at once and idle frames
-or new frames may follow it.
+included, waits until the SDF has gone. If the multi-lane transmitter has taken
+no RETRY by the eighth row end after the cycle that follows the latest NACK's
+processing, for example because the link has left UP, the wait ends with that
+row end, and the rows that fell due in it are planned from the next row end on.
+A row planned before the processing cycle is sent as planned, and the ALIGN row
+behind a SKIP row follows it. When there is nothing to resend, or the first
+resend waits for credit after a resynchronization, RETRY goes at once and idle
+frames or new frames may follow it.
 
 The framer starts an idle frame with SIF whenever it has no frame word to send
 outside a frame, and sends another SIF in place of the next idle word once the
@@ -2020,9 +2023,9 @@ are sent, every second periodic ALIGN row has a SKIP row in front of it. In a
 SKIP row every lane whose transmitter is awake sends SKIP, mapped or not,
 ACTIVE or still initializing, and no framer word is sent. A SKIP row is not
 counted as a row, so it carries no row index and does not move the ALIGN
-period. The SKIP row and its ALIGN row wait together from the processing of a
-NACK until its resent SDF has gone, and once the SKIP row has gone its ALIGN
-row follows at once.
+period. The SKIP row and its ALIGN row wait together while a resend holds ALIGN
+rows (see `Framer word order`_), and once the SKIP row has gone its ALIGN row
+follows at once.
 
 A SKIP row never lengthens the controller's part of a wake. None is placed in
 front of the ALIGN row that starts a wake, and none is sent during a waking
@@ -2351,8 +2354,8 @@ the same cycle.
    * - RETRY sent and another control word waiting
      - The resent SDF goes next and the other word follows it.
    * - ALIGN row due between a NACK's processing and its resent SDF
-     - The ALIGN row waits until the SDF has gone, unless it is a join or the
-       first row of a wake, which goes at once.
+     - A join goes at once. Any other ALIGN row, the first row of a wake
+       included, waits as given in `Framer word order`_.
    * - Map change and a periodic ALIGN row due
      - One ALIGN row carries the new map.
    * - Credit violation and a NACK episode
@@ -2594,6 +2597,9 @@ values.
      - fixed
    * - SKIP row
      - in front of the next ALIGN row once 511 rows have gone since the last
+     - fixed
+   * - Resend wait for ALIGN and SKIP rows when no RETRY is taken
+     - 8 row ends after the cycle that follows the NACK's processing
      - fixed
    * - Wake lead
      - 13 rows
