@@ -686,14 +686,13 @@ access phase of a read is counted, but the read returns the value from before
 it.
 
 VC_TX_FRAMES, BCAST_TX_FRAMES, FRAMES_RESENT and RETRIES_SENT count an SDF,
-SBF or RETRY word when a lane in ACTIVE starts it on the PHY, which is at the
-row after the multi-lane transmitter takes the word from the framer. A word
-that the framer replaces by IDLE at link-down, or that its lane does not send
-because it has left ACTIVE, is not counted. When such a word was the SDF or SBF
-of a first transmission, the frame's next SDF or SBF on the PHY counts as its
-first transmission and not in FRAMES_RESENT. A restart drops the frame, so it
-is never counted. A word on a lane that stops because its ``lane_enable`` bit
-was cleared is counted, although it is not sent.
+SBF or RETRY word when its lane starts it on the PHY, which is at the row after
+the multi-lane transmitter takes the word from the framer. A word that the
+framer replaces by IDLE at link-down, or that its lane does not send because
+the lane has left ACTIVE or its ``lane_enable`` bit was cleared, is not
+counted. When such a word was the SDF or SBF of a first transmission, the
+frame's next SDF or SBF on the PHY counts as its first transmission and not in
+FRAMES_RESENT. A restart drops the frame, so it is never counted.
 
 .. list-table::
    :header-rows: 1
