@@ -842,3 +842,117 @@ given.
        is healthy again or a good ALIGN word on it maps it.
      - ``dv/unit/lane`` mark through a wake and a disable. The ML orderly
        sleep case runs neither inside the lag
+   * - 61
+     - Two SDF or SBF words of one retry slot can start in one row. On four
+       lanes the framer takes the first SDF of frame s in cycle P, the last
+       pull of a row, a NACK naming frame s-1 is taken in P or P+1, and the
+       early START load puts the resent SDF of s right behind RETRY. Lane 0
+       takes the first SDF in P+1, lanes 1 and 2 RETRY and the resent SDF
+       (data word 0 of the cut frame, RETRY and the resent SDF on lanes 1 to 3
+       when the NACK came in P+1), and all start at the strobe in P+5. When
+       lane 0 does not start its word (its ``lane_enable`` bit cleared after
+       the row was planned, or the lane out of ACTIVE), the row marks the
+       first transmission owed for slot s from its first START, but classifies
+       the second START with the slot's mark from the flop, which is still
+       clear. The SDF on the PHY counts in FRAMES_RESENT and the frame is
+       never counted in VC_TX_FRAMES. With the mark already set, for example
+       after the framer replaced the first SDF of s by IDLE at link-down and
+       the resume resends s, both SDFs start and VC_TX_FRAMES counts the frame
+       twice. Main has the case, and the change to ``o_tx_row_sent`` and
+       ``o_sdf_slot`` keeps it.
+     - Minor
+     - Open. Classify the second START of a row with the mark as the first
+       START leaves it. When both carry the same slot, the second START's
+       first flag takes the first START's result (valid, not started and a
+       first transmission) in place of the slot's mark. This is one slot
+       compare on flops in the cycle of the classification.
+     - Not covered by a test. The case was worked through the RTL on main and
+       the proposed change, and was not simulated
+   * - 62
+     - The change stops counting a word that a lane does not start after its
+       ``lane_enable`` bit was cleared, but Statistics in the register
+       specification says that such a word is counted, and the README and the
+       verification plan list it as a known issue. A test written from the
+       specification would fail the corrected design. The wording "a lane in
+       ACTIVE starts it" also differs from the new flag in one case. A lane
+       whose state leaves ACTIVE in the cycle before the strobe still shows
+       ``o_active``, starts its row word and is counted.
+     - Minor
+     - Open. Change the specification with the RTL. The four counters count an
+       SDF, SBF or RETRY word that a lane starts on the PHY as its row word,
+       and a row word that its lane does not start is not counted, whatever
+       the reason. The sentence on a cleared ``lane_enable`` bit is removed,
+       and so are the two known-issue entries.
+     - Not covered by a test. No top or partner test clears a ``lane_enable``
+       bit while its lane carries a counted SDF
+   * - 63
+     - Question on the lane flag ``o_tx_row_sent``: can it disagree with the
+       word started on the PHY? Cases worked through ``gsl_lane`` and
+       ``gsl_lane_tx``: a block reset in the strobe cycle (no word, flag
+       reset), a reset in mid-word (the word is cut, and the counters are
+       reset with it), a strobe with STANDBY pending and the quiet rows after
+       it, a SKIP row, ``lane_enable`` falling in the strobe cycle
+       (``tx_on_r`` is a flop, so the word starts and the flag is high) or
+       earlier (no word, ``o_active`` still high), the bit written back while
+       ``stopping_r`` holds (still no word), the state leaving ACTIVE in the
+       cycle before the strobe (``o_active`` still high, the row word starts),
+       and a lane entering ACTIVE (its own IDLE word until ``o_active``
+       rises).
+     - No fault
+     - No change to the lane part. The flag is the row-word select of the word
+       mux taken with ``start``, so the flag and the symbols follow one term.
+       ``gsl_top`` must register its per-lane START and RETRY decode in the
+       strobe cycle. Decoding the lane words one cycle later reads the next
+       row, because on four lanes the phase-0 pull reloads lane 0 in the
+       strobe cycle and every lane outside the row's data lanes is loaded with
+       its ALIGN word then.
+     - ``dv/unit/lane`` should compare the flag with the symbols at the PHY
+       port in these cases once the output exists. Not run
+   * - 64
+     - Question on the tag FIFO popped one cycle after the strobe: can a tag
+       meet the wrong lane word? On four lanes the pulls of the next row begin
+       in the strobe cycle, so one START can be pushed before the pop. It goes
+       behind the row's tags, and the pop takes the registered count from the
+       front. The FIFO then holds at most three tags, within its four entries
+       and the room assertion, and ``a_row_tags`` still holds at the strobe. A
+       block reset clears the tags, the marks and the counters together. A
+       restart or resume comes only at the entry to UP after an INIT exchange,
+       so none falls between the strobe and the classification of a START
+       taken before the link left UP. A mark set after the restart's clear
+       would be overwritten by the first START of the next frame of that slot
+       before it is read. A START that the framer replaces by IDLE never
+       enters the FIFO and sets its mark directly.
+     - No fault
+     - No change beyond row 61. The event registers must take the delayed
+       strobe in place of ``row_strobe``.
+     - Worked through ``gsl_top``, ``gsl_ml_tx``, ``gsl_framer`` and
+       ``gsl_link_ctrl`` on main. No test
+   * - 65
+     - Question on ``o_sdf_slot``. On main a NACK taken in the cycle in which
+       the framer takes a START sets ``last_sent`` to the NACK's base, so the
+       START is tagged with the slot before its own (the NACK names frame s-1,
+       the first SDF of s is taken, and the tag reads s-1). A first SDF of s
+       lost by its lane then leaves the mark on slot s-1, and the frame's next
+       SDF counts in FRAMES_RESENT.
+     - Minor
+     - Fixed by the change. ``o_sdf_slot`` is registered from the slot of the
+       popped item beside ``o_sdf_vc`` and ``o_sdf_bcast``, and a NACK does
+       not change it. A restart or resume never meets a pop, because the
+       framer takes items only while the link is up and both come only while
+       it is down. Two START pops are at least two cycles apart, with RETRY
+       between them, and each has its own registered slot. An SBF carries its
+       slot in the same way.
+     - Not covered by a test. The ``gsl_top`` tag assertions do not check the
+       slot
+   * - 66
+     - Question: do the same causes occur elsewhere? ``o_last_sent`` otherwise
+       feeds only the framer's SIF, where the NACK's base after a processed
+       NACK is the protocol's rule. ``o_active`` otherwise feeds the
+       multi-lane transmitter's start guard and wake logic, the multi-lane
+       receiver and the status register, none of which counts started words.
+       The VC buffer release and the MAC's bandwidth counters act on the
+       framer's take of a first START, where the interface specification
+       places them, and the retry buffer keeps the frame.
+     - No fault
+     - No change.
+     - Searched in ``rtl/`` on main
