@@ -676,10 +676,12 @@ gone, it starts no SKIP row and no ALIGN row other than a join (see
 RETRY and the SDF. Any other ALIGN row that falls due, the first row of a wake
 included, waits until the SDF has gone. If the multi-lane transmitter has taken
 no RETRY by the eighth row end after the cycle that follows the latest NACK's
-processing, for example because the link has left UP, the wait ends with that
-row end, and the rows that fell due in it are planned from the next row end on.
-A row planned before the processing cycle is sent as planned, and the ALIGN row
-behind a SKIP row follows it. When there is nothing to resend, or the first
+processing, for example because the link has left UP, the wait ends at that
+row end, and the rows that fell due are planned from the next one. A SKIP row
+or an ALIGN row other than a join that would be planned in a cycle in which a
+NACK word reaches the retry transmitter also waits, whether that NACK is
+processed or not. A row planned before the processing cycle is sent as
+planned, and the ALIGN row behind a SKIP row follows it. When there is nothing to resend, or the first
 resend waits for credit after a resynchronization, RETRY goes at once and idle
 frames or new frames may follow it.
 
@@ -2597,9 +2599,6 @@ values.
      - fixed
    * - SKIP row
      - in front of the next ALIGN row once 511 rows have gone since the last
-     - fixed
-   * - Resend wait for ALIGN and SKIP rows when no RETRY is taken
-     - 8 row ends after the cycle that follows the NACK's processing
      - fixed
    * - Wake lead
      - 13 rows
