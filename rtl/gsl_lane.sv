@@ -35,10 +35,11 @@ module gsl_lane
     input logic i_rx_health,
 
     // Multi-lane transmit
-    input logic      i_row_strobe,
-    input logic      i_skip_row,
-    input gsl_word_t i_tx_word,
-    input logic      i_tx_word_valid,
+    input  logic      i_row_strobe,
+    input  logic      i_skip_row,
+    input  gsl_word_t i_tx_word,
+    input  logic      i_tx_word_valid,
+    output logic      o_tx_row_sent,
 
     // Multi-lane receive
     output gsl_word_t o_rx_word,
@@ -446,6 +447,7 @@ module gsl_lane
       .i_standby      (standby_pending_r),
       .o_standby_done (standby_done),
       .o_idle         (tx_idle),
+      .o_row_sent     (o_tx_row_sent),
       .o_phy_tx_symbol(o_phy_tx_symbol),
       .o_phy_tx_k     (o_phy_tx_k)
   );
@@ -505,6 +507,51 @@ module gsl_lane
   // A lane marked as out of the map reports a map without itself
   a_left_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) left_map_r |-> !align_map_r[LANE_INDEX]);
+
+  // Row sent flag against the PHY symbols, with the row as it stood at the last strobe
+  localparam gsl_word_t STANDBY_WORD = gsl_ctrl_word(CW_STANDBY, '0);
+
+  gsl_word_t                                  given_word_r;
+  logic                                       row_due_r;
+  logic                                       strobe_r;
+  logic      [BYTES_PER_WORD-1:0][SYMBOL_W:0] given_bytes;
+  logic      [BYTES_PER_WORD-1:0][SYMBOL_W:0] standby_bytes;
+  logic      [        SYMBOL_W:0]             phy_tx;
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_strobe) given_word_r <= i_tx_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strobe_r  <= 1'b0;
+      row_due_r <= 1'b0;
+    end else begin
+      strobe_r <= i_row_strobe;
+      if (i_row_strobe) row_due_r <= o_active && i_tx_word_valid && !i_skip_row;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BYTES_PER_WORD; b++) begin
+      given_bytes[b]   = {given_word_r.k[b], given_word_r.d[SYMBOL_W*b+:SYMBOL_W]};
+      standby_bytes[b] = {STANDBY_WORD.k[b], STANDBY_WORD.d[SYMBOL_W*b+:SYMBOL_W]};
+    end
+  end
+
+  assign phy_tx = {o_phy_tx_k, o_phy_tx_symbol};
+
+  // A raised flag follows a strobe that gave this active lane a word, and that word goes out whole
+  a_row_sent_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_row_sent |-> strobe_r && row_due_r && (phy_tx == given_bytes[0]) ##1
+      (phy_tx == given_bytes[1]) ##1 (phy_tx == given_bytes[2]) ##1 (phy_tx == given_bytes[3]));
+  // A word started in such a row without the flag is the STANDBY word
+  a_row_word_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strobe_r && row_due_r && !tx_idle && !o_tx_row_sent |-> (phy_tx == standby_bytes[0]) ##1
+      (phy_tx == standby_bytes[1]) ##1 (phy_tx == standby_bytes[2]) ##1
+      (phy_tx == standby_bytes[3]));
 `endif
 
 endmodule

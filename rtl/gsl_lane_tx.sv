@@ -19,6 +19,7 @@ module gsl_lane_tx
     input  logic      i_standby,
     output logic      o_standby_done,
     output logic      o_idle,
+    output logic      o_row_sent,
 
     // PHY transmit
     output logic [SYMBOL_W-1:0] o_phy_tx_symbol,
@@ -29,16 +30,22 @@ module gsl_lane_tx
   localparam gsl_word_t SKIP_WORD = gsl_skip_word();
   localparam int unsigned REST_BYTES = BYTES_PER_WORD - 1;
 
-  // Pick the word for the next row
+  // Pick the word for the next row. The same row word term raises o_row_sent, which keeps the
+  // flag and the word on the PHY in step.
   gsl_word_t word;
+  logic      standby_due;
+  logic      row_word;
 
   logic      standby_loaded_r;
   logic      standby_rows_r;
 
+  assign standby_due = i_standby && !standby_loaded_r;
+  assign row_word    = !i_skip_row && !standby_due && i_use_row && i_tx_word_valid;
+
   always_comb begin
-    if (i_skip_row) word = SKIP_WORD;
-    else if (i_standby && !standby_loaded_r) word = STANDBY_WORD;
-    else if (i_use_row && i_tx_word_valid) word = i_tx_word;
+    if (row_word) word = i_tx_word;
+    else if (i_skip_row) word = SKIP_WORD;
+    else if (standby_due) word = STANDBY_WORD;
     else word = i_own_word;
   end
 
@@ -66,6 +73,12 @@ module gsl_lane_tx
   end
 
   assign o_idle = !(sending_r || start);
+
+  // Flag a started row word in the cycle of its byte 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_row_sent <= 1'b0;
+    else o_row_sent <= start && row_word;
+  end
 
   // Serialize, byte 0 in the cycle after the strobe, zero between words
   logic [REST_BYTES-1:0][SYMBOL_W-1:0] rest_data_r;

@@ -17,6 +17,10 @@ module tb_lane;
   localparam int unsigned LANE_C = 3;
   localparam int unsigned RESET_WATCH = 16;
   localparam int unsigned RESET_HOLDS[2] = '{1, 6};
+  localparam int unsigned ROW_HISTORY = 8;
+  localparam int unsigned ROW_INDEX_W = $clog2(ROW_HISTORY);
+  localparam longint unsigned ROW_CYCLES = longint'(BYTES_PER_WORD);
+  localparam int unsigned FLAG_ROWS = 8;
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
@@ -61,6 +65,8 @@ module tb_lane;
   logic      [NUM_UNITS-1:0]               skip_row;
   gsl_word_t [NUM_UNITS-1:0]               tx_word;
   logic      [NUM_UNITS-1:0]               tx_word_valid;
+  logic      [NUM_UNITS-1:0]               row_sent;
+  logic      [NUM_UNITS-1:0]               word_gap;
   gsl_word_t [NUM_UNITS-1:0]               rx_word;
   logic      [NUM_UNITS-1:0]               rx_word_valid;
   logic      [NUM_UNITS-1:0]               rx_error;
@@ -104,6 +110,7 @@ module tb_lane;
         .i_skip_row          (skip_row[unit]),
         .i_tx_word           (tx_word[unit]),
         .i_tx_word_valid     (tx_word_valid[unit]),
+        .o_tx_row_sent       (row_sent[unit]),
         .o_rx_word           (rx_word[unit]),
         .o_rx_valid          (rx_word_valid[unit]),
         .o_rx_error          (rx_error[unit]),
@@ -215,7 +222,7 @@ module tb_lane;
 
   always_comb begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      tx_word_valid[unit] = 1'b1;
+      tx_word_valid[unit] = !word_gap[unit];
       tx_word[unit] = special_pending[unit] ? special_word[unit] : '{
           k: 4'b0000,
           d: next_data[unit]
@@ -227,7 +234,7 @@ module tb_lane;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       if (skip_row[unit]) begin
         skip_pending[unit] <= 1'b0;
-      end else if (strobe[unit] && active[unit]) begin
+      end else if (strobe[unit] && active[unit] && tx_word_valid[unit]) begin
         if (special_pending[unit]) begin
           special_pending[unit]      <= (special_repeat[unit] > 1);
           special_repeat[unit]       <= special_repeat[unit] - 1;
@@ -364,6 +371,200 @@ module tb_lane;
     if (cut_check && state[UNIT_A] == 3'(LS_DISABLED)) saw_disabled <= 1'b1;
   end
 
+  // Row sent flags of every unit checked against its PHY symbols. A row's word counts as the given
+  // one when every symbol it sent before a reset matches that word.
+  localparam gsl_word_t STANDBY_WORD = gsl_ctrl_word(CW_STANDBY, '0);
+
+  typedef enum logic [2:0] {
+    ROW_GIVEN,
+    ROW_SKIP,
+    ROW_STANDBY,
+    ROW_OWN,
+    ROW_EMPTY,
+    ROW_OTHER
+  } row_kind_e;
+
+  typedef struct packed {
+    logic [63:0] strobe_cycle;
+    logic        in_reset;
+    logic        active;
+    logic        valid;
+    logic        skip;
+    logic        flag;
+    logic        cut;
+    row_kind_e   kind;
+  } row_result_t;
+
+  typedef logic [BYTES_PER_WORD-1:0][8:0] row_symbols_t;
+
+  logic            [NUM_UNITS-1:0] row_open;
+  logic            [NUM_UNITS-1:0] strobe_before;
+  int unsigned                     row_age       [NUM_UNITS];
+  int unsigned                     row_bytes     [NUM_UNITS];
+  gsl_word_t                       row_given     [NUM_UNITS];
+  row_symbols_t                    row_symbols   [NUM_UNITS];
+  row_result_t                     row_now       [NUM_UNITS];
+  row_result_t                     row_last      [NUM_UNITS];
+  row_result_t                     row_history   [NUM_UNITS] [ROW_HISTORY];
+  longint unsigned                 rows_done     [NUM_UNITS];
+  int unsigned                     rows_sent     [NUM_UNITS];
+  int unsigned                     rows_cut      [NUM_UNITS];
+  int unsigned                     rows_held     [NUM_UNITS];
+  int unsigned                     rows_skip     [NUM_UNITS];
+  int unsigned                     rows_standby  [NUM_UNITS];
+  int unsigned                     rows_own      [NUM_UNITS];
+  int unsigned                     rows_empty    [NUM_UNITS];
+  int unsigned                     rows_other    [NUM_UNITS];
+  int unsigned                     rows_reset    [NUM_UNITS];
+  int unsigned                     rows_unclear  [NUM_UNITS];
+  longint unsigned                 rows_total    [NUM_UNITS];
+
+  function automatic logic [8:0] word_symbol(input gsl_word_t word, input int unsigned index);
+    return {word.k[index], word.d[8*index+:8]};
+  endfunction
+
+  // Compare the first symbols of a row with a word
+  function automatic logic starts_with(input row_symbols_t symbols, input int unsigned count,
+                                       input gsl_word_t word);
+    logic same;
+    same = 1'b1;
+    for (int unsigned b = 0; b < count; b++) begin
+      if (symbols[b] != word_symbol(word, b)) same = 1'b0;
+    end
+    return same;
+  endfunction
+
+  function automatic logic own_word(input gsl_word_t word);
+    return gsl_ctrl_ok(word) && (gsl_ctrl_type(word) inside {CW_IDLE, CW_LANE_STATE});
+  endfunction
+
+  function automatic row_kind_e row_kind(input row_symbols_t symbols, input int unsigned count,
+                                         input gsl_word_t given);
+    gsl_word_t sent;
+    for (int unsigned b = 0; b < BYTES_PER_WORD; b++) begin
+      sent.k[b]       = symbols[b][8];
+      sent.d[8*b+:8] = symbols[b][7:0];
+    end
+    if (starts_with(symbols, count, given)) return ROW_GIVEN;
+    if (starts_with(symbols, count, '0)) return ROW_EMPTY;
+    if (starts_with(symbols, count, gsl_skip_word())) return ROW_SKIP;
+    if (starts_with(symbols, count, STANDBY_WORD)) return ROW_STANDBY;
+    if (count == BYTES_PER_WORD && own_word(sent)) return ROW_OWN;
+    return ROW_OTHER;
+  endfunction
+
+  // A given word that the lane could also send of its own accord tells nothing when unflagged
+  function automatic logic unclear_word(input gsl_word_t given, input int unsigned count);
+    row_symbols_t symbols;
+    logic         empty;
+    logic         lane_word;
+    for (int unsigned b = 0; b < BYTES_PER_WORD; b++) symbols[b] = word_symbol(given, b);
+    empty     = starts_with(symbols, count, '0);
+    lane_word = starts_with(symbols, count, gsl_skip_word());
+    lane_word = lane_word || starts_with(symbols, count, STANDBY_WORD);
+    return empty || lane_word || own_word(given);
+  endfunction
+
+  // Judge a finished row
+  task automatic finish_row(input int unsigned unit);
+    row_result_t row;
+    row = row_now[unit];
+    if (row.in_reset) begin
+      if (row.flag)
+        $fatal(1, "FAIL: unit %0d flagged the row of cycle %0d in a reset", unit, row.strobe_cycle);
+      rows_reset[unit]++;
+    end else begin
+      row.kind = row_kind(row_symbols[unit], row_bytes[unit], row_given[unit]);
+      if (row.flag) begin
+        if (row.kind != ROW_GIVEN || !row.valid || !row.active || row.skip)
+          $fatal(
+              1,
+              "FAIL: unit %0d flagged the row of cycle %0d (valid %b, active %b, skip %b) and sent %h, given %h",
+              unit,
+              row.strobe_cycle,
+              row.valid,
+              row.active,
+              row.skip,
+              row_symbols[unit],
+              row_given[unit]
+          );
+        if (row.cut) rows_cut[unit]++;
+        else rows_sent[unit]++;
+      end else if (row.kind == ROW_GIVEN) begin
+        if (!unclear_word(row_given[unit], row_bytes[unit]))
+          $fatal(
+              1,
+              "FAIL: unit %0d sent the word %h given at cycle %0d without the flag",
+              unit,
+              row_given[unit],
+              row.strobe_cycle
+          );
+        rows_unclear[unit]++;
+      end else begin
+        if (row.valid && row.active && !row.skip) rows_held[unit]++;
+        case (row.kind)
+          ROW_SKIP:    rows_skip[unit]++;
+          ROW_STANDBY: rows_standby[unit]++;
+          ROW_OWN:     rows_own[unit]++;
+          ROW_EMPTY:   rows_empty[unit]++;
+          default:     rows_other[unit]++;
+        endcase
+      end
+    end
+    rows_total[unit]++;
+    row_last[unit] = row;
+    row_history[unit][ROW_INDEX_W'(rows_done[unit])] = row;
+    rows_done[unit]++;
+  endtask
+
+  always @(posedge clk) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
+      // Allow the flag only in the cycle after a strobe out of reset
+      if (cycle != 0 && row_sent[unit] && !strobe_before[unit])
+        $fatal(
+            1,
+            "FAIL: unit %0d raised the row sent flag at cycle %0d, not after a strobe out of reset",
+            unit,
+            cycle
+        );
+      strobe_before[unit] = rst_n && strobe[unit];
+
+      // Take this cycle's symbol into the open row, then close it after byte 3 or at a strobe
+      if (row_open[unit]) begin
+        row_age[unit]++;
+        if (row_age[unit] == 1) row_now[unit].flag = row_sent[unit];
+        if (row_age[unit] <= BYTES_PER_WORD && !row_now[unit].cut) begin
+          row_symbols[unit][row_age[unit]-1] = {tx_k[unit], tx_symbol[unit]};
+          row_bytes[unit]                    = row_age[unit];
+        end
+        if (!rst_n && row_age[unit] < BYTES_PER_WORD) row_now[unit].cut = 1'b1;
+        if (row_age[unit] == BYTES_PER_WORD || strobe[unit]) begin
+          finish_row(unit);
+          row_open[unit] = 1'b0;
+        end
+      end
+
+      // Open a row at each strobe
+      if (strobe[unit]) begin
+        row_open[unit]    = 1'b1;
+        row_age[unit]     = 0;
+        row_bytes[unit]   = 0;
+        row_symbols[unit] = '0;
+        row_given[unit]   = tx_word[unit];
+        row_now[unit]     = '{
+            strobe_cycle: cycle,
+            in_reset: !rst_n,
+            active: active[unit],
+            valid: tx_word_valid[unit],
+            skip: skip_row[unit],
+            flag: 1'b0,
+            cut: 1'b0,
+            kind: ROW_OTHER
+        };
+      end
+    end
+  end
+
   // Print symbols in the order they left, K symbols marked
   function automatic string symbols_text(input logic [2*BYTES_PER_WORD-1:0][8:0] symbols);
     string text = "";
@@ -395,6 +596,58 @@ module tb_lane;
     asleep_words    = 0;
     realigned       = 0;
   endtask
+
+  // Clear the row counts
+  task automatic clear_rows();
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      rows_sent[unit]    = 0;
+      rows_cut[unit]     = 0;
+      rows_held[unit]    = 0;
+      rows_skip[unit]    = 0;
+      rows_standby[unit] = 0;
+      rows_own[unit]     = 0;
+      rows_empty[unit]   = 0;
+      rows_other[unit]   = 0;
+      rows_reset[unit]   = 0;
+      rows_unclear[unit] = 0;
+    end
+  endtask
+
+  // Wait for the next row of a unit to be judged
+  task automatic wait_row(input int unsigned unit, output row_result_t row);
+    longint unsigned seen;
+    int unsigned     waited;
+    seen   = rows_done[unit];
+    waited = 0;
+    while (rows_done[unit] == seen) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2 * BYTES_PER_WORD) $fatal(1, "FAIL: no row of unit %0d judged", unit);
+    end
+    row = row_last[unit];
+  endtask
+
+  // Look up a recent row of a unit by its strobe cycle
+  task automatic find_row(input int unsigned unit, input longint unsigned strobe_cycle,
+                          output row_result_t row);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < ROW_HISTORY; i++) begin
+      if (row_history[unit][i].strobe_cycle == strobe_cycle) begin
+        row   = row_history[unit][i];
+        found = 1'b1;
+      end
+    end
+    if (!found) $fatal(1, "FAIL: no judged row of unit %0d at cycle %0d", unit, strobe_cycle);
+  endtask
+
+  function automatic string row_text(input row_result_t row);
+    string kind;
+    kind = row.in_reset ? "in a reset" : row.kind.name();
+    return $sformatf(
+        "row of cycle %0d: %s, flag %b, active %b", row.strobe_cycle, kind, row.flag, row.active
+    );
+  endfunction
 
   // Apply reset and set up a case
   task automatic start_case(input int unsigned fwd, input int unsigned back,
@@ -526,6 +779,7 @@ module tb_lane;
   int unsigned seed;
   int unsigned max_latency;
   gsl_word_t   word;
+  row_result_t row;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -547,13 +801,20 @@ module tb_lane;
     delay_back           = 0;
     max_latency          = 0;
     cut_check            = 1'b0;
+    word_gap             = '0;
+    row_open             = '0;
+    strobe_before        = '0;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       next_data[unit]       = 32'h1000_0000 * (unit + 1);
       special_pending[unit] = 1'b0;
       special_repeat[unit]  = 0;
       strobe_phase[unit]    = 2'd0;
+      rows_done[unit]       = 0;
+      rows_total[unit]      = 0;
+      for (int unsigned i = 0; i < ROW_HISTORY; i++) row_history[unit][i] = '0;
     end
     clear_counts();
+    clear_rows();
 
     // Initialize at every symbol offset, then check data and the NACK fast path
     $display("tb_lane: alignment at every offset");
@@ -1031,6 +1292,180 @@ module tb_lane;
         run_traffic(400);
       end
     end
+
+    // Row sent flag of A against its PHY symbols: raised for every row word A starts, and low for
+    // SKIP, STANDBY, its own words, rows after its enable falls and rows in a reset
+    $display("tb_lane: row sent flag against the PHY");
+    clear_rows();
+    run_traffic(400);
+    $display("  data rows: %0d flagged on A and %0d on B, %0d given words held back on A",
+             rows_sent[UNIT_A], rows_sent[UNIT_B], rows_held[UNIT_A]);
+    if (rows_sent[UNIT_A] < 400 / BYTES_PER_WORD - 1 || rows_sent[UNIT_B] < 400 / BYTES_PER_WORD - 1
+        || rows_held[UNIT_A] != 0 || rows_unclear[UNIT_A] != 0)
+      $fatal(1, "FAIL: data rows not flagged (%0d/%0d)", rows_sent[UNIT_A], rows_sent[UNIT_B]);
+
+    // Send SKIP rows between data rows
+    clear_rows();
+    for (int i = 0; i < 10; i++) begin
+      skip_pending[UNIT_A] = 1'b1;
+      while (skip_pending[UNIT_A]) @(negedge clk);
+      repeat ($urandom_range(4, 20)) @(negedge clk);
+    end
+    repeat (2 * BYTES_PER_WORD) @(negedge clk);
+    $display("  SKIP rows: %0d unflagged, %0d data rows flagged around them", rows_skip[UNIT_A],
+             rows_sent[UNIT_A]);
+    if (rows_skip[UNIT_A] != 10 || rows_held[UNIT_A] != 0 || rows_sent[UNIT_A] == 0)
+      $fatal(1, "FAIL: SKIP rows, %0d unflagged SKIP words", rows_skip[UNIT_A]);
+
+    // Give no word for eight rows, so A sends its own IDLE words
+    clear_rows();
+    while (!strobe[UNIT_A]) @(negedge clk);
+    word_gap[UNIT_A] = 1'b1;
+    repeat (FLAG_ROWS * BYTES_PER_WORD) @(negedge clk);
+    word_gap[UNIT_A] = 1'b0;
+    repeat (2 * BYTES_PER_WORD) @(negedge clk);
+    $display("  rows without a word: %0d own words unflagged", rows_own[UNIT_A]);
+    if (rows_own[UNIT_A] != FLAG_ROWS || rows_held[UNIT_A] != 0)
+      $fatal(1, "FAIL: %0d own words unflagged for %0d empty rows", rows_own[UNIT_A], FLAG_ROWS);
+    run_traffic(200);
+
+    // Sleep the transmitter: data rows flagged, STANDBY unflagged, one more row word flagged, then
+    // quiet rows unflagged while A stays active
+    clear_rows();
+    tx_sleep[UNIT_A] = 1'b1;
+    begin
+      int unsigned stage;
+      stage = 0;
+      for (int unsigned row_index = 0; row_index < 6 * FLAG_ROWS; row_index++) begin
+        wait_row(UNIT_A, row);
+        if (stage == 0 && row.kind == ROW_STANDBY && !row.flag) stage = 1;
+        else if (stage == 1 && row.kind == ROW_GIVEN && row.flag) stage = 2;
+        else if (!((stage == 0 && row.kind == ROW_GIVEN && row.flag) ||
+                   (stage == 2 && row.kind == ROW_EMPTY && !row.flag && row.active)))
+          $fatal(1, "FAIL: standby stage %0d, %s", stage, row_text(row));
+      end
+      if (stage != 2) $fatal(1, "FAIL: standby stopped at stage %0d", stage);
+    end
+    $display("  standby: %0d STANDBY row unflagged, %0d quiet rows unflagged with o_active high",
+             rows_standby[UNIT_A], rows_empty[UNIT_A]);
+    if (!tx_req[UNIT_A] || !active[UNIT_A] || rows_standby[UNIT_A] != 1)
+      $fatal(1, "FAIL: standby request %b, active %b", tx_req[UNIT_A], active[UNIT_A]);
+    tx_sleep[UNIT_A]        = 1'b0;
+    special_word[UNIT_A]    = gsl_ctrl_word(CW_IDLE, '0);
+    special_repeat[UNIT_A]  = 16;
+    special_pending[UNIT_A] = 1'b1;
+    wait_healthy(UNIT_B, INIT_TIMEOUT, "receiver did not wake after the standby", took);
+    run_traffic(400);
+
+    // Clear the enable at each phase of the row while rows keep coming. The word in flight goes
+    // out whole and flagged, and from the first row whose word is not started the flag stays low,
+    // o_active still high for that row, until the lane has been through DISABLED.
+    for (int unsigned glitch = 0; glitch < 2; glitch++) begin
+      for (int unsigned phase = 0; phase < BYTES_PER_WORD; phase++) begin
+        longint unsigned fall_cycle;
+        int unsigned     rows_after;
+        int unsigned     flagged_after;
+        int unsigned     held_active;
+        logic            stopped;
+        logic            left_active;
+        clear_rows();
+        while (!strobe[UNIT_A]) @(negedge clk);
+        repeat (phase) @(negedge clk);
+        enable[UNIT_A] = 1'b0;
+        fall_cycle     = cycle;
+        if (glitch != 0) begin
+          @(negedge clk);
+          enable[UNIT_A] = 1'b1;
+        end
+        rows_after    = 0;
+        flagged_after = 0;
+        held_active   = 0;
+        stopped       = 1'b0;
+        left_active   = 1'b0;
+        while (rows_after < FLAG_ROWS) begin
+          wait_row(UNIT_A, row);
+          if (row.strobe_cycle >= fall_cycle) begin
+            rows_after++;
+            if (row.flag && stopped) begin
+              // Only a lane back from DISABLED may raise the flag again
+              if (!left_active) $fatal(1, "FAIL: phase %0d, flag again, %s", phase, row_text(row));
+              break;
+            end
+            if (row.flag) begin
+              flagged_after++;
+            end else begin
+              stopped = 1'b1;
+              if (!row.active) left_active = 1'b1;
+              else held_active++;
+              if (row.active && row.kind != ROW_EMPTY)
+                $fatal(1, "FAIL: word started after the enable fell, %s", row_text(row));
+            end
+          end
+        end
+        $display(
+            "  enable cleared (%0s) %0d cycles after a strobe: %0d rows flagged after it, %0d unflagged with o_active high",
+            (glitch != 0) ? "one cycle" : "held", phase, flagged_after, held_active);
+        if (flagged_after > 1 || held_active == 0 || !left_active)
+          $fatal(1, "FAIL: enable cleared at phase %0d, rows not as expected", phase);
+        if (glitch == 0) begin
+          if (state[UNIT_A] != 3'(LS_DISABLED))
+            $fatal(1, "FAIL: state %0d after the enable fell", state[UNIT_A]);
+          enable[UNIT_A] = 1'b1;
+        end
+        wait_active(UNIT_B, took);
+        clear_rows();
+        run_traffic(400);
+        if (rows_sent[UNIT_A] == 0) $fatal(1, "FAIL: no flagged rows after the lane came back");
+      end
+    end
+
+    // Cut a flagged word with a reset that holds the next strobe and ends in a strobe cycle
+    begin
+      longint unsigned reset_strobe;
+      row_result_t     cut_row;
+      row_result_t     before_row;
+      row_result_t     held_row;
+      row_result_t     after_row;
+      while (!strobe[UNIT_A]) @(negedge clk);
+      reset_strobe = cycle;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2 * BYTES_PER_WORD - 1) @(negedge clk);
+      if (!strobe[UNIT_A]) $fatal(1, "FAIL: reset does not end in a strobe cycle");
+      rst_n = 1'b1;
+      repeat (BYTES_PER_WORD + 2) @(negedge clk);
+      find_row(UNIT_A, reset_strobe, cut_row);
+      find_row(UNIT_A, reset_strobe + ROW_CYCLES, held_row);
+      find_row(UNIT_A, reset_strobe + 2 * ROW_CYCLES, after_row);
+      $display("  reset cuts the %s", row_text(cut_row));
+      $display("  strobe in the reset, %s", row_text(held_row));
+      $display("  strobe in the first cycle after it, %s", row_text(after_row));
+      if (!cut_row.flag || !cut_row.cut || !held_row.in_reset || held_row.flag ||
+          after_row.in_reset || after_row.flag || after_row.kind != ROW_EMPTY)
+        $fatal(1, "FAIL: row sent flag around a reset");
+      wait_active(UNIT_B, took);
+      run_traffic(400);
+
+      // Reset for one cycle at a strobe
+      while (!strobe[UNIT_A]) @(negedge clk);
+      reset_strobe = cycle;
+      rst_n        = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2 * BYTES_PER_WORD + 2) @(negedge clk);
+      find_row(UNIT_A, reset_strobe - ROW_CYCLES, before_row);
+      find_row(UNIT_A, reset_strobe, held_row);
+      find_row(UNIT_A, reset_strobe + ROW_CYCLES, after_row);
+      $display("  one-cycle reset at a strobe, %s", row_text(held_row));
+      $display("  next strobe, %s", row_text(after_row));
+      if (!before_row.flag || before_row.cut || !held_row.in_reset || held_row.flag ||
+          after_row.flag || after_row.kind != ROW_EMPTY)
+        $fatal(1, "FAIL: row sent flag around a reset of one cycle");
+      wait_active(UNIT_B, took);
+      run_traffic(400);
+    end
+    $display("  row sent flag checked on %0d, %0d and %0d rows of A, B and C", rows_total[UNIT_A],
+             rows_total[UNIT_B], rows_total[UNIT_C]);
 
     $display("tb_lane: %0d and %0d words checked", words_checked[UNIT_A], words_checked[UNIT_B]);
     $display("PASS");
