@@ -699,8 +699,9 @@ while the link was up goes out only if it is taken in the first cycle after the
 link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 A word that the multi-lane transmitter takes starts on its lane's PHY at the
-start of the next row. If the lane leaves ACTIVE before then, the word is not
-sent, and the lane sends its own LANE_STATE word or nothing in its place.
+start of the next row. If the lane has left ACTIVE, or its ``lane_enable`` bit
+has been cleared, by the cycle before that row starts, the word is not sent,
+and the lane sends its own LANE_STATE word or nothing in its place.
 
 
 Retry protocol
