@@ -76,6 +76,7 @@ module gsl_retry_tx
     output logic                             o_sdf_first,
     output logic                             o_sdf_bcast,
     output logic [       VC_W-1:0]           o_sdf_vc,
+    output logic [     SLOT_W-1:0]           o_sdf_slot,
     output logic [FRAME_LEN_W-1:0]           o_sdf_len,
     output logic                             o_cancel_valid,
     output logic [       VC_W-1:0]           o_cancel_vc,
@@ -174,6 +175,7 @@ module gsl_retry_tx
   logic                                                 sdf_first_r;
   logic                                                 sdf_bcast_r;
   logic            [        VC_W-1:0]                   sdf_vc_r;
+  logic            [      SLOT_W-1:0]                   sdf_slot_r;
   logic            [ FRAME_LEN_W-1:0]                   sdf_len_r;
   logic                                                 nack_received_r;
   logic            [             2:0]                   nack_ignored_r;
@@ -753,6 +755,7 @@ module gsl_retry_tx
       sdf_first_r     <= 1'b0;
       sdf_bcast_r     <= 1'b0;
       sdf_vc_r        <= '0;
+      sdf_slot_r      <= '0;
       sdf_len_r       <= '0;
       nack_received_r <= 1'b0;
       nack_ignored_r  <= '0;
@@ -772,6 +775,7 @@ module gsl_retry_tx
       sdf_first_r     <= pop_first;
       sdf_bcast_r     <= slot_bcast_r[pop_slot];
       sdf_vc_r        <= slot_field_r[pop_slot][VC_W-1:0];
+      sdf_slot_r      <= pop_slot;
       sdf_len_r       <= slot_len_r[pop_slot];
       nack_received_r <= nack_take;
       nack_ignored_r  <= nack_ignored_count;
@@ -896,6 +900,7 @@ module gsl_retry_tx
   assign o_sdf_first      = sdf_first_r;
   assign o_sdf_bcast      = sdf_bcast_r;
   assign o_sdf_vc         = sdf_vc_r;
+  assign o_sdf_slot       = sdf_slot_r;
   assign o_sdf_len        = sdf_len_r;
   assign o_cancel_valid   = cancel_valid_r;
   assign o_cancel_vc      = cancel_vc_r;

@@ -59,6 +59,7 @@ module tb_retry_tx;
   logic                                               sdf_first;
   logic                                               sdf_bcast;
   logic            [       VC_W-1:0]                  sdf_vc;
+  logic            [     SLOT_W-1:0]                  sdf_slot;
   logic            [FRAME_LEN_W-1:0]                  sdf_len;
   logic                                               cancel_valid;
   logic            [       VC_W-1:0]                  cancel_vc;
@@ -117,6 +118,7 @@ module tb_retry_tx;
       .o_sdf_first       (sdf_first),
       .o_sdf_bcast       (sdf_bcast),
       .o_sdf_vc          (sdf_vc),
+      .o_sdf_slot        (sdf_slot),
       .o_sdf_len         (sdf_len),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_vc       (cancel_vc),
@@ -203,6 +205,7 @@ module tb_retry_tx;
   bit                     pending_sdf_check;
   bit        [ SEQ_W-1:0] pending_sdf_seq;
   bit                     pending_sdf_first;
+  int                     nack_start_slots;
 
   // Take a valid item ahead of a waiting RETRY once a RETRY has gone, as the framer does
   assign frame_ready = pull && frame_valid && (!retry_req || after_retry) && link_up;
@@ -736,7 +739,13 @@ module tb_retry_tx;
             (!frame_bcast[id] && (sdf_vc !== VC_W'(frame_vc[id]))) ||
             (sdf_len !== FRAME_LEN_W'(frame_len[id])))
           fail($sformatf("SDF report for sequence %0d", pending_sdf_seq));
+        if (sdf_slot !== SLOT_W'(pending_sdf_seq))
+          fail($sformatf("SDF slot %0d for sequence %0d", sdf_slot, pending_sdf_seq));
         if (frame_resent !== !pending_sdf_first) fail("resent report");
+
+        // Count the STARTs that left in the cycle a NACK was processed, when the last sent
+        // sequence no longer names them
+        if (nack_received) nack_start_slots++;
         pending_sdf_check = 1'b0;
       end else if (sdf_sent) begin
         fail("unexpected SDF report");
@@ -1407,6 +1416,7 @@ module tb_retry_tx;
     rst_n             = 1'b0;
     cycle             = 0;
     errors            = 0;
+    nack_start_slots  = 0;
     link_up           = 1'b0;
     restart           = 1'b0;
     resume_valid      = 1'b0;
@@ -2244,6 +2254,9 @@ module tb_retry_tx;
              accept_to_retry_max, accept_to_retry_count);
     expect_true(accept_to_retry_max == 1,
                 "RETRY requested in the cycle after the NACK is accepted");
+    expect_true(
+        nack_start_slots > 0, $sformatf(
+        "SDF slot checked for %0d STARTs sent in the cycle of a processed NACK", nack_start_slots));
     $display(
         "tb_retry_tx: %0d cycles, %0d frames granted, %0d delivered, %0d RETRYs, %0d resent, %0d NACKs processed, %0d ignored, %0d ECC reports",
         cycle, grants, p_delivered, retries_sent, resent_count, nack_received_count,
