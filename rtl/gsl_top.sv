@@ -93,6 +93,7 @@ module gsl_top
   logic            [   NUM_LANES-1:0]                  lane_rx_error;
   logic            [   NUM_LANES-1:0]                  lane_rx_align;
   logic            [   NUM_LANES-1:0]                  lane_active;
+  logic            [   NUM_LANES-1:0]                  lane_tx_row_sent;
   logic            [   NUM_LANES-1:0]                  lane_rx_healthy;
   logic            [   NUM_LANES-1:0][            2:0] lane_state;
   logic            [   NUM_LANES-1:0]                  fast_nack_valid;
@@ -204,6 +205,7 @@ module gsl_top
   logic                                                sdf_first;
   logic                                                sdf_bcast;
   logic            [        VC_W-1:0]                  sdf_vc;
+  logic            [      SLOT_W-1:0]                  sdf_slot;
   logic            [ FRAME_LEN_W-1:0]                  sdf_len;
   logic                                                tx_polarity;
   logic            [        SLOT_W:0]                  outstanding;
@@ -266,28 +268,31 @@ module gsl_top
   logic                               start_first;
   logic                               start_bcast;
   logic [       VC_W-1:0]             start_vc;
-  logic [      SEQ_W-1:0]             start_seq;
+  logic [     SLOT_W-1:0]             start_slot;
   logic                               start_waiting_r;
   logic                               start_first_r;
   logic                               start_bcast_r;
   logic [       VC_W-1:0]             start_vc_r;
-  logic [      SEQ_W-1:0]             start_seq_r;
+  logic [     SLOT_W-1:0]             start_slot_r;
   logic [  TAG_DEPTH-1:0]             tag_first_r;
   logic [  TAG_DEPTH-1:0]             tag_first_nxt;
   logic [  TAG_DEPTH-1:0]             tag_bcast_r;
   logic [  TAG_DEPTH-1:0]             tag_bcast_nxt;
   logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_r;
   logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_nxt;
-  logic [  TAG_DEPTH-1:0][ SEQ_W-1:0] tag_seq_r;
-  logic [  TAG_DEPTH-1:0][ SEQ_W-1:0] tag_seq_nxt;
+  logic [  TAG_DEPTH-1:0][SLOT_W-1:0] tag_slot_r;
+  logic [  TAG_DEPTH-1:0][SLOT_W-1:0] tag_slot_nxt;
   logic [TAG_COUNT_W-1:0]             tag_count_r;
   logic [TAG_COUNT_W-1:0]             tag_count_nxt;
   logic [  NUM_LANES-1:0]             lane_start_word;
   logic [  NUM_LANES-1:0]             lane_retry_word;
+  logic                               row_strobe_r;
+  logic [  NUM_LANES-1:0]             lane_start_word_r;
+  logic [  NUM_LANES-1:0]             lane_retry_word_r;
   logic [TAG_COUNT_W-1:0]             row_start_count;
   logic [TAG_COUNT_W-1:0]             row_retry_count;
   logic [TAG_COUNT_W-1:0]             row_pop;
-  logic [ ROW_STARTS-1:0]             row_start_lane_active;
+  logic [ ROW_STARTS-1:0]             row_start_lane_sent;
   logic [ ROW_STARTS-1:0]             row_start_valid;
   logic [ ROW_STARTS-1:0]             row_start_sent;
   logic [ ROW_STARTS-1:0]             row_start_first;
@@ -369,6 +374,7 @@ module gsl_top
         .i_skip_row          (skip_row),
         .i_tx_word           (lane_tx_word[lane]),
         .i_tx_word_valid     (lane_tx_word_valid[lane]),
+        .o_tx_row_sent       (lane_tx_row_sent[lane]),
         .o_rx_word           (lane_rx_word[lane]),
         .o_rx_valid          (lane_rx_valid[lane]),
         .o_rx_error          (lane_rx_error[lane]),
@@ -671,6 +677,7 @@ module gsl_top
       .o_sdf_first       (sdf_first),
       .o_sdf_bcast       (sdf_bcast),
       .o_sdf_vc          (sdf_vc),
+      .o_sdf_slot        (sdf_slot),
       .o_sdf_len         (sdf_len),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_vc       (cancel_vc),
@@ -824,17 +831,13 @@ module gsl_top
   assign start_first   = sdf_sent ? sdf_first : start_first_r;
   assign start_bcast   = sdf_sent ? sdf_bcast : start_bcast_r;
   assign start_vc      = sdf_sent ? sdf_vc : start_vc_r;
-  assign start_seq     = sdf_sent ? last_sent[SEQ_W-1:0] : start_seq_r;
+  assign start_slot    = sdf_sent ? sdf_slot : start_slot_r;
   assign start_out     = start_waiting && framer_pull;
   assign start_dropped = start_waiting && !framer_pull && !link_up;
 
-  // Find the START and RETRY words that the lanes start on the PHY. At a row strobe the lane
-  // words hold the words taken in the row before, in lane order, which is also the order of
-  // the takes. A lane that has left ACTIVE sends its own word in place of its row word.
+  // Find the START and RETRY words among the lane words. At a row strobe the lane words hold
+  // the words taken in the row before, in lane order, which is also the order of the takes.
   always_comb begin
-    row_start_count       = '0;
-    row_retry_count       = '0;
-    row_start_lane_active = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_start_word[lane] = lane_tx_word_valid[lane] &&
                               (lane_tx_word[lane].k == 4'b0001) &&
@@ -844,44 +847,70 @@ module gsl_top
                               (lane_tx_word[lane].k == 4'b0001) &&
                               (lane_tx_word[lane].d[7:0] == COMMA_CTRL) &&
                               (gsl_ctrl_type(lane_tx_word[lane]) == CW_RETRY);
-      if (lane_start_word[lane]) begin
+    end
+  end
+
+  // Keep the row's START and RETRY words until the lanes report, in the cycle after the strobe,
+  // which of them started their row word on the PHY. A lane that has stopped or left ACTIVE, or
+  // sends SKIP or STANDBY, puts another word or none in place of its row word.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_strobe_r      <= 1'b0;
+      lane_start_word_r <= '0;
+      lane_retry_word_r <= '0;
+    end else begin
+      row_strobe_r      <= row_strobe;
+      lane_start_word_r <= row_strobe ? lane_start_word : '0;
+      lane_retry_word_r <= row_strobe ? lane_retry_word : '0;
+    end
+  end
+
+  // Match the row's STARTs to their lanes
+  always_comb begin
+    row_start_count     = '0;
+    row_retry_count     = '0;
+    row_start_lane_sent = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_start_word_r[lane]) begin
         if (row_start_count < TAG_COUNT_W'(ROW_STARTS)) begin
-          row_start_lane_active[row_start_count[0]] = lane_active[lane];
+          row_start_lane_sent[row_start_count[0]] = lane_tx_row_sent[lane];
         end
         row_start_count = row_start_count + 1'b1;
       end
-      if (lane_retry_word[lane] && lane_active[lane]) row_retry_count = row_retry_count + 1'b1;
+      if (lane_retry_word_r[lane] && lane_tx_row_sent[lane]) begin
+        row_retry_count = row_retry_count + 1'b1;
+      end
     end
   end
 
   // Classify the STARTs of the row from their tags
   for (genvar index = 0; index < ROW_STARTS; index++) begin : g_row_start
-    assign row_start_valid[index] = row_strobe && (row_start_count > TAG_COUNT_W'(index));
-    assign row_start_sent[index]  = row_start_valid[index] && row_start_lane_active[index];
-    assign row_start_slot[index]  = tag_seq_r[index][SLOT_W-1:0];
+    assign row_start_valid[index] = row_strobe_r && (row_start_count > TAG_COUNT_W'(index));
+    assign row_start_sent[index]  = row_start_valid[index] && row_start_lane_sent[index];
+    assign row_start_slot[index]  = tag_slot_r[index];
     assign row_start_first[index] = tag_first_r[index] || first_owed_r[row_start_slot[index]];
     assign row_vc_frame[index]    = (row_start_sent[index] && row_start_first[index] &&
                                      !tag_bcast_r[index]) ? NUM_VC'(1) << tag_vc_r[index] : '0;
     assign row_bc_frame[index]    = row_start_sent[index] && row_start_first[index] &&
                                     tag_bcast_r[index];
     assign row_resent[index]      = row_start_sent[index] && !row_start_first[index];
-    assign row_retry[index]       = row_strobe && (row_retry_count > TAG_COUNT_W'(index));
+    assign row_retry[index]       = row_strobe_r && (row_retry_count > TAG_COUNT_W'(index));
   end
 
-  // Keep a tag for every START taken until its row starts
+  // Keep a tag for every START taken until its row is classified
   always_comb begin
     tag_first_nxt = tag_first_r;
     tag_bcast_nxt = tag_bcast_r;
     tag_vc_nxt    = tag_vc_r;
-    tag_seq_nxt   = tag_seq_r;
-    row_pop       = row_strobe ? row_start_count : '0;
+    tag_slot_nxt  = tag_slot_r;
+    row_pop       = row_strobe_r ? row_start_count : '0;
 
     for (int entry = 0; entry < TAG_DEPTH; entry++) begin
       if (32'(entry) + 32'(row_pop) < TAG_DEPTH) begin
         tag_first_nxt[entry] = tag_first_r[32'(entry)+32'(row_pop)];
         tag_bcast_nxt[entry] = tag_bcast_r[32'(entry)+32'(row_pop)];
         tag_vc_nxt[entry]    = tag_vc_r[32'(entry)+32'(row_pop)];
-        tag_seq_nxt[entry]   = tag_seq_r[32'(entry)+32'(row_pop)];
+        tag_slot_nxt[entry]  = tag_slot_r[32'(entry)+32'(row_pop)];
       end
     end
     tag_count_nxt = tag_count_r - row_pop;
@@ -890,18 +919,18 @@ module gsl_top
       tag_first_nxt[tag_count_nxt[1:0]] = start_first;
       tag_bcast_nxt[tag_count_nxt[1:0]] = start_bcast;
       tag_vc_nxt[tag_count_nxt[1:0]]    = start_vc;
-      tag_seq_nxt[tag_count_nxt[1:0]]   = start_seq;
+      tag_slot_nxt[tag_count_nxt[1:0]]  = start_slot;
       tag_count_nxt                     = tag_count_nxt + 1'b1;
     end
   end
 
   // Owe a first transmission to every frame whose first START was dropped by the framer at
-  // link-down or by a lane that left ACTIVE. The retry transmitter resends such a frame as a
+  // link-down or not started by its lane. The retry transmitter resends such a frame as a
   // resend, although the partner has never seen it, so its first START on the PHY counts as
   // the first transmission.
   always_comb begin
     first_owed_nxt = first_owed_r;
-    if (start_dropped && start_first) first_owed_nxt[start_seq[SLOT_W-1:0]] = 1'b1;
+    if (start_dropped && start_first) first_owed_nxt[start_slot] = 1'b1;
     for (int index = 0; index < ROW_STARTS; index++) begin
       if (row_start_sent[index]) begin
         first_owed_nxt[row_start_slot[index]] = 1'b0;
@@ -920,11 +949,11 @@ module gsl_top
       start_first_r    <= 1'b0;
       start_bcast_r    <= 1'b0;
       start_vc_r       <= '0;
-      start_seq_r      <= '0;
+      start_slot_r     <= '0;
       tag_first_r      <= '0;
       tag_bcast_r      <= '0;
       tag_vc_r         <= '0;
-      tag_seq_r        <= '0;
+      tag_slot_r       <= '0;
       tag_count_r      <= '0;
       first_owed_r     <= '0;
       vc_frame_out_r   <= '0;
@@ -940,21 +969,21 @@ module gsl_top
       start_first_r    <= start_first;
       start_bcast_r    <= start_bcast;
       start_vc_r       <= start_vc;
-      start_seq_r      <= start_seq;
+      start_slot_r     <= start_slot;
       tag_first_r      <= tag_first_nxt;
       tag_bcast_r      <= tag_bcast_nxt;
       tag_vc_r         <= tag_vc_nxt;
-      tag_seq_r        <= tag_seq_nxt;
+      tag_slot_r       <= tag_slot_nxt;
       tag_count_r      <= tag_count_nxt;
       first_owed_r     <= first_owed_nxt;
-      vc_frame_out_r   <= row_strobe ? row_vc_frame[0] : vc_frame_later_r;
-      bc_frame_out_r   <= row_strobe ? row_bc_frame[0] : bc_frame_later_r;
-      resent_out_r     <= row_strobe ? row_resent[0] : resent_later_r;
-      retry_out_r      <= row_strobe ? row_retry[0] : retry_later_r;
-      vc_frame_later_r <= row_strobe ? row_vc_frame[1] : '0;
-      bc_frame_later_r <= row_strobe && row_bc_frame[1];
-      resent_later_r   <= row_strobe && row_resent[1];
-      retry_later_r    <= row_strobe && row_retry[1];
+      vc_frame_out_r   <= row_strobe_r ? row_vc_frame[0] : vc_frame_later_r;
+      bc_frame_out_r   <= row_strobe_r ? row_bc_frame[0] : bc_frame_later_r;
+      resent_out_r     <= row_strobe_r ? row_resent[0] : resent_later_r;
+      retry_out_r      <= row_strobe_r ? row_retry[0] : retry_later_r;
+      vc_frame_later_r <= row_strobe_r ? row_vc_frame[1] : '0;
+      bc_frame_later_r <= row_strobe_r && row_bc_frame[1];
+      resent_later_r   <= row_strobe_r && row_resent[1];
+      retry_later_r    <= row_strobe_r && row_retry[1];
     end
   end
 
@@ -1015,9 +1044,12 @@ module gsl_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_resent == (sdf_sent && !sdf_first))
   else $error("resent START flag disagrees with the first flag");
 
+  // The tags of a START taken in the strobe cycle sit behind those of the row
   a_row_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_strobe |-> row_start_count == tag_count_r)
+    row_strobe_r |-> tag_count_r == row_start_count + TAG_COUNT_W'($past(
+      start_out
+  )))
   else $error("START words of a row disagree with the STARTs taken");
 
   a_row_starts :
@@ -1031,6 +1063,15 @@ module gsl_top
   a_tag_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tag_count_r) < TAG_DEPTH)
   else $error("START tags overflow");
+
+  // A lane reports a row word started only after a strobe that gave it one while ACTIVE
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_row_sent_check
+    a_row_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_tx_row_sent[lane] |-> $past(
+        row_strobe && !skip_row && lane_tx_word_valid[lane] && lane_active[lane]
+    ))
+    else $error("lane %0d reports a row word it was not given", lane);
+  end
 `endif
 
 endmodule
