@@ -295,6 +295,7 @@ module gsl_top
   logic [ ROW_STARTS-1:0]             row_start_lane_sent;
   logic [ ROW_STARTS-1:0]             row_start_valid;
   logic [ ROW_STARTS-1:0]             row_start_sent;
+  logic [ ROW_STARTS-1:0]             row_start_owed;
   logic [ ROW_STARTS-1:0]             row_start_first;
   logic [ ROW_STARTS-1:0][SLOT_W-1:0] row_start_slot;
   logic [ ROW_STARTS-1:0][NUM_VC-1:0] row_vc_frame;
@@ -883,12 +884,19 @@ module gsl_top
     end
   end
 
+  // Read a slot's mark as the START before it in the row leaves it. A NACK can put a frame's
+  // resent SDF in the row of its first SDF, and the first one's lane may not start it.
+  assign row_start_owed[0] = first_owed_r[row_start_slot[0]];
+  assign row_start_owed[1] = (row_start_slot[1] == row_start_slot[0]) ?
+                             (row_start_first[0] && !row_start_sent[0]) :
+                             first_owed_r[row_start_slot[1]];
+
   // Classify the STARTs of the row from their tags
   for (genvar index = 0; index < ROW_STARTS; index++) begin : g_row_start
     assign row_start_valid[index] = row_strobe_r && (row_start_count > TAG_COUNT_W'(index));
     assign row_start_sent[index]  = row_start_valid[index] && row_start_lane_sent[index];
     assign row_start_slot[index]  = tag_slot_r[index];
-    assign row_start_first[index] = tag_first_r[index] || first_owed_r[row_start_slot[index]];
+    assign row_start_first[index] = tag_first_r[index] || row_start_owed[index];
     assign row_vc_frame[index]    = (row_start_sent[index] && row_start_first[index] &&
                                      !tag_bcast_r[index]) ? NUM_VC'(1) << tag_vc_r[index] : '0;
     assign row_bc_frame[index]    = row_start_sent[index] && row_start_first[index] &&
