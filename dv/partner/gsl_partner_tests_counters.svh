@@ -42,7 +42,10 @@ int             count_epochs;
 int             count_predicted;
 int             count_misses;
 int             count_frame_words;
+int             count_start_words;
+int             count_missed_slots;
 int             count_orphan_ends;
+int             count_orphans        [       $];
 bit             count_trace;
 
 initial begin
@@ -61,7 +64,10 @@ function automatic void count_clear();
   count_predicted = 0;
   count_misses = 0;
   count_frame_words = 0;
+  count_start_words = 0;
+  count_missed_slots = 0;
   count_orphan_ends = 0;
+  count_orphans.delete();
   count_map = '0;
   count_left_active = '0;
   count_in_frame = 0;
@@ -93,6 +99,18 @@ function automatic void count_mark_new(int sequence_number);
   count_last_new = sequence_number;
 endfunction
 
+// A frame whose end word went out without its start word has not been sent, so its next start
+// word is its first transmission
+function automatic bit count_take_orphan(int sequence_number);
+  foreach (count_orphans[i]) begin
+    if (count_orphans[i] == sequence_number) begin
+      count_orphans.delete(i);
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
 // A frame whose start word went out and whose end word did not. Its sequence number follows
 // the last frame's, or right after RETRY the sequence of the last NACK that reached the block.
 function automatic void count_cut(string reason);
@@ -104,7 +122,10 @@ function automatic void count_cut(string reason);
              count_frame_vc < 0 ? "broadcast" : $sformatf("VC %0d", count_frame_vc), reason);
     return;
   end
-  if (!count_is_new(count_frame_sequence)) begin
+  if (count_take_orphan(count_frame_sequence)) begin
+    if (count_frame_vc < 0) count_first_bcast++;
+    else count_first_vc[count_frame_vc]++;
+  end else if (!count_is_new(count_frame_sequence)) begin
     count_resent_cut++;
   end else begin
     count_mark_new(count_frame_sequence);
@@ -125,6 +146,7 @@ function automatic void count_stream_word(pt_word_t word);
   kind  = pt_classify(word);
   field = pt_field(word);
   if (kind inside {PT_SDF, PT_SBF, PT_END, PT_RETRY}) count_frame_words++;
+  if (kind inside {PT_SDF, PT_SBF}) count_start_words++;
   if (count_trace && kind inside {PT_SDF, PT_SBF, PT_END, PT_RETRY, PT_INIT}) begin
     $display("[%0d] port counter: %s %09h", cycle, kind.name(), word);
   end
@@ -140,6 +162,7 @@ function automatic void count_stream_word(pt_word_t word);
         count_nack_sequence = -1;
         count_last_sequence = 127;
         count_last_new = 127;
+        count_orphans.delete();
       end
     end
     PT_SDF, PT_SBF: begin
@@ -162,7 +185,10 @@ function automatic void count_stream_word(pt_word_t word);
                      sequence_number, count_frame_sequence);
           end
         end
-        if (!count_is_new(sequence_number)) begin
+        if (count_take_orphan(sequence_number)) begin
+          if (count_frame_vc < 0) count_first_bcast++;
+          else count_first_vc[count_frame_vc]++;
+        end else if (!count_is_new(sequence_number)) begin
           count_resent_whole++;
         end else begin
           count_mark_new(sequence_number);
@@ -174,8 +200,16 @@ function automatic void count_stream_word(pt_word_t word);
         count_in_frame = 0;
       end else begin
         count_orphan_ends++;
+        sequence_number = int'(word.d[14:8]);
+        if (!count_epoch_open) begin
+          count_last_sequence = sequence_number;
+          if (count_is_new(sequence_number)) begin
+            count_mark_new(sequence_number);
+            count_orphans.push_back(sequence_number);
+          end
+        end
         $display("[%0d] port counter: end word of frame %0d with no start word before it", cycle,
-                 word.d[14:8]);
+                 sequence_number);
       end
     end
     PT_RETRY: begin
@@ -263,6 +297,11 @@ always @(negedge clk) begin
     // the map is empty, can change.
     if (any_word) begin
       next_map = count_map;
+
+      // Note slots of the map that no word filled, such as those of a lane just disabled
+      for (int l = 0; l < PT_LANES; l++) begin
+        if (count_map[l] && (!count_row_done[l] || phy_tx_standby_req[l])) count_missed_slots++;
+      end
       for (int l = 0; l < PT_LANES; l++) begin
         if (!count_row_done[l]) continue;
         kind = pt_classify(count_row_word[l]);
