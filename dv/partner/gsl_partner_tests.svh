@@ -2210,6 +2210,7 @@ task automatic run_test(string name);
     "partner_skewed_orderly_sleep": test_orderly_sleep(1);
     "partner_aligned_orderly_sleep": test_orderly_sleep(0);
     "partner_counters_after_reset": test_counters_after_reset();
+    "partner_counters_nack_link_down": test_counters_nack_link_down();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

@@ -567,6 +567,7 @@ module tb_partner;
   `include "gsl_partner_tests_wake_raise.svh"
   `include "gsl_partner_tests_orderly_sleep.svh"
   `include "gsl_partner_tests_counters.svh"
+  `include "gsl_partner_tests_counters_nack.svh"
 
   // Pick the test
   initial begin
