@@ -1200,6 +1200,33 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        other than the one the monitor predicted, or when a lane of the map
        sends no LANE_STATE word within 5,000 cycles of a reset
      - RST
+   * - ``partner_counters_lane_enable``
+     - 60, 61
+     - Four lanes fixed (``LANE_COUNT`` 104) with lane 4 the spare, 0 to 32
+       cycles of skew, ``vc_max_frame`` 1 on every VC and packets of 1 to 200
+       bytes on all eight VCs, so every third word is a start word. The
+       partner refuses one frame every 1,500 to 5,000 cycles. Forty times one
+       of lanes 0 to 3 is cleared in ``LANE_ENABLE`` and set again 300 to
+       1,000 cycles later, and the test waits until both maps are 0F again.
+       After the drain, the sum of ``VC_TX_FRAMES(n)``, ``BCAST_TX_FRAMES``
+       and ``FRAMES_RESENT`` must equal the SDF and SBF words at the transmit
+       pins, ``RETRIES_SENT`` the RETRY words, and each VC's count the frames
+       whose start word went out, with a frame whose end word went out
+       without its start word counted at its next start word. The link must
+       not leave UP
+     - R52, R62
+   * - ``partner_counters_nack_link_down``
+     - 1, 38
+     - Three lanes fixed (``LANE_COUNT`` 103), 5 cycles each way with no
+       skew, ``vc_max_frame`` 1 and traffic on all eight VCs. 120 times the
+       partner refuses a frame, and ``CTRL`` is written with 0 with its access
+       phase 2 to 24 cycles after the NACK's last symbol reaches the block,
+       stepping one cycle a round, and with 1 180 cycles later. The link must
+       resume each time. ``VC_TX_FRAMES(n)`` and ``FRAMES_RESENT`` are read in
+       a quiet moment of each round and must match the first and repeated
+       start words at the transmit pins, and every sent-frame counter must
+       match after the drain
+     - R52, R65
 
 Requirements and their top-level tests
 --------------------------------------
