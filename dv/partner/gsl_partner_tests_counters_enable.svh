@@ -47,6 +47,8 @@ task automatic test_counters_lane_enable();
   int          hold;
   int          starts_before;
   int          missed_before;
+  int          sleeps_before;
+  int          excused;
   int          downs;
   int          epochs;
   int          bad;
@@ -85,12 +87,20 @@ task automatic test_counters_lane_enable();
     missed_before = count_missed_slots;
     $display("[%0d] round %0d: LANE_ENABLE %02h for %0d cycles", cycle, round,
              5'h1F & ~(5'h01 << lane), hold);
+    sleeps_before = tap[lane].silent_sleeps;
     apb_write(REG_LANE_ENABLE, 32'(5'h1F & ~(5'h01 << lane)));
     repeat (hold) @(posedge clk);
     apb_write(REG_LANE_ENABLE, 32'h1F);
 
     // Wait for the maps of both directions to return to lanes 0 to 3
     wait_maps(5'h0F, 5'h0F, 40000, $sformatf("round %0d", round));
+
+    // Excuse the disabled lane's one stop without STANDBY, because a disable is no sleep
+    require(tap[lane].silent_sleeps - sleeps_before <= 1, $sformatf(
+            "round %0d: lane %0d stopped %0d times without STANDBY", round, lane,
+            tap[lane].silent_sleeps - sleeps_before));
+    excused += tap[lane].silent_sleeps - sleeps_before;
+    tap[lane].silent_sleeps = sleeps_before;
     $display(
         "[%0d] round %0d: map 0F again, %0d SDF and SBF words and %0d empty slots of the map on the pins since the disable",
         cycle, round, count_start_words - starts_before, count_missed_slots - missed_before);
@@ -111,6 +121,7 @@ task automatic test_counters_lane_enable();
            test_name, count_unsure_words, count_orphan_ends);
   $display("RESULT %s: %0d slots of the map that no word filled, partner left UP %0d times",
            test_name, count_missed_slots, partner.left_up_cycles.size() - downs);
+  $display("RESULT %s: %0d disables seen as stops without STANDBY", test_name, excused);
   $display("RESULT %s: %0d whole frames whose sequence number was predicted, %0d of them wrongly",
            test_name, count_predicted, count_misses);
 
