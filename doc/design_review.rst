@@ -878,13 +878,16 @@ given.
        whose state leaves ACTIVE in the cycle before the strobe still shows
        ``o_active``, starts its row word and is counted.
      - Minor
-     - Open. Change the specification with the RTL. The four counters count an
-       SDF, SBF or RETRY word that a lane starts on the PHY as its row word,
-       and a row word that its lane does not start is not counted, whatever
-       the reason. The sentence on a cleared ``lane_enable`` bit is removed,
-       and so are the two known-issue entries.
-     - Not covered by a test. No top or partner test clears a ``lane_enable``
-       bit while its lane carries a counted SDF
+     - Fixed with the RTL. Statistics counts a word when its lane starts it
+       on the PHY, and a word that its lane does not send because the lane has
+       left ACTIVE or its ``lane_enable`` bit was cleared is not counted.
+       Framer word order says that a lane sends the word taken for it if it
+       was in ACTIVE with its enable set in the cycle before the row starts.
+       The sentence on a cleared ``lane_enable`` bit and the known issue are
+       gone.
+     - ``partner_counters_lane_enable`` (seeds 60 and 61), which counted 2 to
+       7 more SDF and SBF words than left the pins on the old RTL, on nine
+       seeds
    * - 63
      - Question on the lane flag ``o_tx_row_sent``: can it disagree with the
        word started on the PHY? Cases worked through ``gsl_lane`` and
@@ -906,8 +909,12 @@ given.
        row, because on four lanes the phase-0 pull reloads lane 0 in the
        strobe cycle and every lane outside the row's data lanes is loaded with
        its ALIGN word then.
-     - ``dv/unit/lane`` should compare the flag with the symbols at the PHY
-       port in these cases once the output exists. Not run
+     - ``dv/unit/lane`` compares the flag with the PHY symbols on every row
+       of its three lanes, and its row sent case covers data, SKIP and
+       STANDBY rows, rows without a word, the enable cleared at each phase
+       and resets around a strobe. ``a_row_sent_word`` and
+       ``a_row_word_flagged`` in ``gsl_lane`` and ``a_row_sent`` in
+       ``gsl_top`` run in every lane, top and partner test
    * - 64
      - Question on the tag FIFO popped one cycle after the strobe: can a tag
        meet the wrong lane word? On four lanes the pulls of the next row begin
@@ -926,7 +933,8 @@ given.
      - No change beyond row 61. The event registers must take the delayed
        strobe in place of ``row_strobe``.
      - Worked through ``gsl_top``, ``gsl_ml_tx``, ``gsl_framer`` and
-       ``gsl_link_ctrl`` on main. No test
+       ``gsl_link_ctrl`` on main. ``a_row_tags`` checks the tag count at each
+       pop and ``a_tag_room`` the depth in every top and partner test
    * - 65
      - Question on ``o_sdf_slot``. On main a NACK taken in the cycle in which
        the framer takes a START sets ``last_sent`` to the NACK's base, so the
@@ -942,8 +950,10 @@ given.
        it is down. Two START pops are at least two cycles apart, with RETRY
        between them, and each has its own registered slot. An SBF carries its
        slot in the same way.
-     - Not covered by a test. The ``gsl_top`` tag assertions do not check the
-       slot
+     - ``partner_counters_nack_link_down`` (seeds 1 and 38), which failed on
+       the old RTL with a frame of VC 5 or 7 counted in FRAMES_RESENT. The
+       retry transmitter's unit test checks ``o_sdf_slot`` on every START,
+       24 of them popped in the cycle of a processed NACK
    * - 66
      - Question: do the same causes occur elsewhere? ``o_last_sent`` otherwise
        feeds only the framer's SIF, where the NACK's base after a processed
