@@ -2477,8 +2477,8 @@ a path's slack between its two end units, so a unit in the middle of the path
 keeps its delay before placement and no margin.
 
 The last ``make gate`` ran on the netlist that ``make synth`` wrote from
-commit ``6a53af3``, whose RTL is the RTL as committed, on a machine that was
-also running the test suites and mutant runs.
+commit ``ba895f4``, whose RTL is the RTL as committed, on a machine that was
+also running two layouts and partner test builds.
 
 .. list-table::
    :header-rows: 1
@@ -2489,32 +2489,32 @@ also running the test suites and mutant runs.
      - Peak memory
    * - Both netlist forms from Yosys
      - Written, no library cell left in the flat form
-     - 107 s
+     - 119 s
      - 4.8 GB
    * - Reset from unknown state (Icarus)
      - PASS, every control output known in the last reset cycle, the first
        cycle after it and 64 idle cycles
-     - 19 s
+     - 18 s
      -
    * - Verilator build of the partner bench on the flat netlist
      - Built
-     - 23 min 46 s
-     - 3.7 GB
+     - 29 min 27 s
+     - 3.9 GB
    * - ``partner_four_lanes`` (2)
      - PASS
-     - 2.8 s
+     - 2.1 s
      -
    * - ``partner_one_lane`` (1)
      - PASS
-     - 4.3 s
+     - 3.1 s
      -
    * - ``partner_lost_nack`` (6)
      - PASS
-     - 3.9 s
+     - 3.1 s
      -
    * - ``partner_reset`` (10)
      - PASS
-     - 5.7 s
+     - 4.6 s
      -
    * - ``partner_bcast`` (21)
      - PASS

@@ -139,35 +139,35 @@ committed, from random initial state with assertions on.
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,335 of 3,347), 98.8% of branches (1,406 of 1,423), 71 of 71 cover points hit | `make coverage` |
 | Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 99 rows: 92 killed, 5 proved equivalent by eqy (M22, M26, M29, M47, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | 25 min 38 s for `.ci/run` on a clean clone of `a25d7b1` with an empty HOME, on a machine that ran the end of a gate-level run in its first minutes | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −182 ps (+581 ps at the fast corner), on paths from `i_rst_n`, whose net of 343 loads has no buffers before placement. The paths from every other start point keep +186 ps (+773 ps fast) | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −4 ps (+651 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +162 ps (+766 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 213,084 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 213,174 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from `make synth` of commit `6a53af3`, whose RTL
+The synthesis figures come from `make synth` of commit `ba895f4`, whose RTL
 is the RTL as committed, and `make gate` ran on that netlist. The cells of
 each unit follow, with each VC buffer kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
-| Lane units (5) | 5,551 |
-| Multi-lane | 24,831 |
-| Framer | 929 |
-| Deframer | 1,224 |
-| Retry transmitter | 10,675 and 8 macros |
-| Retry receiver | 728 |
+| Lane units (5) | 5,609 |
+| Multi-lane | 24,826 |
+| Framer | 858 |
+| Deframer | 1,248 |
+| Retry transmitter | 10,650 and 8 macros |
+| Retry receiver | 763 |
 | Link control | 496 |
-| MAC | 22,000 |
-| VC buffers (both banks) | 89,575 and 32 macros |
-| Broadcast unit without its filter | 12,920 |
-| Broadcast filter | 5,112 and 2 macros |
-| Registers and statistics | 38,210 |
-| Top level (sent-frame counting) | 791 |
-| Block | 213,084 and 42 macros |
+| MAC | 21,734 |
+| VC buffers (both banks) | 90,023 and 32 macros |
+| Broadcast unit without its filter | 12,924 |
+| Broadcast filter | 5,094 and 2 macros |
+| Registers and statistics | 38,104 |
+| Top level (sent-frame counting) | 803 |
+| Block | 213,174 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `6a53af3` there are 91 such port
+leaves it towards another without a flop. At `ba895f4` there are 91 such port
 pairs, 49 of them between two other units (34 through the framer, 6 through
 the retry transmitter, 5 through the retry receiver and 4 through the VC
 receive bank). The SDC gives each its reason. A path that ends at a flop of
@@ -187,10 +187,10 @@ either corner, the block outputs included:
 | `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
 | `gsl_vc_tx`, one VC and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 8,937 | +81 / +247 ps | +28 / +6.3 ps | +124 / +23 ps | 0 | 0 |
 | `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
-| `gsl_lane` | `3c91e3c`, budgets of `3c91e3c` | 1,565 | +241 / +352 ps | +20 / +6.3 ps | +117 / +18 ps | 0 | 0 |
+| `gsl_lane` | `ba895f4`, budgets of `ba895f4` | 1,598 | +218 / +327 ps | +20 / +7.8 ps | +115 / +17 ps | 0 | 0 |
 | `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_deframer` | `96424e2`, budgets of `ba34d88` | 1,766 | +118 / +229 ps | +50 / +5.7 ps | none | 0 | 0 |
-| `gsl_retry_tx` with 8 macros | `ee6c250`, budgets of `8ac2851` | 11,882 | +14 / +231 ps | +49 / +4.7 ps | none | 0 | 0 |
+| `gsl_retry_tx` with 8 macros | `ba895f4`, budgets of `ba895f4` | 12,111 | +3.2 / +166 ps | +61 / +1.8 ps | none | 0 | 0 |
 | `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
 | `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
@@ -203,7 +203,8 @@ broadcast unit were each killed once by the kernel's out-of-memory killer
 while other layouts ran, and restarted from their global route. The
 registers' detailed route alone took 12.6 GB of memory and the whole layout
 1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB,
-the multi-lane transmitter 10 min and 2.8 GB and the lane 3 min. The budgets
+the multi-lane transmitter 10 min and 2.8 GB, the retry transmitter 27 min and
+5.5 GB and the lane 3 min. The budgets
 of `051c992` come from a synthesis of the block before the link, lane and
 wake changes, whose ports they share. The budgets of `ba34d88` come from the
 synthesis before the deframer's link-down gates moved to the units that take
@@ -212,7 +213,11 @@ budgets for a path that passed through the unit. The budgets of `8ac2851`
 come from a synthesis before the MAC schedule and retry transmitter timing
 changes, which kept every port. The budgets of `3c91e3c` come from a
 synthesis before the simultaneous wake and the sent-frame counting, which
-kept the multi-lane transmitter's ports. The multi-lane transmitter's worst
+kept the multi-lane transmitter's ports. The budgets of `ba895f4` come from
+the synthesis of the RTL as committed. The retry transmitter's worst setup
+path ends at `o_nack_taken` with 3.2 ps, and its worst fast-corner hold at the
+`o_frame_word` outputs with 1.8 ps, both against the port budgets of the
+block. The multi-lane transmitter's worst
 path runs from the `join_guard` setting through the count of usable lanes
 and the pick of lanes to wake into the lead counters, and keeps 6.0 ps.
 
@@ -250,8 +255,8 @@ the flow's copy of `constraints.sdc`, and `make pnr` fails unless they are
 the same. In a unit without macros the hooks change nothing, which was
 checked on the database of an earlier multi-lane receiver layout. Clock tree
 synthesis and the stages before it are unchanged in every unit. The VC
-receive buffer and the retry transmitter, which have macros, were laid out
-before the hooks existed and were not laid out again with them. If a layout
+receive buffer, which has macros, was laid out before the hooks existed and
+was not laid out again with them. If a layout
 loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 
 ## Known issues
@@ -259,11 +264,11 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps and the retry transmitter 14 ps of setup slack at the slow corner, which leaves little room in a later run. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps and the retry transmitter 3.2 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
 | 49 combinational paths cross a unit between two other units without a flop (34 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | Two mutants are waived as argued equivalents, M74 and M82, the most the requirement allows (reasons in `dv/mutants/waivers.tsv`). | eqy could not prove either, because each agrees with the design only in states reachable from reset. M74's drop flag partition stayed open at induction depth 10, and for M82 both an induction proof and a proof from reset (abc pdr, 15 minutes) were left undecided. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
-| Setup slack is negative before placement (−182 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +186 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
+| Setup slack is negative before placement (−4 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +162 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. The narrow suite runs three back-to-back tests with an 8-cycle unit and a 10-bit stamp. |
