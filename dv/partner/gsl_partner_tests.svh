@@ -2211,6 +2211,7 @@ task automatic run_test(string name);
     "partner_aligned_orderly_sleep": test_orderly_sleep(0);
     "partner_counters_after_reset": test_counters_after_reset();
     "partner_counters_lane_enable": test_counters_lane_enable();
+    "partner_counters_same_frame_row": test_counters_same_frame_row();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

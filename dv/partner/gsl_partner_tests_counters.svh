@@ -48,8 +48,23 @@ int             count_orphan_ends;
 int             count_orphans        [       $];
 bit             count_trace;
 
+// Start words, RETRY words and empty slots of the map, logged with their row and lane while a
+// test asks for it
+typedef struct {
+  longint   cycle;
+  int       lane;
+  bit       gap;
+  pt_kind_e kind;
+  int       sequence_number;
+} count_entry_t;
+bit           count_logging;
+count_entry_t count_log     [$];
+int           count_lane;
+
 initial begin
   count_watch = 0;
+  count_logging = 0;
+  count_lane = -1;
   count_trace = $test$plusargs("COUNT_TRACE");
 end
 
@@ -133,9 +148,23 @@ function automatic void count_cut(string reason);
     else count_first_vc[count_frame_vc]++;
   end
   count_last_sequence = count_frame_sequence;
+
+  // The next start word follows this frame even when this one came right after RETRY
+  count_after_retry = 0;
   $display("[%0d] port counter: %s frame %0d cut by %s after its start word went out", cycle,
            count_frame_vc < 0 ? "broadcast" : $sformatf("VC %0d", count_frame_vc),
            count_frame_sequence, reason);
+endfunction
+
+function automatic void count_note(int lane, bit gap, pt_kind_e kind, int sequence_number);
+  count_entry_t entry;
+  if (!count_logging) return;
+  entry.cycle = cycle;
+  entry.lane = lane;
+  entry.gap = gap;
+  entry.kind = kind;
+  entry.sequence_number = sequence_number;
+  count_log.push_back(entry);
 endfunction
 
 // One framer word of the block's stream
@@ -173,6 +202,7 @@ function automatic void count_stream_word(pt_word_t word);
       if (!count_after_retry) count_frame_sequence = (count_last_sequence + 1) % 128;
       else if (count_nack_sequence >= 0) count_frame_sequence = (count_nack_sequence + 1) % 128;
       else count_frame_sequence = -1;
+      count_note(count_lane, 0, kind, count_frame_sequence);
     end
     PT_END: begin
       if (count_in_frame) begin
@@ -216,6 +246,7 @@ function automatic void count_stream_word(pt_word_t word);
       if (count_in_frame) count_cut("RETRY");
       count_retries++;
       count_after_retry = 1;
+      count_note(count_lane, 0, kind, -1);
     end
     default: ;
   endcase
@@ -300,7 +331,14 @@ always @(negedge clk) begin
 
       // Note slots of the map that no word filled, such as those of a lane just disabled
       for (int l = 0; l < PT_LANES; l++) begin
-        if (count_map[l] && (!count_row_done[l] || phy_tx_standby_req[l])) count_missed_slots++;
+        if (count_map[l] && (!count_row_done[l] || phy_tx_standby_req[l])) begin
+          count_missed_slots++;
+          count_note(l, 1, PT_IDLE, -1);
+        end else if (count_map[l] && pt_classify(
+                count_row_word[l]
+            ) inside {PT_LANE_STATE, PT_STANDBY}) begin
+          count_note(l, 1, pt_classify(count_row_word[l]), -1);
+        end
       end
       for (int l = 0; l < PT_LANES; l++) begin
         if (!count_row_done[l]) continue;
@@ -311,6 +349,7 @@ always @(negedge clk) begin
           continue;
         end
         if (!count_map[l] || kind inside {PT_LANE_STATE, PT_STANDBY, PT_SKIP}) continue;
+        count_lane = l;
         count_stream_word(count_row_word[l]);
       end
       count_map = next_map;

@@ -178,6 +178,8 @@ module tb_partner;
   int                       skip_damage_out;
   int                       skip_damage_in;
   longint                   skip_damage_cycle;
+  int                       idle_damage_out;
+  longint                   idle_damage_cycle;
   int                       skip_damage_kind;
 
   // Partner side of the PHYs
@@ -254,6 +256,7 @@ module tb_partner;
     bc_first_after_reset = 0;
     reset_end_cycle = -1;
     skip_damage_out = -1;
+    idle_damage_out = -1;
     skip_damage_in = -1;
     skip_damage_kind = -1;
   end
@@ -314,6 +317,17 @@ module tb_partner;
       phy_out.lanes[skip_damage_out].damage(skip_damage_pick());
       skip_damage_out = -1;
       skip_damage_cycle = cycle;
+    end
+
+    // Give the next IDLE or SIF word on the chosen lane a code error
+    if (idle_damage_out >= 0 && phy_out.lanes[idle_damage_out].entered && pt_classify(
+            pt_word_t'(phy_out.lanes[idle_damage_out].entered_word)
+        ) inside {PT_IDLE, PT_SIF}) begin
+      $display("[%0d] %s word damaged on lane %0d toward the partner", cycle, pt_classify(
+               pt_word_t'(phy_out.lanes[idle_damage_out].entered_word)).name(), idle_damage_out);
+      phy_out.lanes[idle_damage_out].damage(gsl_tb_phy_pkg::DAMAGE_CODE);
+      idle_damage_out = -1;
+      idle_damage_cycle = cycle;
     end
     if (partner_running) begin
       partner.clock(rx_value, rx_k, rx_error, rx_valid, partner_tx_ack, partner_rx_ack, detect,
@@ -568,6 +582,7 @@ module tb_partner;
   `include "gsl_partner_tests_orderly_sleep.svh"
   `include "gsl_partner_tests_counters.svh"
   `include "gsl_partner_tests_counters_enable.svh"
+  `include "gsl_partner_tests_counters_row.svh"
 
   // Pick the test
   initial begin
