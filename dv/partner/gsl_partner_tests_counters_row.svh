@@ -300,6 +300,9 @@ task automatic test_counters_same_frame_row();
           "transmit counters disagree with the transmit pins or the partner in %0d trials",
           row_mismatches
           ));
-  require(count_misses == 0, "the port monitor lost track of the sequence numbers");
+  require(count_misses == 0, $sformatf(
+          "%0d start words were not of the frame the port monitor expected, so cut frames may be misplaced",
+          count_misses
+          ));
   finish();
 endtask
