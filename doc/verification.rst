@@ -1227,6 +1227,22 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        start words at the transmit pins, and every sent-frame counter must
        match after the drain
      - R52, R65
+   * - ``partner_counters_same_frame_row``
+     - 62
+     - Four lanes fixed, 5 cycles each way with no skew and VC 0 limited to
+       one-word frames. Each trial starts on a row boundary after a quiet
+       spell, puts a code error on the next IDLE or SIF word of lane 1 toward
+       the partner, so the partner NACKs its last good frame, and offers one
+       packet a swept 16 cycles before to 24 cycles after the damage. Where
+       a probe without a disable starts one frame twice around a RETRY, the
+       offset is run again with lane 0 cleared in ``LANE_ENABLE`` at each
+       cycle from 16 before to 2 after that row, and the lane is enabled
+       again until both maps are 0F. After every trial the rise of each
+       sent-frame counter must match the words at the transmit pins, and the
+       first-transmission counters the frames the partner accepted. The test
+       also fails when no probe starts a frame twice or no disable empties a
+       slot of a RETRY row
+     - R61
 
 Requirements and their top-level tests
 --------------------------------------
