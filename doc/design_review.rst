@@ -861,13 +861,15 @@ given.
        twice. Main has the case, and the change to ``o_tx_row_sent`` and
        ``o_sdf_slot`` keeps it.
      - Minor
-     - Open. Classify the second START of a row with the mark as the first
-       START leaves it. When both carry the same slot, the second START's
-       first flag takes the first START's result (valid, not started and a
-       first transmission) in place of the slot's mark. This is one slot
-       compare on flops in the cycle of the classification.
-     - Not covered by a test. The case was worked through the RTL on main and
-       the proposed change, and was not simulated
+     - Fixed. When the two STARTs of a row carry the same slot, the second
+       one reads the mark as the first one leaves it (not started and a first
+       transmission) in place of the slot's flop. This is one slot compare on
+       flops in the cycle of the classification.
+     - ``partner_counters_same_frame_row`` (seed 62) reaches the case. Before
+       the fix 7 of its 307 trials counted the frame in FRAMES_RESENT only,
+       and after it every trial agrees with the pins. The test stays a known
+       failure on one start word that its port monitor does not expect. The
+       second variant (a frame counted twice) was not reached
    * - 62
      - The change stops counting a word that a lane does not start after its
        ``lane_enable`` bit was cleared, but Statistics in the register
