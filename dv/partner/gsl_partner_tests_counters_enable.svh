@@ -97,8 +97,11 @@ task automatic test_counters_lane_enable();
 
     // Excuse the disabled lane's one stop without STANDBY, because a disable is no sleep
     require(tap[lane].silent_sleeps - sleeps_before <= 1, $sformatf(
-            "round %0d: lane %0d stopped %0d times without STANDBY", round, lane,
-            tap[lane].silent_sleeps - sleeps_before));
+            "round %0d: lane %0d stopped %0d times without STANDBY",
+            round,
+            lane,
+            tap[lane].silent_sleeps - sleeps_before
+            ));
     excused += tap[lane].silent_sleeps - sleeps_before;
     tap[lane].silent_sleeps = sleeps_before;
     $display(
