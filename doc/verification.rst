@@ -2722,6 +2722,13 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
+   * - ``partner_counters_same_frame_row``
+     - A testbench fault. The port monitor keeps a frame open across an
+       empty slot of a disabled lane, so in one disable trial it takes frame
+       33's end word as the end of the resent frame 32 and stops on its own
+       sequence check. The block resends both frames after the partner's
+       second NACK, and the sent-frame counters agree with the pins in all
+       307 trials
 
 Not verified yet
 ----------------

@@ -281,6 +281,8 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
 | The worst NACK response is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. No test of the project places that case. | The figure comes from counting rows through the framer's pulls and from a bench of the multi-lane transmitter that is not part of the project. The partner tests `partner_nack_joins` and `partner_nack_joins_skewed` sweep NACKs across joins at every row phase without forcing the ALIGN row. Design review row 53. |
 | No test forces a sleep decided in the row end that plans a SKIP row, which sent STANDBY in place of the ALIGN word behind the SKIP word before the fix. | It was seen once in `partner_nack_joins`, and the RTL now starts no sleep while a SKIP row is due. Design review row 54. |
+| `partner_counters_same_frame_row` fails on its own sequence check in one of 307 trials, although the sent-frame counters agree with the pins in all of them. | The test's port monitor keeps a frame open across an empty map slot of a disabled lane and takes the next frame's end word as its own. The monitor is to close a frame on an empty slot or an idle word inside it. The block's resend of both frames after the partner's second NACK is what the specification allows. |
+| After a `LANE_ENABLE` write clears a mapped lane, the ALIGN row with the new map goes two rows later, and the words handed to the lane in those two rows are lost and resent. | The new map passes two registers before the row plan, and the specification gives no delay from the write to the map change. Found while tracing `partner_counters_same_frame_row`, not measured further. |
 | The sent-frame and RETRY counters have no mutant rows. | Their counting logic sits in `gsl_top`, and every mutant runs against a unit test, which `gsl_top` does not have. |
 | A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
