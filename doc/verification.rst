@@ -1963,7 +1963,7 @@ log of a mutant that does not build.
 
 A survivor is either proved equivalent by eqy, with its script in
 ``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 99 rows, 92 were killed
+``make mutants`` fails on any other survivor. Of the 102 rows, 95 were killed
 in their last run. eqy proves M47 (the count of lanes a raise lacks, which is
 zero in both forms when the lanes held equal the count), M29 (a length
 compare in the MAC), M22 (a loop

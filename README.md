@@ -136,9 +136,9 @@ committed, from random initial state with assertions on.
 | Goodput on three lanes after a data lane and the spare are lost | reported against three quarters of the link | 70.60% and 70.49% of 18.4 Gbit/s, 94.14% and 93.98% of three quarters | `make test`, top `degraded_three` |
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
-| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,335 of 3,347), 98.8% of branches (1,406 of 1,423), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 99 rows: 92 killed, 5 proved equivalent by eqy (M22, M26, M29, M47, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | 25 min 38 s for `.ci/run` on a clean clone of `a25d7b1` with an empty HOME, on a machine that ran the end of a gate-level run in its first minutes | `.ci/run` |
+| Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,368 of 3,380), 98.9% of branches (1,423 of 1,439), 71 of 71 cover points hit | `make coverage` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 102 rows: 95 killed, 5 proved equivalent by eqy (M22, M26, M29, M47, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
+| Time of the CI test command on 8 cores | at most 30 minutes | 25 min 55 s for `.ci/run` on a clean clone of `f166737` with an empty HOME | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −4 ps (+651 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +162 ps (+766 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 213,174 cells and 42 register-file macros | `make synth` |
