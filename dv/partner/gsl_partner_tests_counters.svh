@@ -126,6 +126,18 @@ function automatic bit count_take_orphan(int sequence_number);
   return 0;
 endfunction
 
+// Count a whole or cut frame's start word as its first transmission or a resend, and report
+// whether it was the first
+function automatic bit count_frame_first(int sequence_number);
+  if (!count_take_orphan(sequence_number)) begin
+    if (!count_is_new(sequence_number)) return 0;
+    count_mark_new(sequence_number);
+  end
+  if (count_frame_vc < 0) count_first_bcast++;
+  else count_first_vc[count_frame_vc]++;
+  return 1;
+endfunction
+
 // A frame whose start word went out and whose end word did not. Its sequence number follows
 // the last frame's, or right after RETRY the sequence of the last NACK that reached the block.
 function automatic void count_cut(string reason);
@@ -137,16 +149,7 @@ function automatic void count_cut(string reason);
              count_frame_vc < 0 ? "broadcast" : $sformatf("VC %0d", count_frame_vc), reason);
     return;
   end
-  if (count_take_orphan(count_frame_sequence)) begin
-    if (count_frame_vc < 0) count_first_bcast++;
-    else count_first_vc[count_frame_vc]++;
-  end else if (!count_is_new(count_frame_sequence)) begin
-    count_resent_cut++;
-  end else begin
-    count_mark_new(count_frame_sequence);
-    if (count_frame_vc < 0) count_first_bcast++;
-    else count_first_vc[count_frame_vc]++;
-  end
+  if (!count_frame_first(count_frame_sequence)) count_resent_cut++;
   count_last_sequence = count_frame_sequence;
 
   // The next start word follows this frame even when this one came right after RETRY
@@ -215,16 +218,7 @@ function automatic void count_stream_word(pt_word_t word);
                      sequence_number, count_frame_sequence);
           end
         end
-        if (count_take_orphan(sequence_number)) begin
-          if (count_frame_vc < 0) count_first_bcast++;
-          else count_first_vc[count_frame_vc]++;
-        end else if (!count_is_new(sequence_number)) begin
-          count_resent_whole++;
-        end else begin
-          count_mark_new(sequence_number);
-          if (count_frame_vc < 0) count_first_bcast++;
-          else count_first_vc[count_frame_vc]++;
-        end
+        if (!count_frame_first(sequence_number)) count_resent_whole++;
         count_last_sequence = sequence_number;
         count_after_retry = 0;
         count_in_frame = 0;
@@ -396,6 +390,11 @@ task automatic count_compare_all(string when, bit report, output int bad);
   unsure = count_sum(count_unsure_vc) + count_unsure_bcast + count_unsure_words;
   count_compare(when, "FRAMES_RESENT", REG_FRAMES_RESENT, count_resent_whole + count_resent_cut,
                 unsure, report, bad);
+endtask
+
+// Limit every VC to one data word per frame, so start words come often
+task automatic count_one_word_frames();
+  for (int vc = 0; vc < PT_VCS; vc++) apb_write(REG_VC_CONFIG + 12'(4 * vc), 32'h0000_0100);
 endtask
 
 // Offer local broadcasts, each on a channel of its own so the filter accepts it

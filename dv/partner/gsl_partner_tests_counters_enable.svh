@@ -1,6 +1,5 @@
 // Transmit counters across lane disables
 
-localparam logic [11:0] REG_VC_CONFIG = 12'h100;
 localparam int ENABLE_ROUNDS = 40;
 
 bit enable_rejects_on;
@@ -65,8 +64,7 @@ task automatic test_counters_lane_enable();
   downs = partner.left_up_cycles.size();
   epochs = count_epochs;
 
-  // Limit every VC to one data word per frame
-  for (int vc = 0; vc < PT_VCS; vc++) apb_write(REG_VC_CONFIG + 12'(4 * vc), 32'h0000_0100);
+  count_one_word_frames();
 
   // Keep every VC of the block loaded and refuse frames now and then
   keep_loading = 1;

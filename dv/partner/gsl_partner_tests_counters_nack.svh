@@ -62,7 +62,6 @@ endtask
 // VC_TX_FRAMES(n) when it first goes out after the resume. The port counter keeps the highest
 // sequence number sent across each resume, because no restart renumbers the frames.
 task automatic test_counters_nack_link_down();
-  localparam logic [11:0] REG_VC_CONFIG = 12'h100;
   longint start;
   longint down_start;
   int     delay;
@@ -86,8 +85,7 @@ task automatic test_counters_nack_link_down();
   count_watch = 1;
   start_link();
 
-  // Limit every VC to one-word frames
-  for (int vc = 0; vc < PT_VCS; vc++) apb_write(REG_VC_CONFIG + 12'(4 * vc), 32'h0000_0100);
+  count_one_word_frames();
   report_counter("restarts at the start", REG_RESTARTS, restarts_before);
   resumes_before = partner.resumes;
 

@@ -39,6 +39,7 @@ module tb_partner;
   localparam logic [11:0] REG_BCAST_LINK_ACCEPTED = 12'h2C0;
   localparam logic [11:0] REG_VC_CREDIT_VIOLATIONS = 12'h310;
   localparam logic [11:0] REG_SCHEDULE = 12'h400;
+  localparam logic [11:0] REG_VC_CONFIG = 12'h100;
 
   // Clock, reset and cycle count
   logic   clk;
