@@ -126,4 +126,20 @@ while IFS=$'\t' read -r id result; do
   esac
 done < "$out/results.tsv"
 [[ -s "$out/results.tsv" ]] || { echo "mutants: no results"; exit 1; }
+if [[ $(grep -c . "$out/results.tsv") -ne $(grep -c . <<< "$rows") ]]; then
+  echo "mutants: $(grep -c . "$out/results.tsv") results for $(grep -c . <<< "$rows") rows"
+  status=1
+fi
+
+# Count the verdicts, telling waived survivors from the others
+awk -F'\t' -v waivers="$waivers" '
+  BEGIN { while ((getline line < waivers) > 0) { split(line, f, "\t"); waived[f[1]] = 1 } }
+  { rows++; if ($2 == "survived") count[$1 in waived ? "survived, waived" : "survived, not waived"]++
+    else count[$2]++ }
+  END {
+    printf "mutants: %d rows", rows
+    split("killed|equivalent|survived, waived|survived, not waived|no-build|line-gone|time-out|no-verdict", names, "|")
+    for (i = 1; i <= 8; i++) if (names[i] in count) printf ", %d %s", count[names[i]], names[i]
+    printf "\n"
+  }' "$out/results.tsv"
 exit $status
