@@ -10,14 +10,18 @@ work=$mutant/proof-M82-$task
 rm -rf "$work"
 mkdir -p "$work"
 
-# Check that the fault lies in the modules the harness copies
-if ! cmp -s "$root/rtl/gsl_pkg.sv" "$mutant/rtl/gsl_pkg.sv"; then
-  echo "M82 proof: the mutant changes the package, which the harness takes from the RTL"
-  exit 1
-fi
+# Check that the fault lies in the modules the harness copies. The rest of the RTL, the lane
+# unit and the top level that the harness stands in for included, must match.
+modules=(gsl_ml_tx gsl_ml_policy gsl_ml_wake gsl_lane_tx)
+for file in $(cd "$root" && find rtl -type f | sort); do
+  [[ " ${modules[*]} " == *" $(basename "$file" .sv) "* ]] && continue
+  if ! cmp -s "$root/$file" "$mutant/$file"; then
+    echo "M82 $task: the mutant changes $file, which the harness takes from the RTL"
+    exit 1
+  fi
+done
 
 # Rename the mutant's modules, so both copies elaborate side by side
-modules=(gsl_ml_tx gsl_ml_policy gsl_ml_wake gsl_lane_tx)
 pattern="\\b($(IFS='|'; echo "${modules[*]}"))\\b"
 for module in "${modules[@]}"; do
   sed -E "s/$pattern/\\1_mutant/g" "$mutant/rtl/$module.sv" > "$work/${module}_mutant.sv"
