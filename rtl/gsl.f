@@ -30,6 +30,7 @@ rtl/gsl_secded_enc.sv
 rtl/gsl_stats.sv
 rtl/gsl_tmr_copy.sv
 rtl/gsl_tmr_reg.sv
+rtl/gsl_tx_count.sv
 rtl/gsl_top.sv
 rtl/gsl_vc_axis_in.sv
 rtl/gsl_vc_axis_out.sv

@@ -258,60 +258,10 @@ module gsl_top
   logic            [             4:0]                  bc_restart_drops;
 
   // Sent frames and RETRY words
-  localparam int unsigned ROW_STARTS = 2;
-  localparam int unsigned TAG_DEPTH = 4;
-  localparam int unsigned TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
-
-  logic                               start_waiting;
-  logic                               start_out;
-  logic                               start_dropped;
-  logic                               start_first;
-  logic                               start_bcast;
-  logic [       VC_W-1:0]             start_vc;
-  logic [     SLOT_W-1:0]             start_slot;
-  logic                               start_waiting_r;
-  logic                               start_first_r;
-  logic                               start_bcast_r;
-  logic [       VC_W-1:0]             start_vc_r;
-  logic [     SLOT_W-1:0]             start_slot_r;
-  logic [  TAG_DEPTH-1:0]             tag_first_r;
-  logic [  TAG_DEPTH-1:0]             tag_first_nxt;
-  logic [  TAG_DEPTH-1:0]             tag_bcast_r;
-  logic [  TAG_DEPTH-1:0]             tag_bcast_nxt;
-  logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_r;
-  logic [  TAG_DEPTH-1:0][  VC_W-1:0] tag_vc_nxt;
-  logic [  TAG_DEPTH-1:0][SLOT_W-1:0] tag_slot_r;
-  logic [  TAG_DEPTH-1:0][SLOT_W-1:0] tag_slot_nxt;
-  logic [TAG_COUNT_W-1:0]             tag_count_r;
-  logic [TAG_COUNT_W-1:0]             tag_count_nxt;
-  logic [  NUM_LANES-1:0]             lane_start_word;
-  logic [  NUM_LANES-1:0]             lane_retry_word;
-  logic                               row_strobe_r;
-  logic [  NUM_LANES-1:0]             lane_start_word_r;
-  logic [  NUM_LANES-1:0]             lane_retry_word_r;
-  logic [TAG_COUNT_W-1:0]             row_start_count;
-  logic [TAG_COUNT_W-1:0]             row_retry_count;
-  logic [TAG_COUNT_W-1:0]             row_pop;
-  logic [ ROW_STARTS-1:0]             row_start_lane_sent;
-  logic [ ROW_STARTS-1:0]             row_start_valid;
-  logic [ ROW_STARTS-1:0]             row_start_sent;
-  logic [ ROW_STARTS-1:0]             row_start_owed;
-  logic [ ROW_STARTS-1:0]             row_start_first;
-  logic [ ROW_STARTS-1:0][SLOT_W-1:0] row_start_slot;
-  logic [ ROW_STARTS-1:0][NUM_VC-1:0] row_vc_frame;
-  logic [ ROW_STARTS-1:0]             row_bc_frame;
-  logic [ ROW_STARTS-1:0]             row_resent;
-  logic [ ROW_STARTS-1:0]             row_retry;
-  logic [RETRY_SLOTS-1:0]             first_owed_r;
-  logic [RETRY_SLOTS-1:0]             first_owed_nxt;
-  logic [     NUM_VC-1:0]             vc_frame_out_r;
-  logic                               bc_frame_out_r;
-  logic                               resent_out_r;
-  logic                               retry_out_r;
-  logic [     NUM_VC-1:0]             vc_frame_later_r;
-  logic                               bc_frame_later_r;
-  logic                               resent_later_r;
-  logic                               retry_later_r;
+  logic            [      NUM_VC-1:0]                  tx_vc_frame;
+  logic                                                tx_bc_frame;
+  logic                                                tx_resent;
+  logic                                                tx_retry;
 
   // ECC reports
   import gsl_regs_pkg::ECC_REPORTS;
@@ -826,174 +776,31 @@ module gsl_top
     status.sched_slot      = sched_slot;
   end
 
-  // Follow the word waiting in the framer. The retry transmitter reports a START in the cycle
-  // after the framer takes it, when the word already waits in the framer's output register.
-  assign start_waiting = sdf_sent || start_waiting_r;
-  assign start_first   = sdf_sent ? sdf_first : start_first_r;
-  assign start_bcast   = sdf_sent ? sdf_bcast : start_bcast_r;
-  assign start_vc      = sdf_sent ? sdf_vc : start_vc_r;
-  assign start_slot    = sdf_sent ? sdf_slot : start_slot_r;
-  assign start_out     = start_waiting && framer_pull;
-  assign start_dropped = start_waiting && !framer_pull && !link_up;
-
-  // Find the START and RETRY words among the lane words. At a row strobe the lane words hold
-  // the words taken in the row before, in lane order, which is also the order of the takes.
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_start_word[lane] = lane_tx_word_valid[lane] &&
-                              (lane_tx_word[lane].k == 4'b0001) &&
-                              (lane_tx_word[lane].d[7:0] == COMMA_CTRL) &&
-                              (gsl_ctrl_type(lane_tx_word[lane]) inside {CW_SDF, CW_SBF});
-      lane_retry_word[lane] = lane_tx_word_valid[lane] &&
-                              (lane_tx_word[lane].k == 4'b0001) &&
-                              (lane_tx_word[lane].d[7:0] == COMMA_CTRL) &&
-                              (gsl_ctrl_type(lane_tx_word[lane]) == CW_RETRY);
-    end
-  end
-
-  // Keep the row's START and RETRY words until the lanes report, in the cycle after the strobe,
-  // which of them started their row word on the PHY. A lane that has stopped or left ACTIVE, or
-  // sends SKIP or STANDBY, puts another word or none in place of its row word.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_strobe_r      <= 1'b0;
-      lane_start_word_r <= '0;
-      lane_retry_word_r <= '0;
-    end else begin
-      row_strobe_r      <= row_strobe;
-      lane_start_word_r <= row_strobe ? lane_start_word : '0;
-      lane_retry_word_r <= row_strobe ? lane_retry_word : '0;
-    end
-  end
-
-  // Match the row's STARTs to their lanes
-  always_comb begin
-    row_start_count     = '0;
-    row_retry_count     = '0;
-    row_start_lane_sent = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_start_word_r[lane]) begin
-        if (row_start_count < TAG_COUNT_W'(ROW_STARTS)) begin
-          row_start_lane_sent[row_start_count[0]] = lane_tx_row_sent[lane];
-        end
-        row_start_count = row_start_count + 1'b1;
-      end
-      if (lane_retry_word_r[lane] && lane_tx_row_sent[lane]) begin
-        row_retry_count = row_retry_count + 1'b1;
-      end
-    end
-  end
-
-  // Read a slot's mark as the START before it in the row leaves it. A NACK can put a frame's
-  // resent SDF in the row of its first SDF, and the first one's lane may not start it.
-  assign row_start_owed[0] = first_owed_r[row_start_slot[0]];
-  assign row_start_owed[1] = (row_start_slot[1] == row_start_slot[0]) ?
-                             (row_start_first[0] && !row_start_sent[0]) :
-                             first_owed_r[row_start_slot[1]];
-
-  // Classify the STARTs of the row from their tags
-  for (genvar index = 0; index < ROW_STARTS; index++) begin : g_row_start
-    assign row_start_valid[index] = row_strobe_r && (row_start_count > TAG_COUNT_W'(index));
-    assign row_start_sent[index]  = row_start_valid[index] && row_start_lane_sent[index];
-    assign row_start_slot[index]  = tag_slot_r[index];
-    assign row_start_first[index] = tag_first_r[index] || row_start_owed[index];
-    assign row_vc_frame[index]    = (row_start_sent[index] && row_start_first[index] &&
-                                     !tag_bcast_r[index]) ? NUM_VC'(1) << tag_vc_r[index] : '0;
-    assign row_bc_frame[index]    = row_start_sent[index] && row_start_first[index] &&
-                                    tag_bcast_r[index];
-    assign row_resent[index]      = row_start_sent[index] && !row_start_first[index];
-    assign row_retry[index]       = row_strobe_r && (row_retry_count > TAG_COUNT_W'(index));
-  end
-
-  // Keep a tag for every START taken until its row is classified
-  always_comb begin
-    tag_first_nxt = tag_first_r;
-    tag_bcast_nxt = tag_bcast_r;
-    tag_vc_nxt    = tag_vc_r;
-    tag_slot_nxt  = tag_slot_r;
-    row_pop       = row_strobe_r ? row_start_count : '0;
-
-    for (int entry = 0; entry < TAG_DEPTH; entry++) begin
-      if (32'(entry) + 32'(row_pop) < TAG_DEPTH) begin
-        tag_first_nxt[entry] = tag_first_r[32'(entry)+32'(row_pop)];
-        tag_bcast_nxt[entry] = tag_bcast_r[32'(entry)+32'(row_pop)];
-        tag_vc_nxt[entry]    = tag_vc_r[32'(entry)+32'(row_pop)];
-        tag_slot_nxt[entry]  = tag_slot_r[32'(entry)+32'(row_pop)];
-      end
-    end
-    tag_count_nxt = tag_count_r - row_pop;
-
-    if (start_out) begin
-      tag_first_nxt[tag_count_nxt[1:0]] = start_first;
-      tag_bcast_nxt[tag_count_nxt[1:0]] = start_bcast;
-      tag_vc_nxt[tag_count_nxt[1:0]]    = start_vc;
-      tag_slot_nxt[tag_count_nxt[1:0]]  = start_slot;
-      tag_count_nxt                     = tag_count_nxt + 1'b1;
-    end
-  end
-
-  // Owe a first transmission to every frame whose first START was dropped by the framer at
-  // link-down or not started by its lane. The retry transmitter resends such a frame as a
-  // resend, although the partner has never seen it, so its first START on the PHY counts as
-  // the first transmission.
-  always_comb begin
-    first_owed_nxt = first_owed_r;
-    if (start_dropped && start_first) first_owed_nxt[start_slot] = 1'b1;
-    for (int index = 0; index < ROW_STARTS; index++) begin
-      if (row_start_sent[index]) begin
-        first_owed_nxt[row_start_slot[index]] = 1'b0;
-      end else if (row_start_valid[index] && row_start_first[index]) begin
-        first_owed_nxt[row_start_slot[index]] = 1'b1;
-      end
-    end
-    if (link_restart) first_owed_nxt = '0;
-  end
-
-  // Count the words of a row over two cycles, because a row can start two STARTs or two RETRY
-  // words and each event counts one per cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_waiting_r  <= 1'b0;
-      start_first_r    <= 1'b0;
-      start_bcast_r    <= 1'b0;
-      start_vc_r       <= '0;
-      start_slot_r     <= '0;
-      tag_first_r      <= '0;
-      tag_bcast_r      <= '0;
-      tag_vc_r         <= '0;
-      tag_slot_r       <= '0;
-      tag_count_r      <= '0;
-      first_owed_r     <= '0;
-      vc_frame_out_r   <= '0;
-      bc_frame_out_r   <= 1'b0;
-      resent_out_r     <= 1'b0;
-      retry_out_r      <= 1'b0;
-      vc_frame_later_r <= '0;
-      bc_frame_later_r <= 1'b0;
-      resent_later_r   <= 1'b0;
-      retry_later_r    <= 1'b0;
-    end else begin
-      start_waiting_r  <= start_waiting && !framer_pull && link_up;
-      start_first_r    <= start_first;
-      start_bcast_r    <= start_bcast;
-      start_vc_r       <= start_vc;
-      start_slot_r     <= start_slot;
-      tag_first_r      <= tag_first_nxt;
-      tag_bcast_r      <= tag_bcast_nxt;
-      tag_vc_r         <= tag_vc_nxt;
-      tag_slot_r       <= tag_slot_nxt;
-      tag_count_r      <= tag_count_nxt;
-      first_owed_r     <= first_owed_nxt;
-      vc_frame_out_r   <= row_strobe_r ? row_vc_frame[0] : vc_frame_later_r;
-      bc_frame_out_r   <= row_strobe_r ? row_bc_frame[0] : bc_frame_later_r;
-      resent_out_r     <= row_strobe_r ? row_resent[0] : resent_later_r;
-      retry_out_r      <= row_strobe_r ? row_retry[0] : retry_later_r;
-      vc_frame_later_r <= row_strobe_r ? row_vc_frame[1] : '0;
-      bc_frame_later_r <= row_strobe_r && row_bc_frame[1];
-      resent_later_r   <= row_strobe_r && row_resent[1];
-      retry_later_r    <= row_strobe_r && row_retry[1];
-    end
-  end
+  // Sent frames and RETRY words
+  gsl_tx_count u_tx_count (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_link_up(link_up),
+      .i_restart(link_restart),
+      .i_sdf_sent(sdf_sent),
+      .i_sdf_first(sdf_first),
+      .i_sdf_bcast(sdf_bcast),
+      .i_sdf_vc(sdf_vc),
+      .i_sdf_slot(sdf_slot),
+      .i_framer_pull(framer_pull),
+      .i_row_strobe(row_strobe),
+      .i_lane_word(lane_tx_word),
+      .i_lane_word_valid(lane_tx_word_valid),
+      .i_lane_row_sent(lane_tx_row_sent),
+      .i_framer_word(framer_word),
+      .i_frame_resent(frame_resent),
+      .i_skip_row(skip_row),
+      .i_lane_active(lane_active),
+      .o_vc_tx_frame(tx_vc_frame),
+      .o_bc_tx_frame(tx_bc_frame),
+      .o_frame_resent(tx_resent),
+      .o_retry_sent(tx_retry)
+  );
 
   // Events
   always_comb begin
@@ -1002,7 +809,7 @@ module gsl_top
     events.lane_align_error      = lane_align_error;
     events.lane_word_crc_error   = lane_word_crc_error;
     events.lane_unhealthy        = lane_unhealthy;
-    events.vc_tx_frame           = vc_frame_out_r;
+    events.vc_tx_frame           = tx_vc_frame;
     events.vc_rx_frame           = vc_rx_frame;
     events.vc_tx_packet          = vc_tx_packet;
     events.vc_rx_packet          = vc_rx_packet;
@@ -1019,8 +826,8 @@ module gsl_top
     events.nack_sent             = nack_event;
     events.nack_received         = nack_received;
     events.nack_ignored          = nack_ignored;
-    events.retry_sent            = retry_out_r;
-    events.frame_resent          = resent_out_r;
+    events.retry_sent            = tx_retry;
+    events.frame_resent          = tx_resent;
     events.link_restart          = link_restart;
     events.credit_resync         = credit_resync;
     events.bc_local_accepted     = bc_local_accepted;
@@ -1028,58 +835,11 @@ module gsl_top
     events.bc_local_rejected     = bc_local_rejected;
     events.bc_link_rejected      = bc_link_rejected;
     events.bc_dropped            = bc_dropped;
-    events.bc_tx_frame           = bc_frame_out_r;
+    events.bc_tx_frame           = tx_bc_frame;
     events.bc_rx_frame           = rx_bc_valid;
     events.bc_ecc_single         = bc_ecc_single;
     events.bc_ecc_double         = bc_ecc_double;
     events.bc_restart_drops      = bc_restart_drops;
   end
-
-`ifndef SYNTHESIS
-  // Counted words against the framer's output word and the lane words
-  logic framer_word_ctrl;
-  logic framer_word_start;
-
-  assign framer_word_ctrl  = (framer_word.k == 4'b0001) && (framer_word.d[7:0] == COMMA_CTRL);
-  assign framer_word_start = framer_word_ctrl &&
-                             (gsl_ctrl_type(framer_word) inside {CW_SDF, CW_SBF});
-
-  a_start_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_waiting == framer_word_start)
-  else $error("START tracking disagrees with the framer's word");
-
-  a_resent_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_resent == (sdf_sent && !sdf_first))
-  else $error("resent START flag disagrees with the first flag");
-
-  // The tags of a START taken in the strobe cycle sit behind those of the row
-  a_row_tags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_strobe_r |-> tag_count_r == row_start_count + TAG_COUNT_W'($past(
-      start_out
-  )))
-  else $error("START words of a row disagree with the STARTs taken");
-
-  a_row_starts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_strobe |-> ($countones(
-      lane_start_word
-  ) <= ROW_STARTS) && ($countones(
-      lane_retry_word
-  ) <= ROW_STARTS))
-  else $error("more STARTs or RETRY words in a row than the count allows");
-
-  a_tag_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tag_count_r) < TAG_DEPTH)
-  else $error("START tags overflow");
-
-  // A lane reports a row word started only after a strobe that gave it one while ACTIVE
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_row_sent_check
-    a_row_sent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_tx_row_sent[lane] |-> $past(
-        row_strobe && !skip_row && lane_tx_word_valid[lane] && lane_active[lane]
-    ))
-    else $error("lane %0d reports a row word it was not given", lane);
-  end
-`endif
 
 endmodule
