@@ -1,0 +1,2 @@
+rtl/gsl_pkg.sv
+rtl/gsl_tx_count.sv
