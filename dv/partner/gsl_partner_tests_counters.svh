@@ -227,6 +227,7 @@ function automatic void count_stream_word(pt_word_t word);
         sequence_number = int'(word.d[14:8]);
         if (!count_epoch_open) begin
           count_last_sequence = sequence_number;
+          count_after_retry = 0;
           if (count_is_new(sequence_number)) begin
             count_mark_new(sequence_number);
             count_orphans.push_back(sequence_number);
@@ -279,6 +280,8 @@ end
 always @(negedge clk) begin
   bit comma;
   bit any_word;
+  bit framer_row;
+  bit empty_slot;
   logic [4:0] next_map;
   pt_kind_e kind;
   if (!rst_n) count_clear();
@@ -334,9 +337,27 @@ always @(negedge clk) begin
           count_note(l, 1, pt_classify(count_row_word[l]), -1);
         end
       end
+
+      // Find ALIGN and SKIP rows, which carry no framer word
+      framer_row = 1;
       for (int l = 0; l < PT_LANES; l++) begin
+        if (count_map[l] && count_row_done[l] && !phy_tx_standby_req[l] && pt_classify(
+                count_row_word[l]
+            ) inside {PT_ALIGN, PT_SKIP}) begin
+          framer_row = 0;
+        end
+      end
+
+      // A framer word lost in an empty slot cuts the open frame, as the receiver's error action
+      // discards it. Its later words cannot be told from the next frame's.
+      for (int l = 0; l < PT_LANES; l++) begin
+        kind = count_row_done[l] ? pt_classify(count_row_word[l]) : PT_IDLE;
+        empty_slot = !count_row_done[l] || phy_tx_standby_req[l] ||
+            kind inside {PT_LANE_STATE, PT_STANDBY};
+        if (framer_row && count_in_frame && count_map[l] && empty_slot) begin
+          count_cut($sformatf("an empty slot on lane %0d", l));
+        end
         if (!count_row_done[l]) continue;
-        kind = pt_classify(count_row_word[l]);
         if (kind == PT_LANE_STATE) count_left_active[l] = 1;
         if (kind == PT_ALIGN) begin
           if (count_map[l] || count_map == '0) next_map = count_row_word[l].d[17:13];
