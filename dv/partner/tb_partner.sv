@@ -585,6 +585,7 @@ module tb_partner;
   `include "gsl_partner_tests_counters_enable.svh"
   `include "gsl_partner_tests_counters_nack.svh"
   `include "gsl_partner_tests_counters_row.svh"
+  `include "gsl_partner_tests_counters_twice.svh"
 
   // Pick the test
   initial begin
