@@ -1192,7 +1192,10 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        frames whose start word went out for the first time, the RETRY words
        and the resends. A frame cut after its start word went out counts as
        sent, with the sequence number that follows the frame before it or,
-       right after RETRY, the last NACK at the block's receive pins.
+       right after RETRY, the last NACK at the block's receive pins. A slot
+       of the map left empty in a row that carries framer words cuts the
+       open frame, as the receiver discards it, and an IDLE word inside a
+       frame does not.
        ``VC_TX_FRAMES(n)``, ``BCAST_TX_FRAMES``, ``RETRIES_SENT`` and
        ``FRAMES_RESENT`` must equal those counts in every round once the
        lanes of the map have left ACTIVE, and again after the traffic drains.
@@ -1242,6 +1245,22 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        first-transmission counters the frames the partner accepted. The test
        also fails when no probe starts a frame twice or no disable empties a
        slot of a RETRY row
+     - R61
+   * - ``partner_counters_twice_in_row``
+     - 63
+     - The channel and traffic of ``partner_counters_same_frame_row``. Each
+       trial starts on a row boundary after a quiet spell, offers one packet
+       and writes ``CTRL`` with 0 a swept 0 to 48 cycles later and with 1
+       180 cycles after that, so the link resumes. The latest four of those
+       cycles whose first frame sent no start word before the link-down are
+       run again with the partner taking an error at its link-up and holding
+       its NACK until a swept 40 cycles to 0 cycles before the first start
+       word after the resume, so the resumed start word, RETRY and the
+       resent start word of one frame can share a row. After every trial the
+       rise of each sent-frame counter must match the words at the transmit
+       pins, and the first-transmission counters the frames the partner
+       accepted. The test also fails when no trial starts a resumed frame
+       twice in one row
      - R61
 
 Requirements and their top-level tests
@@ -2722,13 +2741,6 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
-   * - ``partner_counters_same_frame_row``
-     - A testbench fault. The port monitor keeps a frame open across an
-       empty slot of a disabled lane, so in one disable trial it takes frame
-       33's end word as the end of the resent frame 32 and stops on its own
-       sequence check. The block resends both frames after the partner's
-       second NACK, and the sent-frame counters agree with the pins in all
-       307 trials
 
 Not verified yet
 ----------------
