@@ -18,7 +18,7 @@ export SYNTH_HIERARCHICAL = 1
 # cells per unit and a unit laid out alone can take its port budgets from the block
 ifeq ($(UNIT),gsl_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,regs ml_tx ml_rx framer deframer retry_rx retry_tx \
-                              link_ctrl mac bc,gsl_$(unit)$$gsl_top.u_$(unit)) \
+                              link_ctrl mac bc tx_count,gsl_$(unit)$$gsl_top.u_$(unit)) \
                             gsl_vc_tx_bank$$gsl_top.u_vc_tx gsl_vc_rx_bank$$gsl_top.u_vc_rx \
                             gsl_bc_filter$$gsl_top.u_bc.u_filter gsl_stats$$gsl_top.u_regs.u_stats \
                             $(foreach vc,0 1 2 3 4 5 6 7,gsl_vc_tx$$gsl_top.u_vc_tx.g_vc[$(vc)].u_vc \

@@ -20,6 +20,7 @@ UNITS = [
     ("vc (tx and rx banks)", ["gsl_vc_tx_bank", "gsl_vc_rx_bank"]),
     ("bc without filter", ["gsl_bc"]),
     ("regs and stats", ["gsl_regs"]),
+    ("sent-frame counting", ["gsl_tx_count"]),
 ]
 FILTER_UNIT = "bc filter"
 FILTER_MODULE = "gsl_bc_filter"
@@ -160,7 +161,7 @@ def main():
     # Print the table
     print("| Unit | Standard cells | Area um2 (cells and macros) | Register-file macros |")
     print("|---|---|---|---|")
-    for unit in [unit for unit, _ in UNITS[:10]] + [FILTER_UNIT, UNITS[10][0]]:
+    for unit in [unit for unit, _ in UNITS[:10]] + [FILTER_UNIT] + [unit for unit, _ in UNITS[10:]]:
         cells, area, macros = rows[unit]
         print(f"| {unit} | {cells} | {area:.0f} | {macros} |")
     print(f"| top-level glue | {glue_cells} | {glue_area:.0f} | 0 |")

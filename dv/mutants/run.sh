@@ -71,6 +71,14 @@ run_one() {
 
   local result; result=$(run_test "$dir" "$test")
 
+  # Prove a survivor equivalent from reset where a miter proof is given for it
+  if [[ "$result" == survived && -x "dv/mutants/proof/$id.sh" ]]; then
+    if "dv/mutants/proof/$id.sh" "$dir" > "$dir/proof.log" 2>&1; then
+      result=equivalent
+    fi
+    rm -rf "$dir"/proof-*/sby
+  fi
+
   # Prove a survivor equivalent where an eqy script is given for it
   if [[ "$result" == survived && -f "dv/mutants/eqy/$id.eqy" ]]; then
     sed "s#MUTANT#$dir#g" "dv/mutants/eqy/$id.eqy" > "$dir/$id.eqy"
