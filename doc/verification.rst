@@ -1884,7 +1884,8 @@ applied to a copy of the RTL and run against its unit test, which must fail.
 The table is ``dv/mutants/mutants.tsv`` (old text, new text and the test that
 catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
 ``dv/mutants/draw.sh`` draws the lines and the faults, and
-``dv/mutants/run.sh`` runs them.
+``dv/mutants/run.sh`` runs them. The product RTL is never changed to lose a
+mutant.
 
 .. list-table::
    :header-rows: 1
@@ -1897,23 +1898,24 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - Killed
      - Not killed
    * - ``lane``
-     - M01 to M03, M50, M51, M88, M89, M98, M99, M105
-     - 10
-     - 6, 4
-     - 10
+     - M01 to M03, M50, M51, M88, M89, M98, M99, M105 to M108
+     - 13
+     - 8, 5
+     - 13
      - none
    * - ``ml``
-     - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94, M102 to M104
-     - 16
-     - 9, 7
-     - 14
-     - M47 equivalent, M82 waived
+     - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94, M102 to M104,
+       M121
+     - 17
+     - 10, 7
+     - 15
+     - M47 and M82 proved equivalent
    * - ``vc``
      - M07 to M12, M58 to M60, M74 to M77, M86, M87, M97
      - 16
      - 9, 7
      - 15
-     - M74 waived
+     - M74 proved equivalent
    * - ``ram``
      - M13
      - 1
@@ -1927,23 +1929,23 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - 7
      - none
    * - ``link_ctrl``
-     - M61 to M63, M92
-     - 4
-     - 3, 1
-     - 3
-     - M63 equivalent
+     - M61 to M63, M92, M109, M110
+     - 6
+     - 4, 2
+     - 5
+     - M63 proved equivalent
    * - ``regs``
      - M20 to M23, M43 to M45, M80, M81
      - 9
      - 5, 4
      - 8
-     - M22 equivalent
+     - M22 proved equivalent
    * - ``retry_tx``
-     - M24 to M27, M37 to M40, M78, M79, M100, M101
+     - M24 to M27, M37 to M40, M78, M79, M100, M101, M111
+     - 13
+     - 6, 7
      - 12
-     - 6, 6
-     - 11
-     - M26 equivalent
+     - M26 proved equivalent
    * - ``retry_rx``
      - M28, M95, M96
      - 3
@@ -1955,19 +1957,25 @@ catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
      - 9
      - 4, 5
      - 8
-     - M29 equivalent
+     - M29 proved equivalent
    * - ``bc``
-     - M31 to M33, M65 to M71, M84, M85
-     - 12
-     - 7, 5
-     - 12
+     - M31 to M33, M65 to M71, M84, M85, M112 to M114
+     - 15
+     - 8, 7
+     - 15
+     - none
+   * - ``tx_count``
+     - M115 to M120
+     - 6
+     - 3, 3
+     - 6
      - none
    * - Total
      -
-     - 99
-     - 56, 43
-     - 92
-     - 5 equivalent, 2 waived
+     - 115
+     - 64, 51
+     - 108
+     - 7 proved equivalent, none waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
 log begins with PASS and no line begins with FAIL, ``%Error`` or ``%Fatal``,
@@ -1978,66 +1986,151 @@ names is run on the unmutated RTL with the same build options and seed, and
 ``make mutants`` stops unless each survives there. The script deletes each
 build once its test has run and keeps the logs, because the builds of the
 whole table would take about 20 GB of disk. It prints the end of the build
-log of a mutant that does not build.
+log of a mutant that does not build. At the end it prints the count of rows
+for each verdict (killed, equivalent, survivors waived and not waived, and
+each kind of failed run), and it fails when the count of verdicts differs
+from the count of rows it ran.
 
-A survivor is either proved equivalent by eqy, with its script in
-``dv/mutants/eqy/``, or waived with its reason in ``dv/mutants/waivers.tsv``.
-``make mutants`` fails on any other survivor. Of the 102 rows, 95 were killed
-in their last run. eqy proves M47 (the count of lanes a raise lacks, which is
-zero in both forms when the lanes held equal the count), M29 (a length
-compare in the MAC), M22 (a loop
-bound one past the last lane statistic, which no address selects), M63 (a
-reset value in the link control) and M26 (a loop bound one past the last VC in
-the retry transmitter's hold update, whose extra pass reads and writes
-nothing) equivalent. The sat strategy passes only on a proved induction step,
-so none of these proofs is bounded. The M26 script reads the retry RAM macros
-as black boxes, so eqy checks that both designs drive them alike and takes
-their outputs as equal.
+Proofs of equivalence
+~~~~~~~~~~~~~~~~~~~~~
 
-M74 and M82 survive and are waived with their reasons. Each mutant is argued
-to agree with the RTL at the block's ports from every state that can be
-reached from reset, but not from every state in which the matched signals
-agree, and eqy proves its partitions from the latter, so neither proof closes.
-For M82 this was tried with the lane transmitters added to the design, and the
-induction was still open at depth 10. A proof from reset of the same design
-with abc pdr did not finish in 15 minutes. M87 is killed by the VC unit test's
-two restarts around a rejected frame, where the mutant's FCT count is 2 and 3
-is due.
+A survivor counts as equivalent only when a tool proves it. Where
+``dv/mutants/proof/<id>.sh`` exists, ``run.sh`` runs it on the mutant's RTL
+copy and takes the row as equivalent on its exit status alone. Otherwise it
+runs ``dv/mutants/eqy/<id>.eqy`` and takes the row on ``DONE (PASS``.
+``make mutants`` fails on any other survivor that ``waivers.tsv`` does not
+list. No row is waived today.
 
-M18 and M19 have left the table, because their link control lines were
-removed when the INIT handshake was rewritten, and M34 to M36 and M64 left
-with the broadcast lines they named. M91 mutated a link-down gate
-at the deframer's outputs. Those gates moved to the units that take the
-deframer's events, so M91 now mutates the MAC's gate on the FCT and runs the
-MAC unit test. M97 to M99 were drawn from the lines of the VC receive bank
-and the lane transmitter that changed with that move and with the comma that
-marks a word cut by the block reset. The changed lines of the deframer hold
-no candidate, so its draw added no row. Note that the fault of M97 falls on
-the frame-active term of its line and not on the new link-up term. No row
-tests that term. The VC unit test ends two frames with the link down, and it
-failed on a copy of the RTL without the term, which was run by hand and is
-not a table row.
+The miter proofs (M63, M74 and M82) start both designs in reset and prove
+with SymbiYosys, without a depth bound, that every output of the unit is
+equal in every cycle after that. Each script first refuses a copy that
+changes any RTL file but the one its harness expects, and renames the
+mutant's modules so that both copies elaborate side by side. The harness
+drives both copies from the same free inputs, and the only assumption is
+reset in the first cycle. Asserted invariants tie the two copies' registers
+together so that k-induction closes, and they are proved along with the
+outputs. None of them is assumed.
 
-The retry transmitter's NACK path was restructured for timing. M27 forced the
-START load in its old block, whose line is gone, so M27 now mutates the new
-load term and runs the same test. M100 and M101 were drawn from the new and
-changed lines of the retry transmitter. The MAC schedule's change has no line
-that the operator list applies to, so its draw added no row.
+* M63 sets the link control's ``seen_r`` in reset. After reset the state is
+  DOWN, and both ways out of DOWN clear ``seen_r`` before any term that reads
+  it is enabled. The proof runs in about 2 s.
+* M74 sets the VC transmit bank's drop serial valid bit in reset or
+  restart. The harness replaces each VC buffer by one free model shared by
+  both copies, and asserts that both copies drive every buffer input alike.
+  It also assumes that both copies power up with equal registers. The proof
+  runs in about 10 s with its cover task, which reaches a cancel of the
+  first grant after a restart.
+* M82 loads the ALIGN word of a lane outside the data lanes in phases 1 to 3
+  of a row in place of phase 0. The harness holds both multi-lane
+  transmitters, each with its own five lane transmitters. It compares the
+  lane words only at the row strobe, because the lane and ``gsl_tx_count``
+  read them only there, and compares every other output of the multi-lane
+  transmitter and the lane transmitters in every cycle. Each copy starts
+  from its own power-up state, so the PHY symbol outputs, which hold a
+  power-up value through the first reset cycle, are compared from the third
+  cycle. The proof takes about 90 s of one core.
 
-The simultaneous wake removed the lines of M93 and M94, which mutated the
-one-wake rule, and changed the line of M47. M93 now mutates the wake
-time-out's compare, M94 the term that lets a lane join one row early, and M47
-the count of lanes a raise lacks. M102 to M105 were drawn from the new and
-changed lines of the wake unit, the multi-lane receiver and the lane. The
-multi-lane unit test kills M103 with its case of two withdrawn lanes woken
-together and M104 with its case of a mapped lane that breaks after announcing
-a new map. The sent-frame counting in ``gsl_top`` has no row, because the
-script runs unit tests and the top level has none.
+Each miter proof was shown to fail on faults that do show at the ports. The
+M63 proof fails on a copy whose ``link_up_r`` is set in reset and on one
+whose ``toggle_r`` is. The M74 proof fails on the drop flags set in reset,
+on the fill's valid bit cleared and on the fill's serial forced to zero.
+The M82 proof fails on the phase compare of the lane word's valid bit
+inverted. These checks were run by hand and are not part of CI.
 
-The last run of the whole table, by ``make mutants`` within ``.ci/run`` on a
-clean clone of the final RTL with every baseline surviving, killed 92 rows,
-proved M22, M26, M29, M47 and M63 equivalent and left M74 and M82, the two
-waived rows.
+eqy proves M22 (a loop bound one past the last lane statistic, which no
+address selects), M26 (a loop bound one past the last VC in the retry
+transmitter's hold update, whose extra pass reads and writes nothing), M29 (a
+length compare in the MAC that gives the same length when the words equal the
+limit) and M47 (the count of lanes a raise lacks, which is zero in both forms
+when the lanes held equal the count). The sat strategy passes a partition
+only on a proved induction step. The M26 script reads the retry RAM macros as
+black boxes, so eqy checks that both designs drive them alike and takes their
+outputs as equal.
+
+Note that eqy, as these scripts run it, passes a fault in a reset value that
+shows at the ports. The M63 script, which eqy passed, also passed a copy of
+the link control whose ``link_up_r`` is set in reset, although
+``o_link_up`` then rises in the first cycle after reset. So no eqy script is
+used for a fault in a reset value. Each remaining script was run on a
+non-equivalent fault on or beside its row's line: eqy failed on the M26, M29
+and M47 faults (a loop bound one short, the compare turned round, and a count
+of 1 where 0 is due). On the M22 fault (a loop bound one short) eqy had
+neither proved nor failed after 15 minutes. These runs were made by hand and
+are not part of CI.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+A row whose line moves is pointed at its new line with the same fault. Some
+rows lost their lines when the RTL was rewritten, and in five rows the fault
+itself was rewritten. The faults of the lost and rewritten rows were put back
+as new rows on the lines that now do their jobs, where such a line exists:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - What happened to it
+     - Its original fault now
+   * - M18
+     - Left the table when the INIT handshake was rewritten.
+     - M109, the toggle compare of a stale INIT word.
+   * - M19
+     - Left the table with it.
+     - M110, the term that takes the partner's ACK of this side's request.
+   * - M27
+     - Its line, the default of the START load in the old resend block, went
+       when the NACK path was restructured, and M27 was rewritten onto the
+       new load term.
+     - M111, the new load term, high in every cycle without a resend as the
+       old default made it.
+   * - M34
+     - Left the table when the broadcast filter took its table into RAM.
+     - M112, the compare of the request's port with the entry's last port.
+   * - M35
+     - Left the table with it.
+     - M113, the drop count of the broadcast unit.
+   * - M36
+     - Left the table with it.
+     - Not restored. The filter now takes one request per lookup, and no
+       loop over ports is left for its loop bound fault.
+   * - M47
+     - Rewritten when the simultaneous wake replaced the one-wake rule, onto
+       the count of lanes a raise lacks.
+     - M121, the pick of the lanes a raise wakes, which wakes one lane too
+       many as the original did.
+   * - M64
+     - Left the table when the broadcast wait queues moved into the VC
+       buffers' small FIFO.
+     - M114, the valid output of that FIFO.
+   * - M91
+     - Its line, the link-up gate on the deframer's CRC error output, was
+       removed, and M91 was rewritten onto the MAC's link-up gate on the FCT,
+       a new line.
+     - Not restored. The gate is gone, and the specification now counts an
+       error of a word classified in the last cycle of UP.
+   * - M93, M94
+     - Their lines, the one-wake rule and its join gap, were removed by the
+       simultaneous wake. M93 was rewritten onto the wake time-out's compare
+       and M94 onto the term that lets a lane join one row early, both new
+       lines.
+     - Not restored. The rule is gone.
+
+So M27, M47, M91, M93 and M94 now name faults other than those first drawn
+under their ids. M109 to M114 and M121 were written by hand from the old
+rows and run, and each was killed. M115 to M120 were drawn by ``draw.sh``
+from ``gsl_tx_count``, the unit that holds the sent-frame counting, and
+``tb_tx_count`` kills them. Waivers were removed over time as their rows
+were killed (M79, M87) or proved (M22, M26, and now M63, M74 and M82). The
+table held four waived rows at two earlier points of its history, above the
+two that the requirement allows.
+
+The changed lines of the deframer and of the MAC schedule held no candidate
+for ``draw.sh``, so those draws added no row. Note that the fault of M97
+falls on the frame-active term of its line and not on the link-up term. The
+VC unit test ends two frames with the link down, and it failed on a copy of
+the RTL without that term, which was run by hand and is not a table row.
 
 Coverage
 --------
