@@ -1243,6 +1243,37 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        also fails when no probe starts a frame twice or no disable empties a
        slot of a RETRY row
      - R61
+   * - ``partner_nack_align_join``
+     - 63, 64
+     - The block on lane 0 alone and the partner on four lanes whose skews
+       toward the block are 0 to 3 cycles. ``LANE_COUNT`` goes from ``101``
+       to ``104`` 56 times with every waking transmit PHY held in standby, so
+       no ALIGN row follows the wake's first row until the periodic one 256
+       rows later. Lane 1's PHY is freed so that its join is the row after
+       that ALIGN row, and a damaged data word makes the partner send a NACK
+       that reaches the block from 22 cycles before the ALIGN row to 4 cycles
+       after it, in every row phase. The NACK offsets for which the ALIGN row
+       is held show the first one for which it is sent as planned, which is
+       the NACK taken in the cycle after the row was planned. It fails when a
+       NACK's last symbol and the first symbol of its resent SDF are more
+       than 24 cycles apart, when no round places that NACK with the join
+       before its resent SDF, or when fewer than half of the rounds are
+       measured
+     - T3, R53, R56
+   * - ``partner_skip_row_sleep``
+     - 65, 66
+     - Four lanes each way with traffic and ``LANE_COUNT`` fixed at 4. The
+       next SKIP row is predicted from the last SKIP and ALIGN rows at the
+       transmit pins, and ``LANE_COUNT`` is written to 2 from 34 cycles
+       before to 6 cycles after it, one cycle later in each of 41 rounds,
+       then back to 4. Rounds whose map change goes out well before the SKIP
+       row give the delay from the write to the row end that decides the
+       sleep. At the pins every SKIP word must be followed by an ALIGN word
+       on its lane, lanes 2, 3 and 4 must each send one STANDBY word, lanes
+       2 and 3 no earlier than the second row after the ALIGN row that
+       unmaps them, and lanes 0 and 1 none. It also fails when no sleep is
+       decided in the row end that plans a SKIP row
+     - R54
 
 Requirements and their top-level tests
 --------------------------------------

@@ -2213,6 +2213,8 @@ task automatic run_test(string name);
     "partner_counters_lane_enable": test_counters_lane_enable();
     "partner_counters_nack_link_down": test_counters_nack_link_down();
     "partner_counters_same_frame_row": test_counters_same_frame_row();
+    "partner_nack_align_join": test_nack_align_join();
+    "partner_skip_row_sleep": test_skip_row_sleep();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

@@ -585,6 +585,8 @@ module tb_partner;
   `include "gsl_partner_tests_counters_enable.svh"
   `include "gsl_partner_tests_counters_nack.svh"
   `include "gsl_partner_tests_counters_row.svh"
+  `include "gsl_partner_tests_nack_align.svh"
+  `include "gsl_partner_tests_skip_sleep.svh"
 
   // Pick the test
   initial begin
