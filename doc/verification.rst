@@ -1266,9 +1266,8 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
        next SKIP row is predicted from the last SKIP and ALIGN rows at the
        transmit pins, and ``LANE_COUNT`` is written to 2 from 34 cycles
        before to 6 cycles after it, one cycle later in each of 41 rounds,
-       then back to 4. Rounds whose map change goes out well before the SKIP
-       row give the delay from the write to the row end that decides the
-       sleep. At the pins every SKIP word must be followed by an ALIGN word
+       then back to 4. Rounds whose map change has no SKIP row in front give
+       the delay from the write to the row end that decides the sleep. At the pins every SKIP word must be followed by an ALIGN word
        on its lane, lanes 2, 3 and 4 must each send one STANDBY word, lanes
        2 and 3 no earlier than the second row after the ALIGN row that
        unmaps them, and lanes 0 and 1 none. It also fails when no sleep is
@@ -2622,6 +2621,12 @@ with the make target given.
      - 264 NACKs each, 66 in every row phase, worst NACK to resent SDF 19 and
        21 cycles, with up to four lanes joining in at most two join rows
        before one resent SDF
+     - At most 24 cycles (T3)
+   * - ``make build/partner/partner_nack_align_join@63.pass`` and ``@64``
+     - 56 NACKs each, worst NACK to resent SDF 21 cycles. The periodic ALIGN
+       row is held for NACKs 14 to 9 cycles before it at the pins and first
+       sent for one 8 cycles before it, and the 4 rounds there, with lane 1's
+       join before the resent SDF, give 20 cycles
      - At most 24 cycles (T3)
    * - ``make build/partner/partner_skewed_orderly_sleep@56.pass``
      - Lane 3's receive standby request high through the 30,000 cycles after

@@ -94,10 +94,10 @@ task automatic skip_check_words(int round, longint from, longint map_row, logic 
 endtask
 
 // Four lanes each way with traffic and the count fixed at 4. The count is lowered to 2 by a write
-// placed from 34 cycles before to 6 cycles after the due SKIP row at the pins, one cycle later in
-// each round, and raised to 4 again. Rounds whose map change goes out well before the SKIP row
-// give the delay from the write to the ALIGN row that changes the map, and from it the row end
-// that decided each sleep.
+// placed from 34 cycles before to 6 cycles after the periodic ALIGN row that the due SKIP row is
+// expected in front of, one cycle later in each round, and raised to 4 again. Rounds whose map
+// change has no SKIP row in front give the delay from the write to the ALIGN row that changes the
+// map, and from it the row end that decided each sleep.
 task automatic test_skip_row_sleep();
   longint due;
   longint issue;
@@ -214,13 +214,14 @@ task automatic test_skip_row_sleep();
   end
   pin_watch = 0;
 
-  // Delay from the write to the map row, from the rounds that changed the map well before the SKIP
+  // Delay from the write to the map row, from the rounds whose map row has no SKIP row in front.
+  // A SKIP row that is already due goes in front of the map row, so those rounds cannot serve.
   delay_low = -1000;
   delay_high = 1000;
   controls = 0;
   phase = -1;
   foreach (round_write[i]) begin
-    if (round_map[i] < 0 || round_map[i] > round_due[i] - 12) continue;
+    if (round_map[i] < 0 || (round_skip[i] >= 0 && round_map[i] == round_skip[i] + 4)) continue;
     controls++;
     phase = int'(round_map[i] % 4);
     if (round_map[i] - round_write[i] - 3 > delay_low)
@@ -229,7 +230,7 @@ task automatic test_skip_row_sleep();
       delay_high = int'(round_map[i] - round_write[i]);
   end
   $display(
-      "RESULT %s: %0d rounds changed the map well before the SKIP row, write to map row %0d to %0d cycles before the row start",
+      "RESULT %s: %0d rounds changed the map without a SKIP row in front, write to map row %0d to %0d cycles before the row start",
       test_name, controls, delay_low, delay_high);
   if (controls < 4 || delay_low > delay_high) begin
     skip_fault($sformatf(
