@@ -757,7 +757,10 @@ given.
        framer's pulls modelled, an ALIGN row just before the NACK not
        forced) and transmit PHY that never wakes, top ``nack_latency``,
        ``wake_latency``, ``skip_in_wake``, partner ``partner_wake`` and
-       ``partner_wake_after_nack``
+       ``partner_wake_after_nack``. Partner ``partner_nack_align_join``
+       places the NACK taken in the cycle after the ALIGN row was planned,
+       with a join before the resent SDF, and measures at most 21 cycles at
+       the pins. The 24 cycles counted by hand were not reached
    * - 54
      - A lane put to sleep in the row end that plans a SKIP row, or the ALIGN
        row behind one, sends its STANDBY word in that ALIGN row, because the
@@ -795,8 +798,9 @@ given.
      - Minor
      - The specification's worst case is 24 cycles on one lane. Any further
        row let through the hold would miss the target.
-     - Not covered by a test of the project. The unit case sweeps NACKs
-       across joins but does not force an ALIGN row before the NACK
+     - Partner ``partner_nack_align_join`` places a periodic ALIGN row
+       planned right before a NACK taken in phase 0, with one join in the
+       window, and measures at most 21 cycles on one lane at the pins
    * - 57
      - With a count below 4, a waking lane whose PHY never acknowledges counted
        as a lane in ``have`` for good, so a raise from one lane to two or
@@ -867,9 +871,14 @@ given.
        flops in the cycle of the classification.
      - ``partner_counters_same_frame_row`` (seed 62) reaches the case. Before
        the fix 7 of its 307 trials counted the frame in FRAMES_RESENT only,
-       and after it every trial agrees with the pins. The test stays a known
-       failure on one start word that its port monitor does not expect. The
-       second variant (a frame counted twice) was not reached
+       and after it every trial agrees with the pins. Its port monitor now
+       cuts a frame at an empty slot, and the test passes.
+       ``partner_counters_twice_in_row`` (seed 63) starts a resumed frame
+       twice in one row, with no start word of it before the link-down, in
+       16 of 173 trials, and the counters agree with the pins in those. That
+       test is a known failure on 4 other trials, not traced. The unit test
+       ``tb_tx_count`` drives the first and the resent START of one slot in
+       one row, with the first one sent or lost by its lane
    * - 62
      - The change stops counting a word that a lane does not start after its
        ``lane_enable`` bit was cleared, but Statistics in the register
@@ -916,7 +925,8 @@ given.
        STANDBY rows, rows without a word, the enable cleared at each phase
        and resets around a strobe. ``a_row_sent_word`` and
        ``a_row_word_flagged`` in ``gsl_lane`` and ``a_row_sent`` in
-       ``gsl_top`` run in every lane, top and partner test
+       ``gsl_top`` (now in ``gsl_tx_count``) run in every lane, top and
+       partner test
    * - 64
      - Question on the tag FIFO popped one cycle after the strobe: can a tag
        meet the wrong lane word? On four lanes the pulls of the next row begin
@@ -936,7 +946,9 @@ given.
        strobe in place of ``row_strobe``.
      - Worked through ``gsl_top``, ``gsl_ml_tx``, ``gsl_framer`` and
        ``gsl_link_ctrl`` on main. ``a_row_tags`` checks the tag count at each
-       pop and ``a_tag_room`` the depth in every top and partner test
+       pop and ``a_tag_room`` the depth in every top and partner test. Both
+       moved with the counting into ``gsl_tx_count``, whose unit test
+       ``tb_tx_count`` also runs them
    * - 65
      - Question on ``o_sdf_slot``. On main a NACK taken in the cycle in which
        the framer takes a START sets ``last_sent`` to the NACK's base, so the

@@ -137,41 +137,45 @@ committed, from random initial state with assertions on.
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,368 of 3,380), 98.9% of branches (1,423 of 1,439), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed, proved equivalent or waived (at most two waived) | 102 rows: 95 killed, 5 proved equivalent by eqy (M22, M26, M29, M47, M63), 2 survivors waived with their reasons in `dv/mutants/waivers.tsv` (M74, M82). The whole table ran on the final RTL in `.ci/run` | `make mutants` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed or proved equivalent by a tool, at most two waived | 115 rows: 108 killed, 4 proved equivalent by eqy (M22, M26, M29, M47) and 3 by miter proofs from reset (M63, M74, M82), none waived. The whole table ran on the final RTL in `.ci/run` | `make mutants` |
 | Time of the CI test command on 8 cores | at most 30 minutes | 25 min 55 s for `.ci/run` on a clean clone of `f166737` with an empty HOME | `.ci/run` |
-| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −4 ps (+651 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +162 ps (+766 ps fast) | `make synth` |
+| Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −84 ps (+616 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +231 ps (+782 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
-| Synthesized size | reported | 213,174 cells and 42 register-file macros | `make synth` |
+| Synthesized size | reported | 213,896 cells and 42 register-file macros | `make synth` |
 | Control outputs through reset, netlist started from unknown state in Icarus | every one known | all known in the last reset cycle, the first cycle after it and 64 idle cycles | `make gate`, `gate_reset` |
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
-The synthesis figures come from `make synth` of commit `ba895f4`, whose RTL
+The synthesis figures come from `make synth` of commit `f96d974`, whose RTL
 is the RTL as committed, and `make gate` ran on that netlist. The cells of
 each unit follow, with each VC buffer kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
-| Lane units (5) | 5,609 |
-| Multi-lane | 24,826 |
+| Lane units (5) | 5,650 |
+| Multi-lane | 24,845 |
 | Framer | 858 |
-| Deframer | 1,248 |
-| Retry transmitter | 10,650 and 8 macros |
-| Retry receiver | 763 |
+| Deframer | 1,331 |
+| Retry transmitter | 10,687 and 8 macros |
+| Retry receiver | 757 |
 | Link control | 496 |
-| MAC | 21,734 |
-| VC buffers (both banks) | 90,023 and 32 macros |
-| Broadcast unit without its filter | 12,924 |
-| Broadcast filter | 5,094 and 2 macros |
-| Registers and statistics | 38,104 |
-| Top level (sent-frame counting) | 803 |
-| Block | 213,174 and 42 macros |
+| MAC | 22,533 |
+| VC buffers (both banks) | 89,749 and 32 macros |
+| Broadcast unit without its filter | 12,909 |
+| Broadcast filter | 5,210 and 2 macros |
+| Registers and statistics | 38,053 |
+| Sent-frame counting (`gsl_tx_count`) | 772 |
+| Top level | 4 |
+| Block | 213,896 and 42 macros |
 
 `make synth` also lists every path that enters a unit from one neighbour and
-leaves it towards another without a flop. At `ba895f4` there are 91 such port
-pairs, 49 of them between two other units (34 through the framer, 6 through
+leaves it towards another without a flop. At `f96d974` there are 92 such port
+pairs, 50 of them between two other units (35 through the framer, 6 through
 the retry transmitter, 5 through the retry receiver and 4 through the VC
-receive bank). The SDC gives each its reason. A path that ends at a flop of
-the top level counts as registered there.
+receive bank). The SDC gives each its reason. The pair added since `ba895f4`
+runs from the framer's INIT request to its FCT sent flag. The framer's RTL
+did not change, and the SDC's framer entry already covers every input to
+every output. A path that ends at a flop of the top level counts as
+registered there.
 
 Each unit below was laid out alone with `make pnr UNIT=<module>`, with the
 port budgets that `make synth` derived from the whole block at the commit
@@ -184,15 +188,15 @@ either corner, the block outputs included:
 
 | Unit | RTL and budgets | Cells | Setup slack, slow / fast | Hold slack, slow / fast | Block output hold slack, slow / fast | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|
-| `gsl_vc_rx`, one VC and 2 macros | `b8be0e2`, budgets of `051c992` | 2,987 | +123 / +245 ps | +54 / +7 ps | +93 / +8 ps | 0 | 0 |
-| `gsl_vc_tx`, one VC and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 8,937 | +81 / +247 ps | +28 / +6.3 ps | +124 / +23 ps | 0 | 0 |
+| `gsl_vc_rx`, one VC and 2 macros | `2c099e2`, budgets of `2c099e2` | 3,097 | +157 / +264 ps | +58 / +8.5 ps | +95 / +9.2 ps | 0 | 0 |
+| `gsl_vc_tx`, one VC and 2 macros | `2c099e2`, budgets of `2c099e2` | 8,935 | +98 / +263 ps | +28 / +6.1 ps | +118 / +20 ps | 0 | 0 |
 | `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
 | `gsl_lane` | `ba895f4`, budgets of `ba895f4` | 1,598 | +218 / +327 ps | +20 / +7.8 ps | +115 / +17 ps | 0 | 0 |
-| `gsl_framer` | `4ca3c77`, budgets of `051c992` | 1,167 | +31 / +153 ps | +52 / +9 ps | none | 0 | 0 |
-| `gsl_deframer` | `96424e2`, budgets of `ba34d88` | 1,766 | +118 / +229 ps | +50 / +5.7 ps | none | 0 | 0 |
+| `gsl_framer` | `2c099e2`, budgets of `2c099e2` | 1,171 | +29 / +159 ps | +53 / +8.4 ps | none | 0 | 0 |
+| `gsl_deframer` | `2c099e2`, budgets of `2c099e2` | 1,758 | +129 / +240 ps | +53 / +6.6 ps | none | 0 | 0 |
 | `gsl_retry_tx` with 8 macros | `ba895f4`, budgets of `ba895f4` | 12,111 | +3.2 / +166 ps | +61 / +1.8 ps | none | 0 | 0 |
-| `gsl_retry_rx` | `4ca3c77`, budgets of `051c992` | 835 | +44 / +166 ps | +46 / +8 ps | none | 0 | 0 |
-| `gsl_link_ctrl` | `4ca3c77`, budgets of `051c992` | 661 | +195 / +298 ps | +52 / +9 ps | none | 0 | 0 |
+| `gsl_retry_rx` | `2c099e2`, budgets of `2c099e2` | 836 | +14 / +125 ps | +46 / +8.2 ps | none | 0 | 0 |
+| `gsl_link_ctrl` | `2c099e2`, budgets of `2c099e2` | 662 | +163 / +263 ps | +52 / +9.6 ps | none | 0 | 0 |
 | `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `62710f3`, budgets of `3c91e3c` | 6,800 | +6.0 / +455 ps | +53 / +4.9 ps | none | 0 | 0 |
 | `gsl_ml_rx` | `3c91e3c`, budgets of `3c91e3c` | 22,306 | +49 / +514 ps | +55 / +4.6 ps | none | 0 | 0 |
@@ -204,17 +208,19 @@ while other layouts ran, and restarted from their global route. The
 registers' detailed route alone took 12.6 GB of memory and the whole layout
 1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB,
 the multi-lane transmitter 10 min and 2.8 GB, the retry transmitter 27 min and
-5.5 GB and the lane 3 min. The budgets
-of `051c992` come from a synthesis of the block before the link, lane and
-wake changes, whose ports they share. The budgets of `ba34d88` come from the
-synthesis before the deframer's link-down gates moved to the units that take
-its events. Its ports are the same, and its event outputs, now flops, had
-budgets for a path that passed through the unit. The budgets of `8ac2851`
+5.5 GB and the lane 3 min. The one-VC transmit buffer took 51 min and the
+framer, deframer, retry receiver and link control 8 to 11 min each, beside
+other builds. The budgets of `8ac2851`
 come from a synthesis before the MAC schedule and retry transmitter timing
 changes, which kept every port. The budgets of `3c91e3c` come from a
 synthesis before the simultaneous wake and the sent-frame counting, which
-kept the multi-lane transmitter's ports. The budgets of `ba895f4` come from
-the synthesis of the RTL as committed. The retry transmitter's worst setup
+kept the multi-lane transmitter's ports. The budgets of `ba895f4` and
+`2c099e2` come from synthesis of the same RTL, which gave the same figures.
+The synthesis of `f96d974`, where the counting moved into a unit of its own,
+gives each port a somewhat different budget, and no unit was laid out with
+those budgets. The RTL of every unit listed is unchanged at `f96d974`. The retry
+receiver keeps 14 ps of setup slack with these budgets, against 44 ps with
+the older budgets of `051c992`, and the framer 29 ps against 31 ps. The retry transmitter's worst setup
 path ends at `o_nack_taken` with 3.2 ps, and its worst fast-corner hold at the
 `o_frame_word` outputs with 1.8 ps, both against the port budgets of the
 block. The multi-lane transmitter's worst
@@ -255,8 +261,8 @@ the flow's copy of `constraints.sdc`, and `make pnr` fails unless they are
 the same. In a unit without macros the hooks change nothing, which was
 checked on the database of an earlier multi-lane receiver layout. Clock tree
 synthesis and the stages before it are unchanged in every unit. The VC
-receive buffer, which has macros, was laid out before the hooks existed and
-was not laid out again with them. If a layout
+receive buffer, which has macros, was laid out again with them at `2c099e2`.
+If a layout
 loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 
 ## Known issues
@@ -265,8 +271,8 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps and the retry transmitter 3.2 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
-| 49 combinational paths cross a unit between two other units without a flop (34 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
-| Two mutants are waived as argued equivalents, M74 and M82, the most the requirement allows (reasons in `dv/mutants/waivers.tsv`). | eqy could not prove either, because each agrees with the design only in states reachable from reset. M74's drop flag partition stayed open at induction depth 10, and for M82 both an induction proof and a proof from reset (abc pdr, 15 minutes) were left undecided. |
+| 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
+| eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Setup slack is negative before placement (−4 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +162 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
@@ -279,11 +285,11 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
-| The worst NACK response is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. No test of the project places that case. | The figure comes from counting rows through the framer's pulls and from a bench of the multi-lane transmitter that is not part of the project. The partner tests `partner_nack_joins` and `partner_nack_joins_skewed` sweep NACKs across joins at every row phase without forcing the ALIGN row. Design review row 53. |
+| The worst NACK response counted by hand is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. | `partner_nack_align_join` places the NACK taken in the cycle after the ALIGN row was planned, with the join before the resent SDF, and measures at most 21 cycles at the pins (20 in that case) over 56 NACKs on each of two seeds, with 0 to 3 cycles of skew. The hand count was not reached at the pins, and the difference between the two was not traced. Design review row 53. |
 | No test forces a sleep decided in the row end that plans a SKIP row, which sent STANDBY in place of the ALIGN word behind the SKIP word before the fix. | It was seen once in `partner_nack_joins`, and the RTL now starts no sleep while a SKIP row is due. Design review row 54. |
-| `partner_counters_same_frame_row` fails on its own sequence check in one of 307 trials, although the sent-frame counters agree with the pins in all of them. | The test's port monitor keeps a frame open across an empty map slot of a disabled lane and takes the next frame's end word as its own. The monitor is to close a frame on an empty slot or an idle word inside it. The block's resend of both frames after the partner's second NACK is what the specification allows. |
+| `partner_counters_twice_in_row` fails in 4 of its 173 trials, where the link is taken down 11, 12, 21 or 22 cycles after the packet and a start word went out before the link-down. The test counts the trial's three start words at the pins as first transmissions, where `VC_TX_FRAMES(0)` rises by 2 and `FRAMES_RESENT` by 1. | Not traced. The likely fault is the test's own record of the highest frame sent before the link-down, which gave the same offsets in an earlier form of the test. In the 16 trials that started one frame twice in one row, the case the test was written for, the counters agree with the pins. |
+| The spare lane was seen to send its STANDBY word in the same row as an ALIGN row that changes the map, in place of its own ALIGN word, in two rounds of `partner_skip_row_sleep`. The specification says every active lane sends ALIGN in an ALIGN row, and its sleep rules name only lanes removed from the map. | Seen in the pin logs of that test, with and without a SKIP row near. No test checks it, the partner model does not flag it, and it was not investigated. |
 | After a `LANE_ENABLE` write clears a mapped lane, the ALIGN row with the new map goes two rows later, and the words handed to the lane in those two rows are lost and resent. | The new map passes two registers before the row plan, and the specification gives no delay from the write to the map change. Found while tracing `partner_counters_same_frame_row`, not measured further. |
-| The sent-frame and RETRY counters have no mutant rows. | Their counting logic sits in `gsl_top`, and every mutant runs against a unit test, which `gsl_top` does not have. |
 | A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | Every unit has passed layout alone, but the whole block has not been laid out, and the paths through a unit between two others still need flops. |
