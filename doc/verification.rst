@@ -2636,8 +2636,8 @@ a path's slack between its two end units, so a unit in the middle of the path
 keeps its delay before placement and no margin.
 
 The last ``make gate`` ran on the netlist that ``make synth`` wrote from
-commit ``ba895f4``, whose RTL is the RTL as committed, on a machine that was
-also running two layouts and partner test builds.
+commit ``f96d974``, whose RTL is the RTL as committed, on a machine that was
+also running a layout, mutant proofs and partner test builds.
 
 .. list-table::
    :header-rows: 1
@@ -2648,36 +2648,36 @@ also running two layouts and partner test builds.
      - Peak memory
    * - Both netlist forms from Yosys
      - Written, no library cell left in the flat form
-     - 119 s
+     - 156 s
      - 4.8 GB
    * - Reset from unknown state (Icarus)
      - PASS, every control output known in the last reset cycle, the first
        cycle after it and 64 idle cycles
-     - 18 s
+     - 31 s
      -
    * - Verilator build of the partner bench on the flat netlist
      - Built
-     - 29 min 27 s
-     - 3.9 GB
+     - 49 min 44 s
+     - 4.2 GB
    * - ``partner_four_lanes`` (2)
      - PASS
-     - 2.1 s
+     - 6.5 s
      -
    * - ``partner_one_lane`` (1)
      - PASS
-     - 3.1 s
+     - 7.1 s
      -
    * - ``partner_lost_nack`` (6)
      - PASS
-     - 3.1 s
+     - 9.9 s
      -
    * - ``partner_reset`` (10)
      - PASS
-     - 4.6 s
+     - 12.8 s
      -
    * - ``partner_bcast`` (21)
      - PASS
-     - 2.4 s
+     - 6.5 s
      -
 
 The log of ``partner_four_lanes`` on the netlist matched that of the RTL

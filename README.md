@@ -274,7 +274,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
-| Setup slack is negative before placement (−4 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +162 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
+| Setup slack is negative before placement (−84 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +231 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
 | The formal proofs of the retry transmitter and the broadcast filter run at reduced sizes, and the equivalence of the default-size retry transmitter with its form before it took parameters is not proven. | Yosys cell counts of the flattened retry transmitter are identical before and after, and every retry test runs the default size with the same properties as assertions. |
 | The back-to-back suite runs the broadcast filter with a 16-cycle time unit and a 12-bit stamp, so the age wrap fits in a short test. The link partner suite runs the default 256-cycle unit and 18-bit stamp, so no partner test crosses a wrap. | The broadcast unit test runs idle channels across one, two and three wraps with an 8-cycle unit and a 10-bit stamp, and runs a second instance at the default setting. The narrow suite runs three back-to-back tests with an 8-cycle unit and a 10-bit stamp. |
