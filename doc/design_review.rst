@@ -771,8 +771,11 @@ given.
      - No sleep starts while a SKIP row is due or the ALIGN row behind one
        is next. The sleep waits for the SKIP row, which goes in front of the
        ALIGN row that changes the map.
-     - ``dv/unit/ml`` check of the word after every SKIP row. No test of the
-       project forces this timing yet
+     - ``dv/unit/ml`` check of the word after every SKIP row. Partner
+       ``partner_skip_row_sleep`` sweeps a fall of the lane count across a
+       due SKIP row, decides the sleep in the row end that plans the SKIP row
+       in 24 of 41 rounds on each of its two seeds, and checks that ALIGN
+       follows every SKIP word at the pins
    * - 55
      - One lane mapped, a SKIP row due, and a wake decided in the same row end
        in which the SKIP row is planned, with a NACK taken in the next cycle.
