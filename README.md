@@ -127,7 +127,7 @@ committed, from random initial state with assertions on.
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 to 0.250 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, 18 cycles worst over 160 NACKs that each meet a wake, and 21 cycles worst over 528 NACKs swept across the joins of lanes woken together, with up to four lanes joining before the resent SDF | `make test`, top `nack_latency` and partner `partner_wake_after_nack`, `partner_nack_joins`, `partner_nack_joins_skewed` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, 18 cycles worst over 160 NACKs that each meet a wake, and 21 cycles worst over 528 NACKs swept across the joins of lanes woken together, with up to four lanes joining before the resent SDF, and 21 cycles worst over 112 NACKs placed around a planned ALIGN row with a join before the resent SDF | `make test`, top `nack_latency` and partner `partner_wake_after_nack`, `partner_nack_joins`, `partner_nack_joins_skewed`, `partner_nack_align_join` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
 | Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 62 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles. On raises of the lane count by up to four lanes, every lane's request falls in the same cycle, and each lane carries data at most 63 cycles after its own PHY wake time, counted from that cycle, over 37 wakes, 19 of them in raises with another lane's PHY that never wakes. Lanes that join one row early with another take 56 to 59 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack`, `partner_wake_raise`, `partner_wake_raise_stuck`, `partner_nack_joins` |
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY, back to back and against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
@@ -270,7 +270,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps and the retry transmitter 3.2 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps, the retry transmitter 3.2 ps and the retry receiver 14 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
