@@ -21,6 +21,7 @@ UNITS = [
     ("vc", r"gsl_vc_\w+\.sv$"),
     ("bc", r"gsl_bc(_\w+)?\.sv$"),
     ("regs/stats", r"gsl_(regs|stats|regs_pkg)\.sv$"),
+    ("tx_count", r"gsl_tx_count\.sv$"),
     ("common", r"gsl_(pkg|ram_1r1w|secded_enc|secded_dec|crc8|crc16|tmr_copy|tmr_reg|top)\.sv$"),
 ]
 
