@@ -2020,7 +2020,10 @@ whole table would take about 20 GB of disk. It prints the end of the build
 log of a mutant that does not build. At the end it prints the count of rows
 for each verdict (killed, equivalent, survivors waived and not waived, and
 each kind of failed run), and it fails when the count of verdicts differs
-from the count of rows it ran.
+from the count of rows it ran. The last run of the whole table, by
+``make mutants`` within ``.ci/run`` on a clean clone of ``e1be89d`` with
+every baseline surviving, printed ``mutants: 115 rows, 108 killed, 7
+equivalent``.
 
 Proofs of equivalence
 ~~~~~~~~~~~~~~~~~~~~~
