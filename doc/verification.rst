@@ -2486,8 +2486,9 @@ a known gap and fails once it is hit. Three points need a test of their own.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below were printed by the check of ``make coverage`` over the
-runs of every unit, back-to-back and partner test, with 112 lines excluded.
+The figures below were printed by the check of ``make coverage`` within
+``.ci/run`` on a clean clone of ``e1be89d``, over the runs of every unit,
+back-to-back and partner test, with 112 lines excluded.
 
 .. list-table::
    :header-rows: 1
@@ -2497,41 +2498,44 @@ runs of every unit, back-to-back and partner test, with 112 lines excluded.
      - Lines covered
      - Branches covered
    * - ``lane``
-     - 98.4% (252 of 256)
-     - 96.7% (119 of 123)
+     - 98.6% (288 of 292)
+     - 97.4% (149 of 153)
    * - ``ml``
-     - 99.8% (404 of 405)
-     - 99.5% (186 of 187)
+     - 99.8% (477 of 478)
+     - 99.6% (228 of 229)
    * - framer/deframer
-     - 98.7% (301 of 305)
-     - 99.1% (114 of 115)
+     - 98.7% (308 of 312)
+     - 99.1% (116 of 117)
    * - ``retry_tx``
-     - 99.8% (458 of 459)
-     - 99.4% (168 of 169)
+     - 99.8% (478 of 479)
+     - 99.5% (182 of 183)
    * - ``retry_rx``
      - 100.0% (109 of 109)
      - 94.9% (56 of 59)
    * - ``link_ctrl``
-     - 100.0% (192 of 192)
-     - 100.0% (61 of 61)
+     - 99.0% (190 of 192)
+     - 98.4% (60 of 61)
    * - ``mac``
-     - 98.8% (240 of 243)
-     - 95.7% (110 of 115)
+     - 100.0% (244 of 244)
+     - 97.4% (114 of 117)
    * - ``vc``
-     - 100.0% (470 of 470)
-     - 99.2% (234 of 236)
+     - 100.0% (475 of 475)
+     - 99.2% (247 of 249)
    * - ``bc``
-     - 100.0% (211 of 211)
-     - 100.0% (81 of 81)
-   * - regs/stats
-     - 100.0% (294 of 294)
+     - 100.0% (228 of 228)
      - 100.0% (86 of 86)
+   * - regs/stats
+     - 100.0% (386 of 386)
+     - 100.0% (124 of 124)
+   * - ``tx_count``
+     - 100.0% (104 of 104)
+     - 100.0% (49 of 49)
    * - ``common``
      - 100.0% (81 of 81)
-     - 100.0% (14 of 14)
+     - 100.0% (12 of 12)
    * - Block
-     - 99.6% (3,012 of 3,025)
-     - 98.6% (1,229 of 1,246)
+     - 99.6% (3,368 of 3,380)
+     - 98.9% (1,423 of 1,439)
 
 No test takes the following branches of the RTL.
 
