@@ -2029,17 +2029,21 @@ Proofs of equivalence
 ~~~~~~~~~~~~~~~~~~~~~
 
 A survivor counts as equivalent only when a tool proves it. Where
-``dv/mutants/proof/<id>.sh`` exists, ``run.sh`` runs it on the mutant's RTL
-copy and takes the row as equivalent on its exit status alone. Otherwise it
+``dv/mutants/proof/proofs.tsv`` has a row for it, ``run.sh`` runs
+``dv/mutants/proof/prove.sh`` on the mutant's RTL copy and takes the row as
+equivalent when every task of that row ends in ``DONE (PASS``. Otherwise it
 runs ``dv/mutants/eqy/<id>.eqy`` and takes the row on ``DONE (PASS``.
 ``make mutants`` fails on any other survivor that ``waivers.tsv`` does not
 list. No row is waived today.
 
 The miter proofs (M63, M74 and M82) start both designs in reset and prove
 with SymbiYosys, without a depth bound, that every output of the unit is
-equal in every cycle after that. Each script first refuses a copy that
-changes any RTL file but the one its harness expects, and renames the
-mutant's modules so that both copies elaborate side by side. The harness
+equal in every cycle after that. ``prove.sh`` first refuses a copy that
+changes any RTL file but the modules its row of ``proofs.tsv`` names, and
+renames those modules in the mutant's copy so that both copies elaborate
+side by side. Each proof keeps its harness (for example
+``gsl_m63_proof.sv``) and its SymbiYosys script (``<id>.sby``) in the same
+folder. The harness
 drives both copies from the same free inputs, and the only assumption is
 reset in the first cycle. Asserted invariants tie the two copies' registers
 together so that k-induction closes, and they are proved along with the

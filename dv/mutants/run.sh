@@ -72,11 +72,11 @@ run_one() {
   local result; result=$(run_test "$dir" "$test")
 
   # Prove a survivor equivalent from reset where a miter proof is given for it
-  if [[ "$result" == survived && -x "dv/mutants/proof/$id.sh" ]]; then
-    if "dv/mutants/proof/$id.sh" "$dir" > "$dir/proof.log" 2>&1; then
+  if [[ "$result" == survived ]] && cut -f1 dv/mutants/proof/proofs.tsv | grep -qx "$id"; then
+    if dv/mutants/proof/prove.sh "$id" "$dir" > "$dir/proof.log" 2>&1; then
       result=equivalent
     fi
-    rm -rf "$dir"/proof-*/sby
+    find "$dir/proof-$id" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
   fi
 
   # Prove a survivor equivalent where an eqy script is given for it

@@ -29,9 +29,9 @@ setundef -undriven -anyseq
 prep -top gsl_vc_tx_bank_miter
 
 [files]
-ROOT/rtl/gsl_pkg.sv
-ROOT/rtl/gsl_vc_fifo.sv
-ROOT/rtl/gsl_vc_tx_bank.sv
-ROOT/dv/mutants/proof/gsl_vc_tx_free.sv
-ROOT/dv/mutants/proof/gsl_vc_tx_bank_miter.sv
+GOLD/rtl/gsl_pkg.sv
+GOLD/rtl/gsl_vc_fifo.sv
+GOLD/rtl/gsl_vc_tx_bank.sv
+GOLD/dv/mutants/proof/gsl_vc_tx_free.sv
+GOLD/dv/mutants/proof/gsl_vc_tx_bank_miter.sv
 MUTANT/gsl_vc_tx_bank_mutant.sv
