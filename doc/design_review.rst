@@ -895,8 +895,8 @@ given.
      - Fixed with the RTL. Statistics counts a word when its lane starts it
        on the PHY, and a word that its lane does not send because the lane has
        left ACTIVE or its ``lane_enable`` bit was cleared is not counted.
-       Framer word order says that a lane sends the word taken for it if it
-       was in ACTIVE with its enable set in the cycle before the row starts.
+       Framer word order gives the last cycle in which a lane that leaves
+       ACTIVE or loses its enable still sends the word taken for it.
        The sentence on a cleared ``lane_enable`` bit and the known issue are
        gone.
      - ``partner_counters_lane_enable`` (seeds 60 and 61), which counted 2 to

@@ -700,8 +700,8 @@ link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 A word that the multi-lane transmitter takes starts on its lane's PHY at the
 start of the next row. If the lane has left ACTIVE, or its ``lane_enable`` bit
-has been cleared, by the cycle before that row starts, the word is not sent,
-and the lane sends its own LANE_STATE word or nothing in its place.
+has been cleared, by the second cycle before that row starts, the word is not
+sent, and the lane sends its own LANE_STATE word or nothing in its place.
 
 
 Retry protocol
@@ -1725,8 +1725,8 @@ every row, and an ALIGN word carries its row's count modulo 32.
 ALIGN rows
 ~~~~~~~~~~
 
-In an ALIGN row every active lane sends an ALIGN word and no framer word is
-sent. The transmitter sends one when 255 rows have gone since the last ALIGN
+In an ALIGN row every active lane sends an ALIGN word, except a lane outside
+the map that sends its STANDBY word in that row, and no framer word is sent. The transmitter sends one when 255 rows have gone since the last ALIGN
 row, so one row in 256 is an ALIGN row, and at the next row whenever the map, its
 own receive health bitmap or its wake intent changes. Every ALIGN word of a row
 carries the same field. The row after an ALIGN row uses the map that the ALIGN

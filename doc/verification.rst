@@ -2630,8 +2630,8 @@ at once.
    * - ``partner_bcast`` (21)
      - Broadcasts both ways through the acceptance filter
 
-Each unit is laid out alone with ``make pnr UNIT=<module>``, with the port
-budgets of a ``make synth`` run. The RAM units are laid out at reduced size,
+Each unit except ``gsl_tx_count`` is laid out alone with ``make pnr
+UNIT=<module>``, with the port budgets of a ``make synth`` run. The RAM units are laid out at reduced size,
 one VC buffer at a time, and the lane as lane 0. The README's layout section
 gives the figures of every unit, with the commit of its RTL and budgets.
 
@@ -2921,7 +2921,7 @@ No test covers the following.
 * A partner that follows the start guard. The link partner model keeps no
   start guard and its reset tests keep a fixed map, so they exercise only the
   block's side of the rule.
-* The 49 paths that cross a unit between two others without a flop (see the
+* The 50 paths that cross a unit between two others without a flop (see the
   design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
 * The worst NACK response of 24 cycles on one lane, with an ALIGN row planned
@@ -2930,7 +2930,5 @@ No test covers the following.
   and 55).
 * A sleep decided while a SKIP row is due (design review row 54), and a raise
   of the lane count while a lane is still in its 12-row sleep hold (row 59).
-* A lane whose ``lane_enable`` bit is cleared while it carries a counted
-  frame start.
-* Layout of the VC banks' own logic outside their VC buffers, and of the
-  whole block.
+* Layout of the VC banks' own logic outside their VC buffers, of the
+  sent-frame counting unit ``gsl_tx_count``, and of the whole block.

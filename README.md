@@ -270,7 +270,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| The VC banks' own logic outside their VC buffers (about 3,000 cells) is in no layout, and no layout of the whole block has been run. Each unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps, the retry transmitter 3.2 ps and the retry receiver 14 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) and the sent-frame counting unit `gsl_tx_count` (772 cells in `make synth`) are in no layout, and no layout of the whole block has been run. Every other unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps, the retry transmitter 3.2 ps and the retry receiver 14 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | `.ci/run` takes 54 minutes, against the 30 minutes aimed at. | The link partner bench spends about 37 minutes in one GCC process, because Verilator inlines every test task into one generated function, and the three partner tests added last made it larger. The run before them took 26 minutes. Marking the test tasks not to inline is refused by Verilator, because they read module variables. |
@@ -288,10 +288,9 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
 | The worst NACK response counted by hand is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. | `partner_nack_align_join` places the NACK taken in the cycle after the ALIGN row was planned, with the join before the resent SDF, and measures at most 21 cycles at the pins (20 in that case) over 56 NACKs on each of two seeds, with 0 to 3 cycles of skew. The hand count was not reached at the pins, and the difference between the two was not traced. Design review row 53. |
 | `partner_counters_twice_in_row` fails in 4 of its 173 trials, where the link is taken down 11, 12, 21 or 22 cycles after the packet and a start word went out before the link-down. The test counts the trial's three start words at the pins as first transmissions, where `VC_TX_FRAMES(0)` rises by 2 and `FRAMES_RESENT` by 1. | Not traced. The likely fault is the test's own record of the highest frame sent before the link-down, which gave the same offsets in an earlier form of the test. In the 16 trials that started one frame twice in one row, the case the test was written for, the counters agree with the pins. |
-| The spare lane was seen to send its STANDBY word in the same row as an ALIGN row that changes the map, in place of its own ALIGN word, in two rounds of `partner_skip_row_sleep`. The specification says every active lane sends ALIGN in an ALIGN row, and its sleep rules name only lanes removed from the map. | Seen in the pin logs of that test, with and without a SKIP row near. No test checks it, the partner model does not flag it, and it was not investigated. |
 | After a `LANE_ENABLE` write clears a mapped lane, the ALIGN row with the new map goes two rows later, and the words handed to the lane in those two rows are lost and resent. | The new map passes two registers before the row plan, and the specification gives no delay from the write to the map change. Found while tracing `partner_counters_same_frame_row`, not measured further. |
 | A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
-| The VERSION register reads 1.0, but the block is not yet released as 1.0. | Every unit has passed layout alone, but the whole block has not been laid out, and the paths through a unit between two others still need flops. |
+| The VERSION register reads 1.0, but the block is not yet released as 1.0. | The VC banks' own logic and `gsl_tx_count` are in no layout, the whole block has not been laid out, and the paths through a unit between two others still need flops. Every other unit has passed layout alone. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
