@@ -913,8 +913,8 @@ given.
        earlier (no word, ``o_active`` still high), the bit written back while
        ``stopping_r`` holds (still no word), the state leaving ACTIVE in the
        cycle before the strobe (``o_active`` still high, the row word starts),
-       and a lane entering ACTIVE (its own IDLE word until ``o_active``
-       rises).
+       and a lane entering ACTIVE (its own LANE_STATE word until
+       ``o_active`` rises).
      - No fault
      - No change to the lane part. The flag is the row-word select of the word
        mux taken with ``start``, so the flag and the symbols follow one term.

@@ -699,9 +699,12 @@ while the link was up goes out only if it is taken in the first cycle after the
 link leaves UP, and is otherwise replaced by IDLE unless it is INIT.
 
 A word that the multi-lane transmitter takes starts on its lane's PHY at the
-start of the next row. If the lane has left ACTIVE, or its ``lane_enable`` bit
-has been cleared, by the second cycle before that row starts, the word is not
-sent, and the lane sends its own LANE_STATE word or nothing in its place.
+start of the first row that begins two or more cycles after it is taken. If
+the lane has left ACTIVE, or its ``lane_enable`` bit has been cleared, by the
+second cycle before that row starts, the word is not sent, and the lane sends
+its own LANE_STATE word or nothing in its place. A write that clears the bit
+therefore stops the word when its access phase is three or more cycles before
+that row starts.
 
 
 Retry protocol
@@ -1713,24 +1716,31 @@ multi-lane receiver merges them back into one word stream.
 Rows and striping
 ~~~~~~~~~~~~~~~~~
 
-The transmitter works in rows of four cycles. In a row each active lane
-sends one word, byte 0 in the first cycle of the row, and every lane starts its
-word in the same cycle. With m mapped lanes the transmitter takes m words from
-the framer per row and gives them to the mapped lanes in ascending lane order,
-the first word to the lowest mapped lane. An active lane that is not mapped
-(the hot spare or a waking lane) sends an ALIGN word in every row, so the
-receiver can lock it without disturbing the data lanes. The row counter counts
-every row, and an ALIGN word carries its row's count modulo 32.
+The transmitter works in rows of four cycles. In a row each active lane sends
+one word, byte 0 in the first cycle of the row, and every lane starts its word
+in the same cycle. A lane whose transmitter sleeps, or goes quiet after its
+STANDBY word, sends nothing (see `Sleep and wake`_). With m mapped lanes the
+transmitter takes m words from the framer per row and gives them to the mapped
+lanes in ascending lane order, the first word to the lowest mapped lane. An
+active lane that is not mapped (the hot spare or a waking lane) sends an ALIGN
+word in every row, so the receiver can lock it without disturbing the data
+lanes. The row counter counts every row, and an ALIGN word carries its row's
+count modulo 32.
 
 ALIGN rows
 ~~~~~~~~~~
 
 In an ALIGN row every active lane sends an ALIGN word, except a lane outside
-the map that sends its STANDBY word in that row, and no framer word is sent. The transmitter sends one when 255 rows have gone since the last ALIGN
-row, so one row in 256 is an ALIGN row, and at the next row whenever the map, its
-own receive health bitmap or its wake intent changes. Every ALIGN word of a row
-carries the same field. The row after an ALIGN row uses the map that the ALIGN
-row announced.
+the map that sends its STANDBY word in that row, and no framer word is sent.
+Such a lane is outside both the map in use and the map that the row announces.
+A lane that entered ACTIVE in the cycle before the row starts sends its
+LANE_STATE word, as in any row.
+
+The transmitter sends an ALIGN row when 255 rows have gone since the last
+ALIGN row, so one row in 256 is an ALIGN row, and at the next row whenever the
+map, its own receive health bitmap or its wake intent changes. Every ALIGN
+word of a row carries the same field. The row after an ALIGN row uses the map
+that the ALIGN row announced.
 
 Health and usable lanes
 ~~~~~~~~~~~~~~~~~~~~~~~

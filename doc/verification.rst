@@ -2630,9 +2630,10 @@ at once.
    * - ``partner_bcast`` (21)
      - Broadcasts both ways through the acceptance filter
 
-Each unit except ``gsl_tx_count`` is laid out alone with ``make pnr
-UNIT=<module>``, with the port budgets of a ``make synth`` run. The RAM units are laid out at reduced size,
-one VC buffer at a time, and the lane as lane 0. The README's layout section
+Each unit except ``gsl_tx_count`` and the VC banks is laid out alone with
+``make pnr UNIT=<module>``, with the port budgets of a ``make synth`` run. The
+VC banks are laid out at reduced size, one VC buffer at a time, and their own
+logic outside the VC buffers is in no layout. The lane is laid out as lane 0. The README's layout section
 gives the figures of every unit, with the commit of its RTL and budgets.
 
 The first runs of the retry receiver and the framer missed setup at the slow
@@ -2930,5 +2931,11 @@ No test covers the following.
   and 55).
 * A sleep decided while a SKIP row is due (design review row 54), and a raise
   of the lane count while a lane is still in its 12-row sleep hold (row 59).
+* The last cycle at which a cleared ``lane_enable`` bit or a lane leaving
+  ACTIVE still lets the row word go (Framer word order). The partner counter
+  tests compare the counters with the pins, which agree on either side of
+  that cycle.
+* A STANDBY word in an ALIGN row. Neither the partner model nor the
+  back-to-back row merge checks which word an unmapped lane sends there.
 * Layout of the VC banks' own logic outside their VC buffers, of the
   sent-frame counting unit ``gsl_tx_count``, and of the whole block.
