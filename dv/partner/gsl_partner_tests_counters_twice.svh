@@ -104,6 +104,11 @@ task automatic twice_trial(string label, int down, int nack_release);
   apb_write(REG_CTRL, 32'h0);
   repeat (TWICE_DOWN_HOLD) @(posedge clk);
 
+  // Close a frame whose end word the link-down replaced before keeping the highest frame sent.
+  // Left open, it is only cut at the INIT request, after the record was taken, so its resend
+  // after the resume would count as a first transmission again.
+  if (count_in_frame) count_cut("link_enable clear");
+
   // Keep the highest frame sent once the last frame word has gone, and take the next INIT
   // request as a new epoch even when no start word went out since the last one
   last_new = count_last_new;
