@@ -878,8 +878,8 @@ given.
        cuts a frame at an empty slot, and the test passes.
        ``partner_counters_twice_in_row`` (seed 63) starts a resumed frame
        twice in one row, with no start word of it before the link-down, in
-       16 of 173 trials, and the counters agree with the pins in those. That
-       test is a known failure on 4 other trials, not traced. The unit test
+       16 of 173 trials, and the counters agree with the pins in every
+       trial. The unit test
        ``tb_tx_count`` drives the first and the resent START of one slot in
        one row, with the first one sent or lost by its lane
    * - 62

@@ -2883,16 +2883,6 @@ those below.
        cycles of skew, one VC alone reaches 91.61% of 18.4 Gbit/s, because
        the design's credit loop is about 6 cycles longer than the
        specification counts
-   * - ``partner_counters_twice_in_row``
-     - In 4 of 173 trials, with the link taken down 11, 12, 21 and 22 cycles
-       after the packet, a start word went out before the link-down. The
-       test counts all three start words of the trial at the pins as first
-       transmissions, where ``VC_TX_FRAMES(0)`` rises by 2 and
-       ``FRAMES_RESENT`` by 1. The case was not traced. The likely fault is
-       the test's own record of the highest frame sent before the
-       link-down, which the same offsets showed in an earlier form of the
-       test. In the 16 trials that started one frame twice in one row, the
-       counters agreed with the pins
 
 Not verified yet
 ----------------

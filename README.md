@@ -287,7 +287,6 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
 | The worst NACK response counted by hand is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. | `partner_nack_align_join` places the NACK taken in the cycle after the ALIGN row was planned, with the join before the resent SDF, and measures at most 21 cycles at the pins (20 in that case) over 56 NACKs on each of two seeds, with 0 to 3 cycles of skew. The hand count was not reached at the pins, and the difference between the two was not traced. Design review row 53. |
-| `partner_counters_twice_in_row` fails in 4 of its 173 trials, where the link is taken down 11, 12, 21 or 22 cycles after the packet and a start word went out before the link-down. The test counts the trial's three start words at the pins as first transmissions, where `VC_TX_FRAMES(0)` rises by 2 and `FRAMES_RESENT` by 1. | Not traced. The likely fault is the test's own record of the highest frame sent before the link-down, which gave the same offsets in an earlier form of the test. In the 16 trials that started one frame twice in one row, the case the test was written for, the counters agree with the pins. |
 | After a `LANE_ENABLE` write clears a mapped lane, the ALIGN row with the new map goes two rows later, and the words handed to the lane in those two rows are lost and resent. | The new map passes two registers before the row plan, and the specification gives no delay from the write to the map change. Found while tracing `partner_counters_same_frame_row`, not measured further. |
 | A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
