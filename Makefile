@@ -91,9 +91,9 @@ define build_suite
 	@mkdir -p $(BUILD)/$(1)
 	@echo "$(1): building"
 	@rm -f $(BUILD)/$(1)/V$(2).mk $(BUILD)/$(1)/V$(2)
-	@$(VERILATOR) $(VSIM_FLAGS) $(3) -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) -f dv/$(or $(4),$(1))/files.f \
-	  --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
-	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk >> $(BUILD)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) $(VSIM_FLAGS) $(3) $(if $(5),-MAKEFLAGS "$(5)") -f $(RTL_F) -f rtl/macros.f $(FORMAL_SVA) $(COVER_SVA) \
+	  -f dv/$(or $(4),$(1))/files.f --top-module $(2) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
+	  || $(MAKE) -C $(BUILD)/$(1) -f V$(2).mk $(5) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$(1)/build.log; echo "$(1): BUILD FAILED"; exit 1; }
 endef
 
@@ -104,11 +104,18 @@ endef
 TOP_PARAMS  := -GBC_TIME_UNIT=16 -GBC_STAMP_W=12
 NARROW_PARAMS := -GBC_TIME_UNIT=8 -GBC_STAMP_W=10
 
+# Compile the partner bench's initial processes and Verilator's slow-path files at -O0, because
+# GCC takes over half an hour at -O1 on the one coroutine that holds every inlined test. At -O0
+# GCC refuses the optimized precompiled header, so that file includes the plain one.
+PARTNER_MAKE := --eval='Vtb_partner_tb_partner__0.o: private CPPFLAGS += -O0' \
+                --eval='Vtb_partner_tb_partner__0.o: private VK_PCH_I_FAST = -include Vtb_partner__pch.h' \
+                --eval='%Slow.o %.slow.gch Vtb_partner_vm_classes_Slow_%.o: private CPPFLAGS += -O0'
+
 $(BUILD)/top/Vtb_b2b: FORCE
 	$(call build_suite,top,tb_b2b,$(TOP_PARAMS))
 
 $(BUILD)/partner/Vtb_partner: FORCE
-	$(call build_suite,partner,tb_partner)
+	$(call build_suite,partner,tb_partner,,,$(PARTNER_MAKE))
 
 $(BUILD)/narrow/Vtb_b2b: FORCE
 	$(call build_suite,narrow,tb_b2b,$(NARROW_PARAMS),top)
