@@ -192,13 +192,13 @@ either corner, the block outputs included:
 | `gsl_vc_tx`, one VC and 2 macros | `2c099e2`, budgets of `2c099e2` | 8,935 | +98 / +263 ps | +28 / +6.1 ps | +118 / +20 ps | 0 | 0 |
 | `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
 | `gsl_lane` | `ba895f4`, budgets of `ba895f4` | 1,598 | +218 / +327 ps | +20 / +7.8 ps | +115 / +17 ps | 0 | 0 |
-| `gsl_framer` | `2c099e2`, budgets of `2c099e2` | 1,171 | +29 / +159 ps | +53 / +8.4 ps | none | 0 | 0 |
+| `gsl_framer` | `2828c6b`, budgets of `2828c6b` | 1,162 | +47 / +139 ps | +47 / +7.0 ps | none | 0 | 0 |
 | `gsl_deframer` | `2c099e2`, budgets of `2c099e2` | 1,758 | +129 / +240 ps | +53 / +6.6 ps | none | 0 | 0 |
-| `gsl_retry_tx` with 8 macros | `ba895f4`, budgets of `ba895f4` | 12,111 | +3.2 / +166 ps | +61 / +1.8 ps | none | 0 | 0 |
-| `gsl_retry_rx` | `2c099e2`, budgets of `2c099e2` | 836 | +14 / +125 ps | +46 / +8.2 ps | none | 0 | 0 |
+| `gsl_retry_tx` with 8 macros | `2828c6b`, budgets of `2828c6b` | 12,168 | +15 / +216 ps | +43 / +7.4 ps | none | 0 | 0 |
+| `gsl_retry_rx` | `2828c6b`, budgets of `2828c6b` | 835 | +47 / +168 ps | +52 / +9.6 ps | none | 0 | 0 |
 | `gsl_link_ctrl` | `2c099e2`, budgets of `2c099e2` | 662 | +163 / +263 ps | +52 / +9.6 ps | none | 0 | 0 |
-| `gsl_mac` | `6b02142`, budgets of `8ac2851` | 23,828 | +8.5 / +362 ps | +46 / +6.6 ps | none | 0 | 0 |
-| `gsl_ml_tx` | `62710f3`, budgets of `3c91e3c` | 6,800 | +6.0 / +455 ps | +53 / +4.9 ps | none | 0 | 0 |
+| `gsl_mac` | `2828c6b`, budgets of `2828c6b` | 23,775 | +50 / +279 ps | +49 / +7.0 ps | none | 0 | 0 |
+| `gsl_ml_tx` | `2828c6b`, budgets of `2828c6b` | 6,773 | +29 / +454 ps | +54 / +6.3 ps | none | 0 | 0 |
 | `gsl_ml_rx` | `3c91e3c`, budgets of `3c91e3c` | 22,306 | +49 / +514 ps | +55 / +4.6 ps | none | 0 | 0 |
 | `gsl_regs` with `gsl_stats` | `1fa526b`, budgets of `8ac2851` | 45,236 | +20 / +315 ps | +37 / +3.8 ps | +98 / +9.0 ps | 0 | 0 |
 
@@ -206,26 +206,22 @@ Cells are counted after layout. The detailed routes of the MAC and the
 broadcast unit were each killed once by the kernel's out-of-memory killer
 while other layouts ran, and restarted from their global route. The
 registers' detailed route alone took 12.6 GB of memory and the whole layout
-1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB,
-the multi-lane transmitter 10 min and 2.8 GB, the retry transmitter 27 min and
-5.5 GB and the lane 3 min. The one-VC transmit buffer took 51 min and the
-framer, deframer, retry receiver and link control 8 to 11 min each, beside
-other builds. The budgets of `8ac2851`
-come from a synthesis before the MAC schedule and retry transmitter timing
-changes, which kept every port. The budgets of `3c91e3c` come from a
-synthesis before the simultaneous wake and the sent-frame counting, which
-kept the multi-lane transmitter's ports. The budgets of `ba895f4` and
-`2c099e2` come from synthesis of the same RTL, which gave the same figures.
-The synthesis of `f96d974`, where the counting moved into a unit of its own,
-gives each port a somewhat different budget, and no unit was laid out with
-those budgets. The RTL of every unit listed is unchanged at `f96d974`. The retry
-receiver keeps 14 ps of setup slack with these budgets, against 44 ps with
-the older budgets of `051c992`, and the framer 29 ps against 31 ps. The retry transmitter's worst setup
-path ends at `o_nack_taken` with 3.2 ps, and its worst fast-corner hold at the
-`o_frame_word` outputs with 1.8 ps, both against the port budgets of the
-block. The multi-lane transmitter's worst
-path runs from the `join_guard` setting through the count of usable lanes
-and the pick of lanes to wake into the lead counters, and keeps 6.0 ps.
+1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB and
+the one-VC transmit buffer 51 min beside other builds. On three threads the
+MAC took 39 min and 7.7 GB, the retry transmitter 21 min and 5.3 GB, the
+multi-lane transmitter 9 min and 3.8 GB, and the framer and the retry
+receiver 3 min and 1.5 GB each. The budgets of `8ac2851` come from a
+synthesis before the MAC schedule and retry transmitter timing changes, which
+kept every port. The budgets of `3c91e3c` come from a synthesis before the
+simultaneous wake and the sent-frame counting, which kept the multi-lane
+receiver's ports. The budgets of `2c099e2` come from the synthesis of the RTL
+before the counting moved into `gsl_tx_count`, and those of `2828c6b` from
+the synthesis after it, which gives each port a somewhat different budget.
+The RTL of every unit listed is unchanged at `2828c6b`. The retry
+transmitter's worst setup path ends at `o_nack_taken` with 15 ps. The
+multi-lane transmitter's worst path runs from the `join_guard` setting
+through the count of usable lanes and the pick of lanes to wake into the lead
+counters, and keeps 29 ps.
 
 The MAC passed once its schedule formed both following slot masks ahead of
 the tick, which arrives late from its pin, so the tick only selects between
