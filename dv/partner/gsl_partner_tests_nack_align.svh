@@ -5,6 +5,8 @@ localparam int ALIGN_JOIN_LIMIT = 24;
 localparam int ALIGN_ROUNDS_PER_PHASE = 14;
 localparam int ALIGN_OFFSET_LOW = -22;
 localparam int ALIGN_JOIN_WAKE = 10;
+localparam int ALIGN_JOIN_ROWS = 3;
+localparam int ALIGN_CHASE_ROUNDS = 32;
 
 // Words at the block's transmit pins, kept per round
 typedef struct {
@@ -80,16 +82,24 @@ endfunction
 
 // The block runs on lane 0 alone and the count is raised to 4 with every waking transmit PHY held
 // in standby. The wake's ALIGN row restarts the ALIGN period, so the next periodic ALIGN row is due
-// 256 rows later. Lane 1's PHY is freed so that its join is the row after that ALIGN row, and a
-// damaged data word makes the partner send a NACK that reaches the block from 22 cycles before
-// the ALIGN row to 4 cycles after it. The partner bars its lanes below lane p in the p-th quarter of
-// the rounds, so the NACK arrives in every row phase. The NACK arrival at which the ALIGN row is
-// first sent, rather than held for the resend, is the one taken in the cycle after the ALIGN row
-// was planned.
+// 256 rows later. Lane 1's PHY is freed so that its join is one, two or three rows after that ALIGN
+// row, and a damaged data word makes the partner send a NACK that reaches the block from 22 cycles
+// before the ALIGN row to 4 cycles after it. The partner bars its lanes below lane p in the p-th
+// quarter of the rounds, so the NACK arrives in every row phase. The NACK arrival at which the
+// ALIGN row is first sent, rather than held for the resend, is the one taken in the cycle after the
+// ALIGN row was planned. For that NACK the framer takes RETRY in the third row after the ALIGN row,
+// and a join planned in that row falls between RETRY and the resent SDF. The join then costs a
+// whole row, although lane 1 carries data from the next row. The NACK's path varies by a row or two
+// from round to round, so when the sweep misses that case, further rounds aim at it.
 task automatic test_nack_align_join();
   int           rounds;
+  int           rounds_per_quarter;
   int           quarter;
+  int           barred_quarter;
+  int           chase_quarter;
+  int           step;
   int           target;
+  int           join_rows;
   int           path_estimate;
   int           join_lag;
   int           nack_index;
@@ -106,10 +116,15 @@ task automatic test_nack_align_join();
   int           due_rows;
   int           held_high;
   int           disturbed;
-  int           round_offset  [$];
-  bit           round_sent    [$];
-  bit           round_join    [$];
-  int           round_response[$];
+  int           reached_between;
+  int           worst_rows         [ALIGN_JOIN_ROWS];
+  int           round_offset       [              $];
+  bit           round_sent         [              $];
+  bit           round_join         [              $];
+  bit           round_between      [              $];
+  int           round_rows         [              $];
+  int           round_quarter      [              $];
+  int           round_response     [              $];
   longint       write_cycle;
   longint       wake_row;
   longint       align_due;
@@ -117,22 +132,29 @@ task automatic test_nack_align_join();
   longint       armed_cycle;
   longint       trigger;
   longint       nack;
+  longint       retry;
   longint       sdf;
   longint       join_row;
+  longint       join_target;
   longint       first_align;
   longint       start;
   logic   [4:0] partner_map;
   bit           sent;
   bit           joined;
+  bit           between;
+  bit           chased;
   bit           found;
 
   if (!$value$plusargs("ALIGN_DUE_ROWS=%d", due_rows)) due_rows = 256;
   latency = 8;
   skews_fixed = 1;
   out_skew = '{0, 0, 0, 0, 0};
-  in_skew = '{0, 1, 2, 3, 0};
+  // Delay lane 2 by a whole row more than its phase needs. Lane 1's wake keeps the partner's NACK
+  // out of one row, and with lane 2 two cycles late that row is the one of a NACK taken right after
+  // the ALIGN row was planned, when the join is three rows after it.
+  in_skew = '{0, 1, 6, 3, 0};
   errors_expected = 1;
-  watchdog_limit = 2000000;
+  watchdog_limit = 6000000;
   start_one_lane();
   partner.sleep_unmapped = 0;
   partner.lane_target = 4;
@@ -155,16 +177,47 @@ task automatic test_nack_align_join();
   worst = 0;
   measured = 0;
   disturbed = 0;
-  rounds = 4 * ALIGN_ROUNDS_PER_PHASE;
+  foreach (worst_rows[i]) worst_rows[i] = 0;
+  rounds_per_quarter = ALIGN_ROUNDS_PER_PHASE * ALIGN_JOIN_ROWS;
+  rounds = 4 * rounds_per_quarter;
   partner_map = 5'h0F;
-  for (int r = 0; r < rounds; r++) begin
-    quarter = r / ALIGN_ROUNDS_PER_PHASE;
-    target  = ALIGN_OFFSET_LOW + 2 * (r % ALIGN_ROUNDS_PER_PHASE);
+  barred_quarter = 0;
+  chase_quarter = -1;
+  chased = 0;
+  held_low = 1000;
+  held_high = -1000;
+  for (int r = 0; r < rounds + ALIGN_CHASE_ROUNDS; r++) begin
+    if (r < rounds) begin
+      quarter   = r / rounds_per_quarter;
+      step      = r % rounds_per_quarter;
+      target    = ALIGN_OFFSET_LOW + 2 * (step % ALIGN_ROUNDS_PER_PHASE);
+      join_rows = 1 + step / ALIGN_ROUNDS_PER_PHASE;
+    end else begin
+      // Chase the case in the quarter whose NACKs arrive in its row phase
+      if (r == rounds) begin
+        foreach (round_offset[i]) begin
+          if (round_offset[i] == held_high + 1 && round_sent[i] && round_between[i]) chased = 1;
+          if ((((round_offset[i] - held_high - 1) % 4) + 4) % 4 == 0) begin
+            chase_quarter = round_quarter[i];
+          end
+        end
+        if (!chased) begin
+          $display(
+              "[%0d] the sweep missed a NACK %0d cycles from the ALIGN row with the join between RETRY and the SDF, aiming up to %0d more rounds at it in quarter %0d",
+              cycle, held_high + 1, ALIGN_CHASE_ROUNDS, chase_quarter);
+        end
+      end
+      if (chased || chase_quarter < 0) break;
+      quarter   = chase_quarter;
+      target    = held_high + 1;
+      join_rows = ALIGN_JOIN_ROWS;
+    end
 
     // Move the partner's lowest mapped lane, which carries its NACKs
-    if (r > 0 && r % ALIGN_ROUNDS_PER_PHASE == 0) begin
+    if (quarter != barred_quarter) begin
+      barred_quarter = quarter;
       partner.lanes_barred = low_lanes(quarter);
-      partner_map = 5'h1F & ~partner.lanes_barred;
+      partner_map = quarter == 0 ? 5'h0F : 5'h1F & ~partner.lanes_barred;
       $display("[%0d] the partner bars lanes %05b and maps %05b", cycle, partner.lanes_barred,
                partner_map);
     end
@@ -206,10 +259,11 @@ task automatic test_nack_align_join();
         end
       end
     end
-    align_due = wake_row + 4 * due_rows;
+    align_due   = wake_row + 4 * due_rows;
+    join_target = align_due + 4 * join_rows;
 
     // Free lane 1's PHY so that its join follows the periodic ALIGN row
-    release_cycle = align_due + 4 - join_lag;
+    release_cycle = join_target - join_lag;
     while (cycle < release_cycle) @(posedge clk);
     phy_out.lanes[1].tx_held_asleep = 0;
 
@@ -233,10 +287,12 @@ task automatic test_nack_align_join();
         break;
       end
     end
-    sdf = -1;
+    retry = -1;
+    sdf   = -1;
     for (int t = retry_index; t < retry_out_cycle.size(); t++) begin
       if (nack >= 0 && retry_out_cycle[t] > nack) begin
-        sdf = retry_sdf_cycle[t];
+        retry = retry_out_cycle[t];
+        sdf   = retry_sdf_cycle[t];
         break;
       end
     end
@@ -267,6 +323,7 @@ task automatic test_nack_align_join();
     // Check the response in every round
     response = int'(sdf - nack);
     if (response > worst) worst = response;
+    if (response > worst_rows[join_rows-1]) worst_rows[join_rows-1] = response;
     if (response > ALIGN_JOIN_LIMIT) begin
       raise_fault($sformatf(
                   "round %0d: NACK to resent SDF %0d cycles, join %0d cycles after the NACK (limit %0d)",
@@ -283,7 +340,7 @@ task automatic test_nack_align_join();
           "[%0d] round %0d: lane 1 joined %0d cycles from the due ALIGN row, not after it, not counted (NACK to resent SDF %0d cycles)",
           cycle, r, join_row - align_due, response);
       disturbed++;
-      join_lag = join_lag + int'(join_row - (align_due + 4));
+      join_lag = join_lag + int'(join_row - join_target);
       continue;
     end
 
@@ -321,19 +378,27 @@ task automatic test_nack_align_join();
     // Classify the round at the pins
     sent = pin_kind_at(0, align_due, PT_ALIGN);
     joined = join_row >= nack && join_row <= sdf;
+    between = join_row > retry && join_row < sdf;
     offset = int'(nack - align_due);
     measured++;
     round_offset.push_back(offset);
     round_sent.push_back(sent);
     round_join.push_back(joined);
+    round_between.push_back(between);
+    round_rows.push_back(join_rows);
+    round_quarter.push_back(quarter);
     round_response.push_back(response);
+    if (!sent && offset < held_low) held_low = offset;
+    if (!sent && offset > held_high) held_high = offset;
+    if (r >= rounds && sent && between && offset == held_high + 1) chased = 1;
     $display(
-        "RESULT %s: round %0d, NACK %0d cycles from the due ALIGN row, ALIGN row %s (first one at +%0d from the wake's row), join %0d cycles after the NACK%s, NACK to resent SDF %0d cycles",
-        test_name, r, offset, sent ? "sent as planned" : "held", first_align - wake_row,
-        join_row - nack, joined ? " (before the SDF)" : "", response);
+        "RESULT %s: round %0d, NACK %0d cycles from the due ALIGN row, ALIGN row %s (first one at +%0d from the wake's row), join aimed %0d rows after it, join %0d cycles after the NACK%s, NACK to resent SDF %0d cycles",
+        test_name, r, offset, sent ? "sent as planned" : "held", first_align - wake_row, join_rows,
+        join_row - nack,
+        between ? " (between RETRY and the SDF)" : joined ? " (before the SDF)" : "", response);
 
     // Aim the next join with what this one showed
-    join_lag = join_lag + int'(join_row - (align_due + 4));
+    join_lag = join_lag + int'(join_row - join_target);
   end
   raise_watch = 0;
   event_watch = 0;
@@ -341,24 +406,21 @@ task automatic test_nack_align_join();
 
   // The ALIGN row is held for NACKs from some rows before it up to the one taken in the cycle
   // that plans it. The first offset after the held ones is the case.
-  held_low = 1000;
-  held_high = -1000;
-  foreach (round_offset[i]) begin
-    if (round_sent[i]) continue;
-    if (round_offset[i] < held_low) held_low = round_offset[i];
-    if (round_offset[i] > held_high) held_high = round_offset[i];
-  end
   boundary = held_high + 1;
   reached = 0;
   reached_near = 0;
+  reached_between = 0;
   held_before = 0;
   foreach (round_offset[i]) begin
     if (round_offset[i] == boundary - 1 && !round_sent[i]) held_before++;
     if (!round_sent[i] || !round_join[i]) continue;
     if (round_offset[i] == boundary) begin
       reached++;
-      $display("RESULT %s: case reached, NACK to resent SDF %0d cycles", test_name,
-               round_response[i]);
+      if (round_between[i]) reached_between++;
+      $display(
+          "RESULT %s: case reached, join aimed %0d rows after the ALIGN row%s, NACK to resent SDF %0d cycles",
+          test_name, round_rows[i], round_between[i] ? " and sent between RETRY and the SDF" : "",
+          round_response[i]);
     end
     if (round_offset[i] >= boundary && round_offset[i] < boundary + 4) reached_near++;
   end
@@ -373,14 +435,22 @@ task automatic test_nack_align_join();
   $display(
       "RESULT %s: %0d NACKs measured, %0d rounds disturbed, NACK to resent SDF at most %0d cycles (target %0d)",
       test_name, measured, disturbed, worst, ALIGN_JOIN_LIMIT);
+  for (int rows = 1; rows <= ALIGN_JOIN_ROWS; rows++) begin
+    $display(
+        "RESULT %s: join aimed %0d rows after the ALIGN row, NACK to resent SDF at most %0d cycles",
+        test_name, rows, worst_rows[rows-1]);
+  end
   $display(
-      "RESULT %s: ALIGN row held for NACKs %0d to %0d cycles from it, %0d rounds at %0d with a join before the SDF, %0d in that row, %0d rounds held one cycle earlier",
-      test_name, held_low, held_high, reached, boundary, reached_near, held_before);
+      "RESULT %s: ALIGN row held for NACKs %0d to %0d cycles from it, %0d rounds at %0d with a join before the SDF, %0d of them with the join between RETRY and the SDF, %0d in that row, %0d rounds held one cycle earlier",
+      test_name, held_low, held_high, reached, boundary, reached_between, reached_near,
+      held_before);
   foreach (raise_faults[i]) $display("RESULT %s: fault: %s", test_name, raise_faults[i]);
   require(measured >= rounds / 2, "fewer than half of the rounds gave a measurement");
   require(
       reached > 0,
       "no NACK was taken right after the ALIGN row was planned with a join before its resent SDF");
+  require(reached_between > 0,
+          "no NACK was taken right after the ALIGN row was planned with a join between RETRY and the resent SDF");
   require(held_before > 0, "no NACK one cycle earlier shows the ALIGN row held");
   require(
       raise_faults.size() == 0, $sformatf(
