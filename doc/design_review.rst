@@ -759,8 +759,10 @@ given.
        ``wake_latency``, ``skip_in_wake``, partner ``partner_wake`` and
        ``partner_wake_after_nack``. Partner ``partner_nack_align_join``
        places the NACK taken in the cycle after the ALIGN row was planned,
-       with a join before the resent SDF, and measures at most 21 cycles at
-       the pins. The 24 cycles counted by hand were not reached
+       with the join between RETRY and the resent SDF, and measures 24
+       cycles at the pins. A join planned before the framer takes RETRY
+       costs no time, because the joined lane carries data from the next
+       row, so a join in the row after the ALIGN row gives 20 cycles
    * - 54
      - A lane put to sleep in the row end that plans a SKIP row, or the ALIGN
        row behind one, sends its STANDBY word in that ALIGN row, because the
@@ -803,7 +805,8 @@ given.
        row let through the hold would miss the target.
      - Partner ``partner_nack_align_join`` places a periodic ALIGN row
        planned right before a NACK taken in phase 0, with one join in the
-       window, and measures at most 21 cycles on one lane at the pins
+       window, and measures 24 cycles on one lane at the pins when the join
+       falls between RETRY and the resent SDF
    * - 57
      - With a count below 4, a waking lane whose PHY never acknowledges counted
        as a lane in ``have`` for good, so a raise from one lane to two or
@@ -983,3 +986,15 @@ given.
      - No fault
      - No change.
      - Searched in ``rtl/`` on main
+   * - 67
+     - ``wake_lead`` below 5 rows. A SKIP row is planned in the row end just
+       before a NACK taken in phase 0, with the ALIGN row forced behind it.
+       A lane whose PHY wakes after the SKIP row was planned reaches the end
+       of its short lead within the next three rows, and its join falls
+       between RETRY and the resent SDF. Three rows without data then lie
+       in the NACK's window, 28 cycles on one lane.
+     - Target miss below the default setting
+     - None. At the default of 13 rows no SKIP row is planned while a waking
+       lane's PHY is awake, and a lead cannot end inside the window. Listed
+       in the README's known issues.
+     - Worked from the RTL, not simulated. No test places the case

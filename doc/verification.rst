@@ -1265,19 +1265,21 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
    * - ``partner_nack_align_join``
      - 63, 64
      - The block on lane 0 alone and the partner on four lanes whose skews
-       toward the block are 0 to 3 cycles. ``LANE_COUNT`` goes from ``101``
-       to ``104`` 56 times with every waking transmit PHY held in standby, so
-       no ALIGN row follows the wake's first row until the periodic one 256
-       rows later. Lane 1's PHY is freed so that its join is the row after
-       that ALIGN row, and a damaged data word makes the partner send a NACK
+       toward the block are 0, 1, 6 and 3 cycles. ``LANE_COUNT`` goes from
+       ``101`` to ``104`` 168 times with every waking transmit PHY held in
+       standby, so no ALIGN row follows the wake's first row until the
+       periodic one 256 rows later. Lane 1's PHY is freed so that its join
+       is one, two or three rows after that ALIGN row, and a damaged data
+       word makes the partner send a NACK
        that reaches the block from 22 cycles before the ALIGN row to 4 cycles
        after it, in every row phase. The NACK offsets for which the ALIGN row
        is held show the first one for which it is sent as planned, which is
        the NACK taken in the cycle after the row was planned. It fails when a
        NACK's last symbol and the first symbol of its resent SDF are more
        than 24 cycles apart, when no round places that NACK with the join
-       before its resent SDF, or when fewer than half of the rounds are
-       measured
+       between RETRY and its resent SDF, or when fewer than half of the
+       rounds are measured. If the sweep misses that case, up to 32 more
+       rounds aim at it
      - T3, R53, R56
    * - ``partner_skip_row_sleep``
      - 65, 66
@@ -2748,10 +2750,12 @@ with the make target given.
        before one resent SDF
      - At most 24 cycles (T3)
    * - ``make build/partner/partner_nack_align_join@63.pass`` and ``@64``
-     - 56 NACKs each, worst NACK to resent SDF 21 cycles. The periodic ALIGN
-       row is held for NACKs 14 to 9 cycles before it at the pins and first
-       sent for one 8 cycles before it, and the 4 rounds there, with lane 1's
-       join before the resent SDF, give 20 cycles
+     - 168 NACKs each, worst NACK to resent SDF 21, 21 and 24 cycles with
+       the join one, two and three rows after the ALIGN row. The periodic
+       ALIGN row is held for NACKs 17 to 9 cycles before it at the pins and
+       first sent for one 8 cycles before it. Of the 2 rounds there with a
+       join before the resent SDF, the one with the join between RETRY and
+       the SDF gives 24 cycles and the other 20
      - At most 24 cycles (T3)
    * - ``make build/partner/partner_skewed_orderly_sleep@56.pass``
      - Lane 3's receive standby request high through the 30,000 cycles after
@@ -2915,10 +2919,9 @@ No test covers the following.
 * The 50 paths that cross a unit between two others without a flop (see the
   design review). They are listed by ``make synth`` and not yet registered.
 * A VC transfer in the first cycle after a link soft reset in mid-traffic.
-* The worst NACK response of 24 cycles on one lane, with an ALIGN row planned
-  just before a NACK taken in row phase 0 and a join in its window, and a
-  wake decided in the row end that plans a SKIP row (design review rows 53
-  and 55).
+* A NACK response with a SKIP row planned just before a NACK taken in row
+  phase 0, with or without a wake decided in that row end, and with a
+  ``wake_lead`` below 5 rows (design review rows 55 and 67).
 * A sleep decided while a SKIP row is due (design review row 54), and a raise
   of the lane count while a lane is still in its 12-row sleep hold (row 59).
 * The last cycle at which a cleared ``lane_enable`` bit or a lane leaving

@@ -441,7 +441,7 @@ task automatic test_nack_align_join();
         test_name, rows, worst_rows[rows-1]);
   end
   $display(
-      "RESULT %s: ALIGN row held for NACKs %0d to %0d cycles from it, %0d rounds at %0d with a join before the SDF, %0d of them with the join between RETRY and the SDF, %0d in that row, %0d rounds held one cycle earlier",
+      "RESULT %s: ALIGN row held for NACKs %0d to %0d cycles from it, %0d rounds at %0d with a join before the SDF, %0d of them with the join between RETRY and the SDF, %0d rounds in that row, %0d rounds held one cycle earlier",
       test_name, held_low, held_high, reached, boundary, reached_between, reached_near,
       held_before);
   foreach (raise_faults[i]) $display("RESULT %s: fault: %s", test_name, raise_faults[i]);

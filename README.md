@@ -127,7 +127,7 @@ committed, from random initial state with assertions on.
 | The same with 256-byte packets | reported | 93.15% | `make test`, top `goodput` |
 | ACK words per frame under saturation | reported | 0.249 to 0.250 | `make test`, top `goodput` |
 | Each VC's share of data words over 100,000 words, eight saturated VCs at one priority, three reservation sets | within 2% of its reservation | worst error 0.78% | `make test`, top `vc_share` |
-| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, 18 cycles worst over 160 NACKs that each meet a wake, and 21 cycles worst over 528 NACKs swept across the joins of lanes woken together, with up to four lanes joining before the resent SDF, and 21 cycles worst over 112 NACKs placed around a planned ALIGN row with a join before the resent SDF | `make test`, top `nack_latency` and partner `partner_wake_after_nack`, `partner_nack_joins`, `partner_nack_joins_skewed`, `partner_nack_align_join` |
+| NACK's last symbol at the PHY to the first symbol of the resent SDF, one to four lanes, 0 and 32 cycles of skew | at most 24 cycles | 17 cycles worst (one lane), 11 on four lanes, 18 cycles worst over 160 NACKs that each meet a wake, and 21 cycles worst over 528 NACKs swept across the joins of lanes woken together, with up to four lanes joining before the resent SDF, and 24 cycles worst over 336 NACKs placed around a planned ALIGN row with a join one to three rows after it, reached with the NACK taken in the cycle after the ALIGN row was planned and the join sent between RETRY and the resent SDF | `make test`, top `nack_latency` and partner `partner_wake_after_nack`, `partner_nack_joins`, `partner_nack_joins_skewed`, `partner_nack_align_join` |
 | Lane-cycles in standby at 25% offered load each way, all five lanes, after the policy settles | at least half | 60.0% on each side back to back, 60.0% each way against the partner | `make test`, top `standby_quarter` and partner `partner_standby_quarter` |
 | Controller's part of a wake, at the PHY ports, 32 cycles of skew with the intent lane late | at most 64 cycles | at most 64 cycles over 18 wakes back to back, 62 cycles for each of three wakes against the partner, 60 to 63 cycles over 18 wakes with SKIP rows falling due at each step of the wake, 60 to 63 cycles over 160 wakes that each follow a NACK by 0 to 120 cycles. On raises of the lane count by up to four lanes, every lane's request falls in the same cycle, and each lane carries data at most 63 cycles after its own PHY wake time, counted from that cycle, over 37 wakes, 19 of them in raises with another lane's PHY that never wakes. Lanes that join one row early with another take 56 to 59 cycles | `make test`, top `wake_latency`, `skip_in_wake` and partner `partner_wake`, `partner_wake_after_nack`, `partner_wake_raise`, `partner_wake_raise_stuck`, `partner_nack_joins` |
 | Goodput with SKIP words dropped or repeated at +200 and -200 ppm per lane on one clock, 32 cycles of skew | at least 92%, no retry | 94.21% to 94.27% with no NACK or RETRY, back to back and against the partner | `make test`, top `clock_offset` and partner `partner_clock_offset` |
@@ -282,7 +282,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | After a RETRY has gone out, the framer lets a waiting frame item go ahead of a second owed RETRY, so the order of RETRY and resent frame rests on the retry transmitter holding its item back while a RETRY is owed. No liveness property covers an owed RETRY whose head item is not a frame start. | Every resend reloads the item queue with a frame start at its head, and the retry transmitter's assertion that a RETRY comes before a resend fired in no test after the fix. |
 | In an orderly sleep with skewed lanes, a sleeping lane whose own ALIGN word of the row that unmaps it fails its CRC-4 counts a health loss and raises `irq_lane_unhealthy`. | The specification names the last good ALIGN word on the lane as the one that decides, and the lane has also counted a word error. Design review row 46. |
 | With a count of 1 to 3, a lane whose transmit PHY never acknowledges its wake still counts as a lane for 64 rows, so the lane that replaces it starts its wake about 256 cycles late. With a count of 4 every sleeping lane wakes at once and no lane waits. A lane put to sleep less than 12 rows before a raise is woken when its hold ends, up to 11 rows after the others. | The specification gives no bound on the PHY's wake time from which a shorter time-out could be set, and the top test `wake_latency` runs PHY wakes of up to 226 cycles. The sleep hold keeps a wake intent from passing the lane's STANDBY word. Design review rows 53 and 59. |
-| The worst NACK response counted by hand is 24 cycles on one lane, exactly the requirement's limit, when an ALIGN row planned just before a NACK taken in row phase 0 is followed by a join. | `partner_nack_align_join` places the NACK taken in the cycle after the ALIGN row was planned, with the join before the resent SDF, and measures at most 21 cycles at the pins (20 in that case) over 56 NACKs on each of two seeds, with 0 to 3 cycles of skew. The hand count was not reached at the pins, and the difference between the two was not traced. Design review row 53. |
+| The NACK response on one lane meets the specification's limit of 24 cycles with no margin. A NACK taken in the cycle after an ALIGN row was planned, with a join sent between RETRY and the resent SDF, gives exactly 24 cycles, and so does a SKIP row planned in that cycle with the ALIGN row behind it. With `wake_lead` below 5 rows, a SKIP row and a join could fall in one NACK window and give 28 cycles. | `partner_nack_align_join` measures the first case at 24 cycles at the pins on seeds 63 and 64. A join planned before the framer takes RETRY costs no time, because the joined lane carries the second word of each following row. No test places the SKIP case or a short `wake_lead`, and the 28 cycles were worked from the RTL, not simulated. At the default `wake_lead` of 13 rows no SKIP row is planned while a waking lane's PHY is awake, and its lead cannot end inside the window. Design review rows 53, 55, 56 and 67. |
 | After a `LANE_ENABLE` write clears a mapped lane, the ALIGN row with the new map goes two rows later, and the words handed to the lane in those two rows are lost and resent. | The new map passes two registers before the row plan, and the specification gives no delay from the write to the map change. Found while tracing `partner_counters_same_frame_row`, not measured further. |
 | A VC transmit buffer releases a frame's words when the framer picks its first SDF, not when the SDF reaches the PHY. If the link then restarts before the SDF goes out, the frame's packets are lost. | The restart drops every frame not yet acknowledged in any case, which the specification allows. Moving the release would reorder it against grants and tick cancels in a unit that has passed layout. |
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
