@@ -191,12 +191,12 @@ either corner, the block outputs included:
 | `gsl_vc_rx`, one VC and 2 macros | `2c099e2`, budgets of `2c099e2` | 3,097 | +157 / +264 ps | +58 / +8.5 ps | +95 / +9.2 ps | 0 | 0 |
 | `gsl_vc_tx`, one VC and 2 macros | `2c099e2`, budgets of `2c099e2` | 8,935 | +98 / +263 ps | +28 / +6.1 ps | +118 / +20 ps | 0 | 0 |
 | `gsl_bc` with its filter and 2 macros | `d5c4e1d`, budgets of `8ac2851` | 21,559 | +178 / +411 ps | +48 / +4.2 ps | +91 / +9.4 ps | 0 | 0 |
-| `gsl_lane` | `ba895f4`, budgets of `ba895f4` | 1,598 | +218 / +327 ps | +20 / +7.8 ps | +115 / +17 ps | 0 | 0 |
+| `gsl_lane` | `2828c6b`, budgets of `2828c6b` | 1,611 | +225 / +329 ps | +22 / +6.8 ps | +115 / +17 ps | 0 | 0 |
 | `gsl_framer` | `2828c6b`, budgets of `2828c6b` | 1,162 | +47 / +139 ps | +47 / +7.0 ps | none | 0 | 0 |
-| `gsl_deframer` | `2c099e2`, budgets of `2c099e2` | 1,758 | +129 / +240 ps | +53 / +6.6 ps | none | 0 | 0 |
+| `gsl_deframer` | `2828c6b`, budgets of `2828c6b` | 1,757 | +93 / +203 ps | +51 / +6.7 ps | none | 0 | 0 |
 | `gsl_retry_tx` with 8 macros | `2828c6b`, budgets of `2828c6b` | 12,168 | +15 / +216 ps | +43 / +7.4 ps | none | 0 | 0 |
 | `gsl_retry_rx` | `2828c6b`, budgets of `2828c6b` | 835 | +47 / +168 ps | +52 / +9.6 ps | none | 0 | 0 |
-| `gsl_link_ctrl` | `2c099e2`, budgets of `2c099e2` | 662 | +163 / +263 ps | +52 / +9.6 ps | none | 0 | 0 |
+| `gsl_link_ctrl` | `2828c6b`, budgets of `2828c6b` | 660 | +199 / +301 ps | +52 / +9.0 ps | none | 0 | 0 |
 | `gsl_mac` | `2828c6b`, budgets of `2828c6b` | 23,775 | +50 / +279 ps | +49 / +7.0 ps | none | 0 | 0 |
 | `gsl_ml_tx` | `2828c6b`, budgets of `2828c6b` | 6,773 | +29 / +454 ps | +54 / +6.3 ps | none | 0 | 0 |
 | `gsl_ml_rx` | `3c91e3c`, budgets of `3c91e3c` | 22,306 | +49 / +514 ps | +55 / +4.6 ps | none | 0 | 0 |
@@ -209,8 +209,8 @@ registers' detailed route alone took 12.6 GB of memory and the whole layout
 1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB and
 the one-VC transmit buffer 51 min beside other builds. On three threads the
 MAC took 39 min and 7.7 GB, the retry transmitter 21 min and 5.3 GB, the
-multi-lane transmitter 9 min and 3.8 GB, and the framer and the retry
-receiver 3 min and 1.5 GB each. The budgets of `8ac2851` come from a
+multi-lane transmitter 9 min and 3.8 GB, and the lane, framer, deframer,
+retry receiver and link control 3 to 5 min and at most 1.7 GB each. The budgets of `8ac2851` come from a
 synthesis before the MAC schedule and retry transmitter timing changes, which
 kept every port. The budgets of `3c91e3c` come from a synthesis before the
 simultaneous wake and the sent-frame counting, which kept the multi-lane
@@ -266,7 +266,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | Issue | Reason |
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
-| The VC banks' own logic outside their VC buffers (about 3,000 cells) and the sent-frame counting unit `gsl_tx_count` (772 cells in `make synth`) are in no layout, and no layout of the whole block has been run. Every other unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The MAC keeps 8.5 ps, the multi-lane transmitter 6.0 ps, the retry transmitter 3.2 ps and the retry receiver 14 ps of setup slack at the slow corner, and the retry transmitter 1.8 ps of hold slack at the fast corner, which leaves little room in a later run. |
+| The VC banks' own logic outside their VC buffers (about 3,000 cells) and the sent-frame counting unit `gsl_tx_count` (772 cells in `make synth`) are in no layout, and no layout of the whole block has been run. Every other unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The smallest margins left are the retry transmitter's 15 ps and the registers' 20 ps of setup slack at the slow corner, and 3.8 to 4.6 ps of hold slack at the fast corner in the registers, the broadcast unit and the multi-lane receiver, which leaves little room in a later run. |
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | `.ci/run` takes 54 minutes, against the 30 minutes aimed at. | The link partner bench spends about 37 minutes in one GCC process, because Verilator inlines every test task into one generated function, and the three partner tests added last made it larger. The run before them took 26 minutes. Marking the test tasks not to inline is refused by Verilator, because they read module variables. |
