@@ -267,6 +267,7 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 |---|---|
 | One VC alone gets 91.61% of the link at a one-way channel latency of 17 cycles and 32 cycles of skew, not the full link the specification states. | The design's credit loop is about 6 cycles longer than the specification's count, and the registered fill port, added to meet timing, costs one of them. Only the words in the receive RAM count against the credits, with the stream stage's six further words outside the promise. The top test `single_vc` is listed in `dv/known_failures.txt`. |
 | The VC banks' own logic outside their VC buffers (about 3,000 cells) and the sent-frame counting unit `gsl_tx_count` (772 cells in `make synth`) are in no layout, and no layout of the whole block has been run. Every other unit was laid out alone with port budgets from `make synth`. | The budgets split a path's slack between its two end units only, so a unit that a path merely crosses gets its delay before placement and no margin for buffers and wire. The smallest margins left are the retry transmitter's 15 ps and the registers' 20 ps of setup slack at the slow corner, and 3.8 to 4.6 ps of hold slack at the fast corner in the registers, the broadcast unit and the multi-lane receiver, which leaves little room in a later run. |
+| `make pnr UNIT=gsl_vc_rx` with the budgets of `2828c6b` stops in clock tree synthesis at the resizer's buffer limit (RSZ-0060). Its 587 hold buffers had brought the worst hold slack from −40 ps, at the register-file macro's write data, to +5.3 ps, short of the 10 ps margin. | The table's row for `gsl_vc_rx` is the layout of the same RTL with the budgets of `2c099e2`, which passed. The flow does not let you raise the buffer limit, and a smaller hold margin for this unit alone has not been tried. `gsl_vc_tx`, `gsl_bc`, `gsl_ml_rx` and `gsl_regs` were not laid out again with the budgets of `2828c6b`. |
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
 | `.ci/run` takes 54 minutes, against the 30 minutes aimed at. | The link partner bench spends about 37 minutes in one GCC process, because Verilator inlines every test task into one generated function, and the three partner tests added last made it larger. The run before them took 26 minutes. Marking the test tasks not to inline is refused by Verilator, because they read module variables. |
