@@ -2023,7 +2023,7 @@ log of a mutant that does not build. At the end it prints the count of rows
 for each verdict (killed, equivalent, survivors waived and not waived, and
 each kind of failed run), and it fails when the count of verdicts differs
 from the count of rows it ran. The last run of the whole table, by
-``make mutants`` within ``.ci/run`` on a clean clone of ``e1be89d`` with
+``make mutants`` within ``.ci/run`` on a clean clone of ``d9a3ed3`` with
 every baseline surviving, printed ``mutants: 115 rows, 108 killed, 7
 equivalent``.
 
@@ -2493,7 +2493,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were printed by the check of ``make coverage`` within
-``.ci/run`` on a clean clone of ``e1be89d``, over the runs of every unit,
+``.ci/run`` on a clean clone of ``d9a3ed3``, over the runs of every unit,
 back-to-back and partner test, with 112 lines excluded.
 
 .. list-table::

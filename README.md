@@ -138,7 +138,7 @@ committed, from random initial state with assertions on.
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,368 of 3,380), 98.9% of branches (1,423 of 1,439), 71 of 71 cover points hit | `make coverage` |
 | Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed or proved equivalent by a tool, at most two waived | 115 rows: 108 killed, 4 proved equivalent by eqy (M22, M26, M29, M47) and 3 by miter proofs from reset (M63, M74, M82), none waived. The whole table ran on the final RTL in `.ci/run` | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | 54 min 4 s for `.ci/run` on a clean clone of `e1be89d` with an empty HOME (missed, see the known issues) | `.ci/run` |
+| Time of the CI test command on 8 cores | at most 30 minutes | 18 min 18 s for `.ci/run` on a clean clone of `d9a3ed3` with an empty HOME | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −84 ps (+616 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +231 ps (+782 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 213,896 cells and 42 register-file macros | `make synth` |
@@ -270,7 +270,6 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | `make pnr UNIT=gsl_vc_rx` with the budgets of `2828c6b` stops in clock tree synthesis at the resizer's buffer limit (RSZ-0060). Its 587 hold buffers had brought the worst hold slack from −40 ps, at the register-file macro's write data, to +5.3 ps, short of the 10 ps margin. | The table's row for `gsl_vc_rx` is the layout of the same RTL with the budgets of `2c099e2`, which passed. The flow does not let you raise the buffer limit, and a smaller hold margin for this unit alone has not been tried. `gsl_vc_tx`, `gsl_bc`, `gsl_ml_rx` and `gsl_regs` were not laid out again with the budgets of `2828c6b`. |
 | 50 combinational paths cross a unit between two other units without a flop (35 through the framer's requests and sent flags, 6 through the retry transmitter's NACK acceptance and grant window, 5 through the retry receiver's frame accept and 4 through the VC receive bank's frame violation and FCT request). | `make synth` lists them and the SDC gives each its reason. Registering them changes the framer's and the retry units' handshakes, which has not been designed or reviewed. Design review row 43. |
 | eqy, as the mutant scripts run it, passed a fault in a reset value that shows at the ports, so its proof of M63 proved nothing. | M63 is now proved by a miter proof from reset, and no eqy script is used for a reset value. The four eqy proofs left (M22, M26, M29, M47) are of loop bounds and compares. eqy failed, as it must, on a non-equivalent fault beside the rows of M26, M29 and M47, and on the one beside M22 it was undecided after 15 minutes. These checks ran by hand and are not in CI, and the cause inside eqy was not found. |
-| `.ci/run` takes 54 minutes, against the 30 minutes aimed at. | The link partner bench spends about 37 minutes in one GCC process, because Verilator inlines every test task into one generated function, and the three partner tests added last made it larger. The run before them took 26 minutes. Marking the test tasks not to inline is refused by Verilator, because they read module variables. |
 | In `make gate` the flat netlist takes each cell's logic from its liberty function rather than the library's Verilog model, and runs in two-state logic, so only the Icarus reset check looks for unknown values. | A Verilator build of the bench on the library's cell models did not finish in 72 minutes. The RTL's own assertions are not part of a netlist. |
 | Setup slack is negative before placement (−84 ps) on paths from `i_rst_n`, and hold slack (−14 ps and −49 ps) at the lane receive flops and the register-file macros' write data. | The reset net has no buffers before placement, and the paths from every other start point keep +231 ps. Hold is repaired in layout, and every unit that passed layout meets setup and hold at both corners. The lane passed with its receive flops, and the one-VC receive buffer with its macros. |
 | Four cover statements of the INIT handshake message model are not hit at any setting of `make model`, so each setting leaves them out. | They need the partner to leave UP without a reset while this end waits in INIT, which no disturbance of the model causes. The protocol model document names the directed tests for those cases. |
