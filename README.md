@@ -146,8 +146,10 @@ committed, from random initial state with assertions on.
 | Link partner tests on the synthesized netlist | pass | 5 of 5 pass (`partner_four_lanes`, `partner_one_lane`, `partner_lost_nack`, `partner_reset`, `partner_bcast`) | `make gate` |
 
 The synthesis figures come from `make synth` of commit `f96d974`, whose RTL
-is the RTL as committed, and `make gate` ran on that netlist. The cells of
-each unit follow, with each VC buffer kept as a module of its own:
+is the RTL as committed, and `make gate` ran on that netlist. `make synth` of
+`2828c6b`, with the same RTL, printed the same figures and wrote the budgets
+of the layouts that name it. The cells of each unit follow, with each VC
+buffer kept as a module of its own:
 
 | Unit | Cells |
 |---|---|
