@@ -206,23 +206,23 @@ either corner, the block outputs included:
 
 Cells are counted after layout. The detailed routes of the MAC and the
 broadcast unit were each killed once by the kernel's out-of-memory killer
-while other layouts ran, and restarted from their global route. The
-registers' detailed route alone took 12.6 GB of memory and the whole layout
-1 h 46 min on two threads. The multi-lane receiver took 33 min and 7.0 GB and
-the one-VC transmit buffer 51 min beside other builds. On three threads the
-MAC took 39 min and 7.7 GB, the retry transmitter 21 min and 5.3 GB, the
-multi-lane transmitter 9 min and 3.8 GB, and the lane, framer, deframer,
-retry receiver and link control 3 to 5 min and at most 1.7 GB each. The budgets of `8ac2851` come from a
-synthesis before the MAC schedule and retry transmitter timing changes, which
-kept every port. The budgets of `3c91e3c` come from a synthesis before the
-simultaneous wake and the sent-frame counting, which kept the multi-lane
-receiver's ports. The budgets of `2c099e2` come from the synthesis of the RTL
-before the counting moved into `gsl_tx_count`, and those of `2828c6b` from
-the synthesis after it, which gives each port a somewhat different budget.
-The RTL of every unit listed is unchanged at `2828c6b`. The retry
-transmitter's worst setup path ends at `o_nack_taken` with 15 ps. The
-multi-lane transmitter's worst path runs from the `join_guard` setting
-through the count of usable lanes and the pick of lanes to wake into the lead
+while other layouts ran, and restarted from their global route. The registers'
+detailed route alone took 12.6 GB of memory and the whole layout 1 h 46 min on
+two threads. The multi-lane receiver took 33 min and 7.0 GB and the one-VC
+transmit buffer 51 min beside other builds. On three threads the MAC took 39
+min and 7.7 GB, the retry transmitter 21 min and 5.3 GB, the multi-lane
+transmitter 9 min and 3.8 GB, and the lane, framer, deframer, retry receiver
+and link control 3 to 5 min and at most 1.7 GB each. The budgets of `8ac2851`
+come from a synthesis before the MAC schedule and retry transmitter timing
+changes, which kept every port. The budgets of `3c91e3c` come from a synthesis
+before the simultaneous wake and the sent-frame counting, which kept the
+multi-lane receiver's ports. The budgets of `2c099e2` come from the synthesis
+of the RTL before the counting moved into `gsl_tx_count`, and those of
+`2828c6b` from the synthesis after it, which gives each port a somewhat
+different budget. The RTL of every unit listed is unchanged at `2828c6b`. The
+retry transmitter's worst setup path ends at `o_nack_taken` with 15 ps. The
+multi-lane transmitter's worst path runs from the `join_guard` setting through
+the count of usable lanes and the pick of lanes to wake into the lead
 counters, and keeps 29 ps.
 
 The MAC passed once its schedule formed both following slot masks ahead of
