@@ -1522,7 +1522,14 @@ Every unit test runs on seed 1.
        health must raise one unhealthy event and an unmapped one none. Twenty
        SKIP rows must be removed with no error counted, while a SKIP word with
        a bad CRC-8 (``1_7204B0BC``) and one with a code error must each be
-       passed on as a lane error word and counted
+       passed on as a lane error word and counted. With the leak stopped,
+       each error kind alone on a word fills the bucket twice: a code error,
+       a misplaced comma on IDLE, a bad CRC on ALIGN, SKIP, LANE_STATE and
+       STANDBY, a crossed-lane LANE_STATE, and a SKIP with both a misplaced
+       comma and a bad CRC, which counts once. One word below the threshold
+       the lane must stay ACTIVE with one event of each of its kinds per
+       word, and the next word must take it to ALIGNING within 8 cycles of
+       its last symbol, after which it must realign and carry data
      - RST, R14, R20
    * - ``dv/unit/link_ctrl``
      - The INIT handshake on two sides: fresh start, resume at up to 200
@@ -1764,8 +1771,9 @@ does not reach one of them fails.
        between a processed NACK and its RETRY, and a resent broadcast frame
        accepted
    * - ``dv/unit/lane``
-     - A fast NACK at every offset, the bucket reaching its threshold, a
-       receive standby request after STANDBY, ten wakes, one unhealthy event,
+     - A fast NACK at every offset, the bucket reaching its threshold with
+       dense code errors and twice with each error kind alone, a receive
+       standby request after STANDBY, ten wakes, one unhealthy event,
        two damaged SKIP words passed as errors and data checked in every run
    * - ``dv/unit/link_ctrl``
      - An INIT time-out, one with a side kept silent under random loss, an

@@ -775,6 +775,191 @@ module tb_lane;
              mode, request_latency, waited);
   endtask
 
+  // Error kinds for the bucket cases, each carried alone on one word from B
+  typedef enum int unsigned {
+    ERROR_CODE,
+    ERROR_COMMA,
+    ERROR_ALIGN_CRC,
+    ERROR_SKIP_CRC,
+    ERROR_LANE_STATE_CRC,
+    ERROR_STANDBY_CRC,
+    ERROR_CROSSED,
+    ERROR_COMMA_CRC
+  } error_kind_e;
+
+  localparam int unsigned BUCKET_CYCLES = 8;
+  localparam int unsigned BUCKET_GAP = 16;
+  localparam logic [7:0] COMMAS[3] = '{COMMA_CTRL, COMMA_ALIGN, COMMA_END};
+  localparam logic [BYTES_PER_WORD-1:0] CODE_MASKS[4] = '{4'b0001, 4'b1111, 4'b0110, 4'b1000};
+
+  // Build the word of one error kind, varied by its index
+  function automatic gsl_word_t error_word(input error_kind_e kind, input int unsigned index);
+    gsl_word_t word;
+    logic [7:0] comma;
+    int unsigned other_lane;
+    comma      = COMMAS[index%3];
+    other_lane = (LANE_AB + 1 + index % (NUM_LANES - 1)) % NUM_LANES;
+    case (kind)
+      ERROR_CODE: word = '{k: 4'b0000, d: 32'hC0DE_0000 | index};
+      ERROR_COMMA: begin
+        // IDLE has no lane-checked CRC, so the comma in byte 2 or 3 is its only error
+        if (index % 2 == 0)
+          word = '{
+              k: 4'b0101,
+              d: {gsl_crc8({comma, 8'h00, COMMA_CTRL}), comma, 8'h00, COMMA_CTRL}
+          };
+        else word = '{k: 4'b1001, d: {comma, 8'h00, 8'h00, COMMA_CTRL}};
+      end
+      ERROR_ALIGN_CRC: begin
+        word = gsl_align_word('{intent: 5'h00, health: 5'h1f, map: 5'h0f, row: 5'(index)});
+        word.d[31:28] = ~word.d[31:28];
+      end
+      ERROR_SKIP_CRC: begin
+        word = gsl_skip_word();
+        word.d[31:24] = word.d[31:24] ^ (8'h01 << (index % 8));
+      end
+      ERROR_LANE_STATE_CRC: begin
+        // A good one reporting ALIGNING would take the lane down at the first word
+        word = gsl_ctrl_word(CW_LANE_STATE, {5'b0, LS_ALIGNING, 1'b0, 3'(LANE_AB)});
+        word.d[31:24] = ~word.d[31:24];
+      end
+      ERROR_STANDBY_CRC: begin
+        word = gsl_ctrl_word(CW_STANDBY, '0);
+        word.d[31:24] = ~word.d[31:24];
+      end
+      ERROR_CROSSED: begin
+        word = gsl_ctrl_word(CW_LANE_STATE, {5'b0, LS_ACTIVE, 1'b0, 3'(other_lane)});
+      end
+      default: begin
+        // SKIP with a comma in byte 2 and a bad CRC, or with the comma in its CRC byte
+        if (index % 2 == 0)
+          word = '{
+              k: 4'b0101,
+              d: {
+                ~gsl_crc8({comma, {CW_SKIP, 4'h0}, COMMA_CTRL}), comma, {CW_SKIP, 4'h0}, COMMA_CTRL
+              }
+          };
+        else word = '{k: 4'b1001, d: {comma, 8'h00, {CW_SKIP, 4'h0}, COMMA_CTRL}};
+      end
+    endcase
+    return word;
+  endfunction
+
+  // Send one error word from B and give the cycle of its last symbol at A's PHY
+  task automatic land_error(input error_kind_e kind, input int unsigned index,
+                            output longint unsigned last_symbol);
+    longint unsigned first_symbol;
+    special_word[UNIT_B]    = error_word(kind, index);
+    special_repeat[UNIT_B]  = 1;
+    special_pending[UNIT_B] = 1'b1;
+    while (special_pending[UNIT_B]) @(negedge clk);
+    first_symbol = special_strobe_cycle[UNIT_B] + 1 + longint'(delay_back);
+    last_symbol  = first_symbol + longint'(BYTES_PER_WORD) - 1;
+
+    // Flag the code errors on the bytes of the mask
+    if (kind == ERROR_CODE) begin
+      while (cycle <= last_symbol) begin
+        inject_error = (cycle >= first_symbol) && CODE_MASKS[index%4][2'(cycle-first_symbol)];
+        @(negedge clk);
+      end
+      inject_error = 1'b0;
+    end
+  endtask
+
+  // Events A counted for one error kind
+  function automatic int unsigned kind_events(input error_kind_e kind);
+    case (kind)
+      ERROR_CODE: return code_errors[UNIT_A];
+      ERROR_COMMA, ERROR_CROSSED, ERROR_COMMA_CRC: return align_errors[UNIT_A];
+      default: return crc_errors[UNIT_A];
+    endcase
+  endfunction
+
+  // Land threshold - 1 error words on A and require the lane to stay up with each one counted
+  task automatic land_below(input error_kind_e kind, input int unsigned limit,
+                            input int unsigned base);
+    longint unsigned last_symbol;
+    int unsigned     crc_expected;
+    int unsigned     align_expected;
+    clear_counts();
+    for (int unsigned i = 0; i + 1 < limit; i++) begin
+      land_error(kind, base + i, last_symbol);
+      repeat (BUCKET_GAP) @(negedge clk);
+    end
+    crc_expected   = (kind inside {ERROR_ALIGN_CRC, ERROR_SKIP_CRC, ERROR_LANE_STATE_CRC,
+                                   ERROR_STANDBY_CRC, ERROR_COMMA_CRC}) ? limit - 1 : 0;
+    align_expected = (kind inside {ERROR_COMMA, ERROR_CROSSED, ERROR_COMMA_CRC}) ? limit - 1 : 0;
+    if (state[UNIT_A] != 3'(LS_ACTIVE) || !active[UNIT_A] || !healthy[UNIT_A] || realigned != 0 ||
+        deactivations != 0 || rx_req[UNIT_A] || unhealthy_events[UNIT_A] != 0 ||
+        code_errors[UNIT_A] != ((kind == ERROR_CODE) ? limit - 1 : 0) ||
+        align_errors[UNIT_A] != align_expected || crc_errors[UNIT_A] != crc_expected)
+      $fatal(
+          1,
+          "FAIL: %s, %0d words below threshold %0d: state %0d, healthy %b, %0d realigns, events %0d/%0d/%0d",
+          kind.name(),
+          limit - 1,
+          limit,
+          state[UNIT_A],
+          healthy[UNIT_A],
+          realigned,
+          code_errors[UNIT_A],
+          align_errors[UNIT_A],
+          crc_errors[UNIT_A]
+      );
+  endtask
+
+  // Fill the bucket with one error kind to its threshold twice. The second fill shows that the
+  // count cleared at the first.
+  task automatic bucket_case(input error_kind_e kind, input int unsigned limit);
+    longint unsigned last_symbol;
+    int unsigned     down         [2];
+    int unsigned     took_active  [2];
+    int unsigned     took_healthy;
+    int unsigned     events;
+    threshold = 8'(limit);
+    leak      = 8'd0;
+    for (int unsigned round = 0; round < 2; round++) begin
+      land_below(kind, limit, round * limit);
+
+      // Land the word that reaches the threshold
+      land_error(kind, round * limit + limit - 1, last_symbol);
+      while (state[UNIT_A] != 3'(LS_ALIGNING) || realigned == 0) begin
+        if (cycle > last_symbol + longint'(BUCKET_CYCLES))
+          $fatal(
+              1,
+              "FAIL: %s, state %0d, %0d realigns, %0d cycles after the word that reaches %0d",
+              kind.name(),
+              state[UNIT_A],
+              realigned,
+              cycle - last_symbol,
+              limit
+          );
+        @(negedge clk);
+      end
+      down[round] = int'(cycle - last_symbol);
+      repeat (BUCKET_GAP) @(negedge clk);
+      events = kind_events(kind);
+      if (events != limit || unhealthy_events[UNIT_A] != 1 || active[UNIT_A] || healthy[UNIT_A])
+        $fatal(
+            1,
+            "FAIL: %s, %0d events and %0d unhealthy events at threshold %0d",
+            kind.name(),
+            events,
+            unhealthy_events[UNIT_A],
+            limit
+        );
+
+      // Realign and carry data again
+      wait_active(UNIT_B, took_active[round]);
+      wait_healthy(UNIT_A, INIT_TIMEOUT, $sformatf("%s, lane not healthy again", kind.name()),
+                   took_healthy);
+      run_traffic(200);
+    end
+    $display(
+        "  %s: threshold %0d twice, down %0d and %0d cycles after the last symbol, active again after %0d and %0d",
+        kind.name(), limit, down[0], down[1], took_active[0], took_active[1]);
+  endtask
+
   int unsigned took;
   int unsigned seed;
   int unsigned max_latency;
@@ -947,6 +1132,22 @@ module tb_lane;
     wait_active(UNIT_B, took);
     $display("  recovered, active after %0d cycles", took);
     run_traffic(400);
+
+    // Each error kind alone reaches the threshold, with the leak stopped
+    $display("tb_lane: leaky bucket per error kind, leak stopped");
+
+    // Drain what the dense errors left at the default leak before the leak is stopped
+    run_traffic(600);
+    bucket_case(ERROR_CODE, 4);
+    bucket_case(ERROR_COMMA, 3);
+    bucket_case(ERROR_ALIGN_CRC, 3);
+    bucket_case(ERROR_SKIP_CRC, 2);
+    bucket_case(ERROR_LANE_STATE_CRC, 3);
+    bucket_case(ERROR_STANDBY_CRC, 2);
+    bucket_case(ERROR_CROSSED, 4);
+    bucket_case(ERROR_COMMA_CRC, 4);
+    threshold = 8'd8;
+    leak      = 8'd16;
 
     // Loss of signal takes the lane down until the signal returns
     $display("tb_lane: loss of signal");
