@@ -2216,6 +2216,7 @@ task automatic run_test(string name);
     "partner_counters_twice_in_row": test_counters_twice_in_row();
     "partner_nack_align_join": test_nack_align_join();
     "partner_skip_row_sleep": test_skip_row_sleep();
+    "partner_lane_error_kinds": test_lane_error_kinds();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

@@ -588,6 +588,7 @@ module tb_partner;
   `include "gsl_partner_tests_counters_twice.svh"
   `include "gsl_partner_tests_nack_align.svh"
   `include "gsl_partner_tests_skip_sleep.svh"
+  `include "gsl_partner_tests_lane_errors.svh"
 
   // Pick the test
   initial begin
