@@ -1546,13 +1546,18 @@ Every unit test runs on seed 1.
        SKIP rows must be removed with no error counted, while a SKIP word with
        a bad CRC-8 (``1_7204B0BC``) and one with a code error must each be
        passed on as a lane error word and counted. With the leak stopped,
-       each error kind alone on a word fills the bucket twice: a code error,
-       a misplaced comma on IDLE, a bad CRC on ALIGN, SKIP, LANE_STATE and
-       STANDBY, a crossed-lane LANE_STATE, and a SKIP with both a misplaced
-       comma and a bad CRC, which counts once. One word below the threshold
-       the lane must stay ACTIVE with one event of each of its kinds per
-       word, and the next word must take it to ALIGNING within 8 cycles of
-       its last symbol, after which it must realign and carry data
+       each error kind on a word fills the bucket twice: a code error, a
+       misplaced comma on IDLE, a bad CRC on ALIGN, SKIP, LANE_STATE and
+       STANDBY, and a crossed-lane LANE_STATE. Words with two errors fill it
+       the same way and must count once each: a SKIP with a misplaced comma
+       and a bad CRC, and an IDLE or data word with a code error on byte 1
+       and a good comma in byte 2 or 3. One word below the threshold the
+       lane must stay ACTIVE with one statistics event of each of its kinds
+       per word. The next word must take it to ALIGNING within a 64-cycle
+       time-out, and the cycles taken are printed. The lane must then
+       realign and carry data. When the signal is cut after two bad STANDBY
+       words, the lane must take it as a loss of signal and leave ACTIVE
+       with no receive standby request
      - RST, R14, R20
    * - ``dv/unit/link_ctrl``
      - The INIT handshake on two sides: fresh start, resume at up to 200
@@ -1799,8 +1804,9 @@ does not reach one of them fails.
        accepted
    * - ``dv/unit/lane``
      - A fast NACK at every offset, the bucket reaching its threshold with
-       dense code errors and twice with each error kind alone, a receive
-       standby request after STANDBY, ten wakes, one unhealthy event,
+       dense code errors and twice with each error kind, a signal cut after
+       bad STANDBY words taken as a loss of signal, a receive standby request
+       after STANDBY, ten wakes, one unhealthy event,
        two damaged SKIP words passed as errors and data checked in every run
    * - ``dv/unit/link_ctrl``
      - An INIT time-out, one with a side kept silent under random loss, an

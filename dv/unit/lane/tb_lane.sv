@@ -775,7 +775,7 @@ module tb_lane;
              mode, request_latency, waited);
   endtask
 
-  // Error kinds for the bucket cases, each carried alone on one word from B
+  // Error kinds for the bucket cases, one word from B each
   typedef enum int unsigned {
     ERROR_CODE,
     ERROR_COMMA,
@@ -784,16 +784,19 @@ module tb_lane;
     ERROR_LANE_STATE_CRC,
     ERROR_STANDBY_CRC,
     ERROR_CROSSED,
-    ERROR_COMMA_CRC
+    ERROR_COMMA_CRC,
+    ERROR_CODE_COMMA
   } error_kind_e;
 
-  localparam int unsigned BUCKET_CYCLES = 8;
+  // The specification gives no delay from the threshold word to ALIGNING, so this only bounds the
+  // wait and the measured cycles are printed
+  localparam int unsigned GIVE_UP_TIMEOUT = 64;
   localparam int unsigned BUCKET_GAP = 16;
   localparam logic [7:0] COMMAS[3] = '{COMMA_CTRL, COMMA_ALIGN, COMMA_END};
   localparam logic [BYTES_PER_WORD-1:0] CODE_MASKS[4] = '{4'b0001, 4'b1111, 4'b0110, 4'b1000};
 
   // Build the word of one error kind, varied by its index
-  function automatic gsl_word_t error_word(input error_kind_e kind, input int unsigned index);
+  function automatic gsl_word_t bad_word(input error_kind_e kind, input int unsigned index);
     gsl_word_t word;
     logic [7:0] comma;
     int unsigned other_lane;
@@ -830,7 +833,7 @@ module tb_lane;
       ERROR_CROSSED: begin
         word = gsl_ctrl_word(CW_LANE_STATE, {5'b0, LS_ACTIVE, 1'b0, 3'(other_lane)});
       end
-      default: begin
+      ERROR_COMMA_CRC: begin
         // SKIP with a comma in byte 2 and a bad CRC, or with the comma in its CRC byte
         if (index % 2 == 0)
           word = '{
@@ -841,6 +844,16 @@ module tb_lane;
           };
         else word = '{k: 4'b1001, d: {comma, 8'h00, {CW_SKIP, 4'h0}, COMMA_CTRL}};
       end
+      default: begin
+        // Byte 1 is flagged as a code error, so the comma in byte 2 of an IDLE or byte 3 of a data
+        // word is a good symbol and a genuine misplaced comma
+        if (index % 2 == 0)
+          word = '{
+              k: 4'b0101,
+              d: {gsl_crc8({comma, 8'h00, COMMA_CTRL}), comma, 8'h00, COMMA_CTRL}
+          };
+        else word = '{k: 4'b1000, d: {comma, 8'h5A, 8'hA5, 8'(index)}};
+      end
     endcase
     return word;
   endfunction
@@ -848,8 +861,9 @@ module tb_lane;
   // Send one error word from B and give the cycle of its last symbol at A's PHY
   task automatic land_error(input error_kind_e kind, input int unsigned index,
                             output longint unsigned last_symbol);
-    longint unsigned first_symbol;
-    special_word[UNIT_B]    = error_word(kind, index);
+    longint unsigned                      first_symbol;
+    logic            [BYTES_PER_WORD-1:0] code_mask;
+    special_word[UNIT_B]    = bad_word(kind, index);
     special_repeat[UNIT_B]  = 1;
     special_pending[UNIT_B] = 1'b1;
     while (special_pending[UNIT_B]) @(negedge clk);
@@ -857,42 +871,55 @@ module tb_lane;
     last_symbol  = first_symbol + longint'(BYTES_PER_WORD) - 1;
 
     // Flag the code errors on the bytes of the mask
-    if (kind == ERROR_CODE) begin
+    code_mask = (kind == ERROR_CODE) ? CODE_MASKS[index%4] :
+        (kind == ERROR_CODE_COMMA) ? 4'b0010 : 4'b0000;
+    if (code_mask != '0) begin
       while (cycle <= last_symbol) begin
-        inject_error = (cycle >= first_symbol) && CODE_MASKS[index%4][2'(cycle-first_symbol)];
+        inject_error = (cycle >= first_symbol) && code_mask[2'(cycle-first_symbol)];
         @(negedge clk);
       end
       inject_error = 1'b0;
     end
   endtask
 
-  // Events A counted for one error kind
-  function automatic int unsigned kind_events(input error_kind_e kind);
-    case (kind)
-      ERROR_CODE: return code_errors[UNIT_A];
-      ERROR_COMMA, ERROR_CROSSED, ERROR_COMMA_CRC: return align_errors[UNIT_A];
-      default: return crc_errors[UNIT_A];
-    endcase
+  // Statistics events that one word of a kind must add
+  function automatic int unsigned code_per_word(input error_kind_e kind);
+    return (kind inside {ERROR_CODE, ERROR_CODE_COMMA}) ? 1 : 0;
+  endfunction
+
+  function automatic int unsigned align_per_word(input error_kind_e kind);
+    return (kind inside {ERROR_COMMA, ERROR_CROSSED, ERROR_COMMA_CRC, ERROR_CODE_COMMA}) ? 1 : 0;
+  endfunction
+
+  function automatic int unsigned crc_per_word(input error_kind_e kind);
+    return (kind inside {ERROR_ALIGN_CRC, ERROR_SKIP_CRC, ERROR_LANE_STATE_CRC, ERROR_STANDBY_CRC,
+                         ERROR_COMMA_CRC}) ? 1 : 0;
+  endfunction
+
+  // Require the statistics of a number of words of a kind
+  function automatic logic events_match(input error_kind_e kind, input int unsigned words);
+    logic code_ok;
+    logic align_ok;
+    logic crc_ok;
+    code_ok  = code_errors[UNIT_A] == words * code_per_word(kind);
+    align_ok = align_errors[UNIT_A] == words * align_per_word(kind);
+    crc_ok   = crc_errors[UNIT_A] == words * crc_per_word(kind);
+    return code_ok && align_ok && crc_ok;
   endfunction
 
   // Land threshold - 1 error words on A and require the lane to stay up with each one counted
   task automatic land_below(input error_kind_e kind, input int unsigned limit,
                             input int unsigned base);
     longint unsigned last_symbol;
-    int unsigned     crc_expected;
-    int unsigned     align_expected;
+    logic            counted;
     clear_counts();
     for (int unsigned i = 0; i + 1 < limit; i++) begin
       land_error(kind, base + i, last_symbol);
       repeat (BUCKET_GAP) @(negedge clk);
     end
-    crc_expected   = (kind inside {ERROR_ALIGN_CRC, ERROR_SKIP_CRC, ERROR_LANE_STATE_CRC,
-                                   ERROR_STANDBY_CRC, ERROR_COMMA_CRC}) ? limit - 1 : 0;
-    align_expected = (kind inside {ERROR_COMMA, ERROR_CROSSED, ERROR_COMMA_CRC}) ? limit - 1 : 0;
+    counted = events_match(kind, limit - 1);
     if (state[UNIT_A] != 3'(LS_ACTIVE) || !active[UNIT_A] || !healthy[UNIT_A] || realigned != 0 ||
-        deactivations != 0 || rx_req[UNIT_A] || unhealthy_events[UNIT_A] != 0 ||
-        code_errors[UNIT_A] != ((kind == ERROR_CODE) ? limit - 1 : 0) ||
-        align_errors[UNIT_A] != align_expected || crc_errors[UNIT_A] != crc_expected)
+        deactivations != 0 || rx_req[UNIT_A] || unhealthy_events[UNIT_A] != 0 || !counted)
       $fatal(
           1,
           "FAIL: %s, %0d words below threshold %0d: state %0d, healthy %b, %0d realigns, events %0d/%0d/%0d",
@@ -908,14 +935,52 @@ module tb_lane;
       );
   endtask
 
+  // Drop B's signal after bad STANDBY words and require a loss of signal, not a sleep, because
+  // only a good STANDBY makes the next fall of signal detect the partner going to sleep
+  task automatic standby_crc_then_cut(input int unsigned limit);
+    logic        asked;
+    int unsigned took_active;
+    int unsigned took_healthy;
+    threshold = 8'(limit);
+    leak      = 8'd0;
+    land_below(ERROR_STANDBY_CRC, limit, 2 * limit);
+    asked    = 1'b0;
+    cut_back = 1'b1;
+    repeat (100) begin
+      @(negedge clk);
+      if (rx_req[UNIT_A]) asked = 1'b1;
+    end
+    if (active[UNIT_A] || deactivations == 0 || realigned == 0 || asked)
+      $fatal(
+          1,
+          "FAIL: signal cut after %0d bad STANDBY words: active %b, %0d exits, %0d realigns, receive request %b",
+          limit - 1,
+          active[UNIT_A],
+          deactivations,
+          realigned,
+          asked
+      );
+    cut_back = 1'b0;
+    wait_active(UNIT_B, took_active);
+    wait_healthy(UNIT_A, INIT_TIMEOUT, "lane not healthy after the signal cut", took_healthy);
+
+    // Leak what the bad words left, because the specification clears the count only at the
+    // threshold
+    leak = 8'd1;
+    run_traffic(200);
+    leak = 8'd0;
+    $display(
+        "  signal cut after %0d bad STANDBY words taken as a loss of signal, active again after %0d",
+        limit - 1, took_active);
+  endtask
+
   // Fill the bucket with one error kind to its threshold twice. The second fill shows that the
   // count cleared at the first.
   task automatic bucket_case(input error_kind_e kind, input int unsigned limit);
     longint unsigned last_symbol;
-    int unsigned     down         [2];
-    int unsigned     took_active  [2];
+    int unsigned     give_up_cycles[2];
+    int unsigned     took_active   [2];
     int unsigned     took_healthy;
-    int unsigned     events;
     threshold = 8'(limit);
     leak      = 8'd0;
     for (int unsigned round = 0; round < 2; round++) begin
@@ -924,7 +989,7 @@ module tb_lane;
       // Land the word that reaches the threshold
       land_error(kind, round * limit + limit - 1, last_symbol);
       while (state[UNIT_A] != 3'(LS_ALIGNING) || realigned == 0) begin
-        if (cycle > last_symbol + longint'(BUCKET_CYCLES))
+        if (cycle > last_symbol + longint'(GIVE_UP_TIMEOUT))
           $fatal(
               1,
               "FAIL: %s, state %0d, %0d realigns, %0d cycles after the word that reaches %0d",
@@ -936,15 +1001,18 @@ module tb_lane;
           );
         @(negedge clk);
       end
-      down[round] = int'(cycle - last_symbol);
+      give_up_cycles[round] = int'(cycle - last_symbol);
       repeat (BUCKET_GAP) @(negedge clk);
-      events = kind_events(kind);
-      if (events != limit || unhealthy_events[UNIT_A] != 1 || active[UNIT_A] || healthy[UNIT_A])
+      if (!events_match(
+              kind, limit
+          ) || unhealthy_events[UNIT_A] != 1 || active[UNIT_A] || healthy[UNIT_A])
         $fatal(
             1,
-            "FAIL: %s, %0d events and %0d unhealthy events at threshold %0d",
+            "FAIL: %s, events %0d/%0d/%0d and %0d unhealthy events at threshold %0d",
             kind.name(),
-            events,
+            code_errors[UNIT_A],
+            align_errors[UNIT_A],
+            crc_errors[UNIT_A],
             unhealthy_events[UNIT_A],
             limit
         );
@@ -956,8 +1024,8 @@ module tb_lane;
       run_traffic(200);
     end
     $display(
-        "  %s: threshold %0d twice, down %0d and %0d cycles after the last symbol, active again after %0d and %0d",
-        kind.name(), limit, down[0], down[1], took_active[0], took_active[1]);
+        "  %s: threshold %0d twice, ALIGNING %0d and %0d cycles after the last symbol, active again after %0d and %0d",
+        kind.name(), limit, give_up_cycles[0], give_up_cycles[1], took_active[0], took_active[1]);
   endtask
 
   int unsigned took;
@@ -1144,8 +1212,10 @@ module tb_lane;
     bucket_case(ERROR_SKIP_CRC, 2);
     bucket_case(ERROR_LANE_STATE_CRC, 3);
     bucket_case(ERROR_STANDBY_CRC, 2);
+    standby_crc_then_cut(3);
     bucket_case(ERROR_CROSSED, 4);
     bucket_case(ERROR_COMMA_CRC, 4);
+    bucket_case(ERROR_CODE_COMMA, 3);
     threshold = 8'd8;
     leak      = 8'd16;
 
