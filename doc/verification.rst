@@ -1959,10 +1959,12 @@ The table is ``dv/mutants/mutants.tsv`` (old text, new text and the test that
 catches it), and waivers with their reasons go in ``dv/mutants/waivers.tsv``.
 ``dv/mutants/draw.sh`` draws the lines and the faults, and
 ``dv/mutants/run.sh`` runs them. The product RTL is never changed to lose a
-mutant. Rows M122 to M126 are written by hand, not drawn. They put faults on
-the line that adds a lane's error words to its leaky bucket: one counts a
-misplaced comma or a lane-word CRC error only when both are on the word, and
-each of the other four drops one error kind.
+mutant. Rows M122 to M127 are written by hand, not drawn. They put faults on
+the line that adds a lane's error words to its leaky bucket. M122 counts a
+misplaced comma or a lane-word CRC error only when both are on the word, M123
+to M126 each drop one error kind, and M127 counts a word with both a code
+error and a misplaced comma as no error. Dropping a term and the exclusive
+OR are outside ``draw.sh``'s operator list.
 
 .. list-table::
    :header-rows: 1
@@ -1976,10 +1978,10 @@ each of the other four drops one error kind.
      - Not killed
    * - ``lane``
      - M01 to M03, M50, M51, M88, M89, M98, M99, M105 to M108, M122 to
-       M126
-     - 18
-     - 8, 10
-     - 18
+       M127
+     - 19
+     - 8, 11
+     - 19
      - none
    * - ``ml``
      - M04 to M06, M46 to M49, M72, M73, M82, M83, M93, M94, M102 to M104,
@@ -2050,9 +2052,9 @@ each of the other four drops one error kind.
      - none
    * - Total
      -
-     - 120
-     - 64, 56
-     - 113
+     - 121
+     - 64, 57
+     - 114
      - 7 proved equivalent, none waived
 
 Each run is judged by its test's own verdict. It survives when a line of its
