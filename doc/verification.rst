@@ -1298,22 +1298,29 @@ the ALIGN row. Give ``+NO_SKIP`` to run a test without the partner's SKIP rows.
    * - ``partner_lane_error_kinds``
      - 67, 68, 69
      - Four lanes each way with traffic, ``error_threshold`` 3 and
-       ``error_leak`` 0. Toward the block on the hot spare, two words and
-       then a third carry one error kind each: a code error flag on byte 1, 2
-       or 3 with the symbol kept, so no CRC fails, a comma in byte 1, 2 or 3
-       of an IDLE word, a flipped bit 20 in an ALIGN word and in a SKIP word,
-       a bad CRC-8 on a LANE_STATE word and on a STANDBY word, a LANE_STATE
-       word with another lane's number, and an ALIGN word with both a comma
-       in byte 1 or 2 and a bad CRC-4. After two words the lane must still
-       be ACTIVE in ``LANE_STATE``, with its own counter up by exactly two
-       and the others unchanged. The third word must make the block send
-       LANE_STATE(ALIGNING) on lane 4 within 400 cycles, show ALIGNING in
-       ``LANE_STATE``, add one health loss and send the partner's lane back
-       to ALIGNING, and the lane must be ACTIVE and healthy again afterwards.
-       With ``error_leak`` 16, two batches of two words 64 words apart must
-       leave the lane ACTIVE. Every damaged word must reach the block's
-       receive port, the spare's receive standby request must stay low, and
-       the data lanes must see no NACK and lose no packet
+       ``error_leak`` 0. Toward the block on the hot spare, two words and then
+       a third carry the same damage, one kind at a time: a code error flag on
+       byte 1, 2 or 3 with the symbol kept, so no CRC fails, a comma in byte
+       1, 2 or 3 of an IDLE or SIF control word, a flipped bit 20 in an ALIGN
+       word and in a SKIP word, a bad CRC-8 on a LANE_STATE word that reports
+       ALIGNING for lane 4 and on a STANDBY word, a LANE_STATE word with
+       another lane's number, an ALIGN word with both a comma in byte 1 or 2
+       and a bad CRC-4, and an IDLE or SIF control word with a comma in one
+       byte and a code error flag on another. Each word must add exactly one
+       to the bucket. After two words the lane must still be ACTIVE in
+       ``LANE_STATE``, with the counter of the kind up by exactly two and the
+       other counters unchanged. The word with a comma and a bad CRC-4 must
+       raise both the alignment and the word error counter, and the word with
+       a comma and a code error both the code and the alignment error counter.
+       The third word must make the block send LANE_STATE(ALIGNING) on lane 4
+       within 400 cycles, show ALIGNING in ``LANE_STATE``, add one health loss
+       and send the partner's lane back to ALIGNING, and the lane must be
+       ACTIVE and healthy again afterwards. With ``error_leak`` 16, two
+       batches of two words 64 words apart must leave the lane ACTIVE, and
+       once the leak is stopped the lane must give up within three more words.
+       Every damaged word must reach the block's receive port, and the data
+       lanes must see no NACK and lose no packet. The block must also keep the
+       spare's receive standby request low for the whole test
      - R20, I1
 
 Requirements and their top-level tests
@@ -1420,8 +1427,8 @@ in the table at the end of `Top-level tests`_.
        ``partner_lane_error_kinds``
      - A damaged word that does not add exactly one lane error, a lane
        with code errors on every symbol that keeps its health, and an error
-       kind alone on a word that does not bring the spare to ALIGNING at the
-       threshold, or does so one word early
+       kind alone on a word, or two kinds on one word, that does not bring
+       the spare to ALIGNING at the threshold, or does so one word early
    * - Standby and wake handshake with the PHY
      - ``wake_latency``, ``partner_wake``, ``partner_wake_raise``,
        ``partner_wake_raise_stuck``, every test
@@ -1785,8 +1792,8 @@ does not reach one of them fails.
    * - ``partner_skip_damage``
      - Eight damaged SKIP words and four late ALIGN words taken by the partner
    * - ``partner_lane_error_kinds``
-     - Three damaged words of each of the eight kinds at the block's receive
-       port on lane 4, nine returns of the lane to ALIGNING and ACTIVE again,
+     - Three damaged words of each of the nine kinds at the block's receive
+       port on lane 4, ten returns of the lane to ALIGNING and ACTIVE again,
        and a leak between two batches
    * - ``dv/unit/bc``
      - Exactly three overflow drops with the sink stalled, and one
@@ -2834,14 +2841,15 @@ with the make target given.
        No NACK episode, no packet lost
      - Lane kept at its join (R18)
    * - ``make build/partner/partner_lane_error_kinds@67.pass``
-     - For each of the eight error kinds, two words left lane 4 ACTIVE with
+     - For each of the nine error kinds, two words left lane 4 ACTIVE with
        only that kind's counter up by two (both the alignment and the word
-       error counter for the word with both errors), and the third sent the
-       lane to ALIGNING 11 cycles after it reached the receive port, with one
-       health loss. The lane was ACTIVE and healthy again 48 cycles later.
-       With the leak on, four words did not take the lane down, and with the
-       leak stopped it went down at the third word after. No NACK, no packet
-       lost
+       error counter for the comma with a bad CRC-4, both the code and the
+       alignment error counter for the comma with a code error), and the
+       third sent the lane to ALIGNING 11 cycles after it reached the receive
+       port, with one health loss. The lane was ACTIVE and healthy again 48
+       cycles later. With the leak on, four words did not take the lane down,
+       and with the leak stopped it went down at the third word after. No
+       NACK, no packet lost
      - Error counting as specified (R20)
    * - ``make build/partner/partner_join_guard@38.pass``
      - The dead lane is withdrawn 516 cycles after its join

@@ -18,7 +18,8 @@ typedef enum int {
   KIND_LANE_STATE_CRC,
   KIND_STANDBY_CRC,
   KIND_CROSSED,
-  KIND_COMMA_CRC
+  KIND_COMMA_CRC,
+  KIND_CODE_COMMA
 } spare_kind_e;
 
 // Damage toward the block on the spare
@@ -38,6 +39,8 @@ int          spare_arrived;
 longint      spare_arrived_cycle;
 int          spare_aligning_words;
 longint      spare_aligning_cycle;
+int          spare_aligning_mark;
+longint      spare_aligning_first_cycle;
 int          other_aligning_words;
 longint      spare_rx_sleep_cycles;
 
@@ -48,6 +51,7 @@ initial begin
   spare_phase_known = 0;
   spare_arrived = 0;
   spare_aligning_words = 0;
+  spare_aligning_mark = 0;
   other_aligning_words = 0;
   spare_rx_sleep_cycles = 0;
 end
@@ -58,8 +62,8 @@ function automatic bit spare_target(spare_kind_e kind, pt_word_t word);
   return pt_classify(word) == PT_ALIGN;
 endfunction
 
-// IDLE word with a comma in byte 1, 2 or 3. Bytes 1 and 2 keep a good CRC-8, and in byte 3 the
-// comma takes the CRC's place, which the lane does not check on an IDLE word.
+// Control word with a comma in byte 1, 2 or 3, which is SIF for byte 1 and IDLE otherwise. The
+// lane checks the CRC-8 of neither, so the comma in byte 3 can take the CRC's place.
 function automatic pt_word_t comma_idle(int position);
   pt_word_t word;
   logic [7:0] byte1;
@@ -83,26 +87,38 @@ function automatic pt_word_t comma_bad_align(pt_word_t word, int position);
   return changed;
 endfunction
 
+// Flag a code error on one byte of the word that has just entered the spare's channel
+function automatic void flag_code_error(int position);
+  int slot;
+  slot = (phy_in.lanes[SPARE_LANE].head - 3 + position + gsl_tb_phy_pkg::PIPE_SIZE) %
+      gsl_tb_phy_pkg::PIPE_SIZE;
+  phy_in.lanes[SPARE_LANE].pipe[slot].error = 1'b1;
+endfunction
+
 // Put one error kind on the word that has just entered the spare's channel
 function automatic void spare_damage(pt_word_t word, int index);
   pt_word_t changed;
   int       position;
-  int       slot;
   position = 1 + index % 3;
   changed  = word;
   case (spare_kind)
     KIND_CODE: begin
       // Flag the code error and keep the symbol, so no CRC check can fail as well
-      slot = (phy_in.lanes[SPARE_LANE].head - 3 + position + gsl_tb_phy_pkg::PIPE_SIZE) %
-          gsl_tb_phy_pkg::PIPE_SIZE;
-      phy_in.lanes[SPARE_LANE].pipe[slot].error = 1'b1;
+      flag_code_error(position);
       phy_in.lanes[SPARE_LANE].words_damaged++;
+      return;
+    end
+    KIND_CODE_COMMA: begin
+      // Put the code error on another byte than the comma, so both are seen
+      phy_in.lanes[SPARE_LANE].rewrite(gsl_tb_pkg::tb_word_t'(comma_idle(position)));
+      flag_code_error(1 + (index + 1) % 3);
       return;
     end
     KIND_COMMA: changed = comma_idle(position);
     KIND_ALIGN_CRC, KIND_SKIP_CRC: changed.d[20] = !changed.d[20];
     KIND_LANE_STATE_CRC: begin
-      changed = pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_ACTIVE), 1'b0, 3'(SPARE_LANE)});
+      // Report ALIGNING, which would take the lane down at the first word if it were taken
+      changed = pt_control(PT_TYPE_LANE_STATE, {5'h00, 3'(PT_LANE_ALIGNING), 1'b0, 3'(SPARE_LANE)});
       changed.d[28] = !changed.d[28];
     end
     KIND_STANDBY_CRC: begin
@@ -189,6 +205,7 @@ always @(negedge clk) begin
         if (spare_aligning_words == 0 || cycle - spare_aligning_cycle > 64) begin
           $display("[%0d] the block sends LANE_STATE(ALIGNING) on lane %0d", cycle, l);
         end
+        if (spare_aligning_words == spare_aligning_mark) spare_aligning_first_cycle = cycle;
         spare_aligning_words++;
         spare_aligning_cycle = cycle;
       end else begin
@@ -259,6 +276,10 @@ function automatic void kind_counts(spare_kind_e kind, int count, output int exp
   expected = '{0, 0, 0};
   case (kind)
     KIND_CODE: expected[0] = count;
+    KIND_CODE_COMMA: begin
+      expected[0] = count;
+      expected[1] = count;
+    end
     KIND_COMMA, KIND_CROSSED: expected[1] = count;
     KIND_COMMA_CRC: begin
       expected[1] = count;
@@ -334,7 +355,7 @@ task automatic wait_give_up(string what, int aligning, int realigns, output long
           ));
   require(register_seen, $sformatf(
           "%s: the block's LANE_STATE never showed lane %0d in ALIGNING", what, SPARE_LANE));
-  took = spare_aligning_cycle - start;
+  took = spare_aligning_first_cycle - start;
   while (partner.lane_realigns == realigns && cycle - start < SPARE_GIVE_UP_CYCLES) begin
     @(posedge clk);
   end
@@ -369,6 +390,7 @@ task automatic run_kind(spare_kind_e kind, output int gave_up);
   wait_spare_ready(SPARE_RETURN_CYCLES, $sformatf("lane %0d ready for %s", SPARE_LANE, what), back);
   read_lane_errors(SPARE_LANE, earlier);
   aligning = spare_aligning_words;
+  spare_aligning_mark = aligning;
   realigns = partner.lane_realigns;
   $display("[%0d] %s: %0d words on lane %0d", cycle, what, SPARE_THRESHOLD - 1, SPARE_LANE);
 
@@ -411,6 +433,7 @@ task automatic run_leak(output int words, output int gave_ups);
   wait_spare_ready(SPARE_RETURN_CYCLES, "lane ready for the leak", back);
   read_lane_errors(SPARE_LANE, earlier);
   aligning = spare_aligning_words;
+  spare_aligning_mark = aligning;
   realigns = partner.lane_realigns;
   apb_write(REG_LANE_ERROR, (32'(SPARE_LEAK) << 8) | 32'(SPARE_THRESHOLD));
   apb_read(REG_LANE_ERROR, value);
@@ -432,7 +455,7 @@ task automatic run_leak(output int words, output int gave_ups);
     words++;
     wait_give_up_quiet();
   end
-  took = spare_aligning_cycle - spare_arrived_cycle;
+  took = spare_aligning_first_cycle - spare_arrived_cycle;
   $display("[%0d] leak: lane %0d gave up %0d cycles after word %0d", cycle, SPARE_LANE, took,
            words);
   while (partner.lane_realigns == realigns && cycle - spare_arrived_cycle < SPARE_GIVE_UP_CYCLES)
@@ -452,11 +475,12 @@ task automatic run_leak(output int words, output int gave_ups);
   gave_ups = 1;
 endtask
 
-// Every error kind alone on the hot spare's received words, with the threshold at 3 and no leak,
-// then a word with a misplaced comma and a bad CRC-4, which counts once, then a leak between
-// errors. The spare carries no framer word, so the data lanes and their traffic see no error.
+// Lane error kinds
+//
+// Only the spare is damaged because it carries no framer word, so the data lanes and their
+// traffic must see no error at all.
 task automatic test_lane_error_kinds();
-  spare_kind_e kinds[8] = '{
+  spare_kind_e kinds[9] = '{
       KIND_CODE,
       KIND_COMMA,
       KIND_ALIGN_CRC,
@@ -464,12 +488,13 @@ task automatic test_lane_error_kinds();
       KIND_LANE_STATE_CRC,
       KIND_STANDBY_CRC,
       KIND_CROSSED,
-      KIND_COMMA_CRC
+      KIND_COMMA_CRC,
+      KIND_CODE_COMMA
   };
-  int start[4];
-  int finish_at[4];
+  int counts_before[4];
+  int counts_after[4];
   int gave_ups;
-  int one;
+  int gave_up;
   int leak_words;
   logic [31:0] value;
   longint back;
@@ -483,14 +508,14 @@ task automatic test_lane_error_kinds();
   load_in_background(300);
 
   // Threshold 3, no leak
-  read_lane_errors(SPARE_LANE, start);
-  require(start[0] == 0 && start[1] == 0 && start[2] == 0 && start[3] == 0, $sformatf(
+  read_lane_errors(SPARE_LANE, counts_before);
+  require(counts_before == '{0, 0, 0, 0}, $sformatf(
           "lane %0d counted errors before the test (%0d, %0d, %0d, %0d)",
           SPARE_LANE,
-          start[0],
-          start[1],
-          start[2],
-          start[3]
+          counts_before[0],
+          counts_before[1],
+          counts_before[2],
+          counts_before[3]
           ));
   apb_write(REG_LANE_ERROR, 32'(SPARE_THRESHOLD));
   apb_read(REG_LANE_ERROR, value);
@@ -499,24 +524,24 @@ task automatic test_lane_error_kinds();
   spare_watch = 1;
   gave_ups = 0;
   foreach (kinds[k]) begin
-    run_kind(kinds[k], one);
-    gave_ups += one;
+    run_kind(kinds[k], gave_up);
+    gave_ups += gave_up;
   end
-  run_leak(leak_words, one);
-  gave_ups += one;
+  run_leak(leak_words, gave_up);
+  gave_ups += gave_up;
 
   // The data lanes were not touched
   spare_watch = 0;
   keep_loading = 0;
   drain(200000);
-  read_lane_errors(SPARE_LANE, finish_at);
+  read_lane_errors(SPARE_LANE, counts_after);
   $display(
       "RESULT %s: lane %0d: %0d damaged words applied, %0d reached the block, code errors %0d, alignment errors %0d, word errors %0d, health losses %0d, %0d give-ups, LANE_STATE(ALIGNING) words %0d on lane %0d and %0d on other lanes, receive standby request high %0d cycles",
-      test_name, SPARE_LANE, spare_applied, spare_arrived, finish_at[0], finish_at[1],
-      finish_at[2], finish_at[3], gave_ups, spare_aligning_words, SPARE_LANE, other_aligning_words,
-      spare_rx_sleep_cycles);
+      test_name, SPARE_LANE, spare_applied, spare_arrived, counts_after[0], counts_after[1],
+      counts_after[2], counts_after[3], gave_ups, spare_aligning_words, SPARE_LANE,
+      other_aligning_words, spare_rx_sleep_cycles);
   require(spare_applied == spare_arrived, "a damaged word did not reach the block");
-  require(finish_at[3] == gave_ups, "health losses differ from the give-ups");
+  require(counts_after[3] == gave_ups, "health losses differ from the give-ups");
   require(other_aligning_words == 0, "a data lane went back to ALIGNING");
   require(spare_rx_sleep_cycles == 0, "the block put the spare's receiver to sleep");
   require_clean();
