@@ -2077,8 +2077,8 @@ log of a mutant that does not build. At the end it prints the count of rows
 for each verdict (killed, equivalent, survivors waived and not waived, and
 each kind of failed run), and it fails when the count of verdicts differs
 from the count of rows it ran. The last run of the whole table, by
-``make mutants`` within ``.ci/run`` on a clean clone of ``d9a3ed3`` with
-every baseline surviving, printed ``mutants: 115 rows, 108 killed, 7
+``make mutants`` within ``.ci/run`` on a clean clone of ``977e1ce`` with
+every baseline surviving, printed ``mutants: 121 rows, 114 killed, 7
 equivalent``.
 
 Proofs of equivalence
@@ -2547,7 +2547,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were printed by the check of ``make coverage`` within
-``.ci/run`` on a clean clone of ``d9a3ed3``, over the runs of every unit,
+``.ci/run`` on a clean clone of ``977e1ce``, over the runs of every unit,
 back-to-back and partner test, with 112 lines excluded.
 
 .. list-table::
@@ -2995,5 +2995,16 @@ No test covers the following.
   that cycle.
 * A STANDBY word in an ALIGN row. Neither the partner model nor the
   back-to-back row merge checks which word an unmapped lane sends there.
+* Lane errors outside an ACTIVE lane's aligned receiver.
+  ``partner_lane_error_kinds`` and the lane test's bucket cases damage words
+  only on an ACTIVE lane, so neither shows that errors before alignment are
+  not counted, and no top-level test fills the bucket of a mapped data lane
+  with one error kind.
+* The leak period. ``partner_lane_error_kinds`` shows that a leak of one per
+  16 words keeps the spare up across 64 words and that an ``error_leak`` of
+  zero stops it, but a leak of one per 32 words would also pass.
+* A STANDBY word with a bad CRC-8 taken as good. The lane test's signal cut
+  after such words has not been shown to catch a fault, because the one
+  fault tried already fails the check below the threshold.
 * Layout of the VC banks' own logic outside their VC buffers, of the
   sent-frame counting unit ``gsl_tx_count``, and of the whole block.

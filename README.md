@@ -137,8 +137,8 @@ committed, from random initial state with assertions on.
 | One VC alone, four lanes, 1 KB packets, channel latency 5 cycles (the least the PHY model gives) | fills the link | 93.81% at 0 and at 32 cycles of skew | `make test`, top `single_vc` |
 | One VC alone at the specification's stated limit, channel latency 17 cycles, 32 cycles of skew | fills the link (92%) | 91.61% | `make test`, top `single_vc` (known failure) |
 | Line and branch coverage of the RTL, merged over every unit, back-to-back and partner test | at least 90% each | 99.6% of lines (3,368 of 3,380), 98.9% of branches (1,423 of 1,439), 71 of 71 cover points hit | `make coverage` |
-| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed or proved equivalent by a tool, at most two waived | 115 rows: 108 killed, 4 proved equivalent by eqy (M22, M26, M29, M47) and 3 by miter proofs from reset (M63, M74, M82), none waived. The whole table ran on the final RTL in `.ci/run` | `make mutants` |
-| Time of the CI test command on 8 cores | at most 30 minutes | 18 min 18 s for `.ci/run` on a clean clone of `d9a3ed3` with an empty HOME | `.ci/run` |
+| Mutant rows, each judged by its test's own verdict after every named test survived on the unmutated RTL | every survivor killed or proved equivalent by a tool, at most two waived | 121 rows: 114 killed, 4 proved equivalent by eqy (M22, M26, M29, M47) and 3 by miter proofs from reset (M63, M74, M82), none waived. The whole table ran on the final RTL in `.ci/run` | `make mutants` |
+| Time of the CI test command on 8 cores | at most 30 minutes | 17 min 39 s for `.ci/run` on a clean clone of `977e1ce` with an empty HOME | `.ci/run` |
 | Worst setup slack, ASAP7 slow corner, 575 MHz, synthesized netlist before placement, ideal clock | at least 0 | −84 ps (+616 ps at the fast corner), on paths from `i_rst_n`, whose net has no buffers before placement. The paths from every other start point keep +231 ps (+782 ps fast) | `make synth` |
 | Worst hold slack, same netlist before placement and hold repair | at least 0 | −14 ps slow, −49 ps fast, on lane receive and register-file macro write-data pins | `make synth` |
 | Synthesized size | reported | 213,896 cells and 42 register-file macros | `make synth` |
@@ -290,4 +290,5 @@ loses more than 35 ps at a macro input, raise `GSL_MACRO_HOLD_MARGIN`.
 | After an orderly sleep at 32 cycles of skew, the receive direction stays up with 4 cycles to spare before the deskew drops the slept lane for silence. A lane woken by an intent that never aligns keeps its last own map for the no-healthy-lane rule until it is healthy, and two lanes slept in quick succession can hide a real loss for up to the skew plus 3 cycles. | Worked from the RTL, not measured. Design review row 51. |
 | The VERSION register reads 1.0, but the block is not yet released as 1.0. | The VC banks' own logic and `gsl_tx_count` are in no layout, the whole block has not been laid out, and the paths through a unit between two others still need flops. Every other unit has passed layout alone. |
 | The CRC-16 misses a lost data word about once in 65,536 cases, because the end word carries no length. | Inherent in the frame format. The framer unit test counts such misses. |
+| The tests of the lane's error count damage words only on an ACTIVE lane, and no test measures the leak period. A leak of one per 32 words would pass where one per 16 is set. | `partner_lane_error_kinds` fills the spare's bucket with each error kind, and with two kinds on one word, and the lane unit test does the same on one lane. Neither shows that errors before alignment are not counted, and no top-level test fills a mapped data lane's bucket. |
 | Unit tests were written by the designers of their units. The top-level and partner testbenches were written from the specification alone. | Only the top-level environments are independent. |
