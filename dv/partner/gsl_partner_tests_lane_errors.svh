@@ -376,7 +376,7 @@ task automatic wait_give_up_quiet();
 endtask
 
 // T - 1 words of one kind leave the spare ACTIVE, and the T-th sends it back to ALIGNING
-task automatic run_kind(spare_kind_e kind, output int gave_up);
+task automatic run_kind(spare_kind_e kind);
   int           earlier  [4];
   int           middle   [4];
   int           after    [4];
@@ -418,15 +418,15 @@ task automatic run_kind(spare_kind_e kind, output int gave_up);
       test_name, what, SPARE_THRESHOLD - 1, SPARE_LANE, middle[0] - earlier[0],
       middle[1] - earlier[1], middle[2] - earlier[2], SPARE_THRESHOLD, took, seen,
       after[3] - earlier[3], back);
-  gave_up = 1;
 endtask
 
 // A leak between errors delays the give-up
-task automatic run_leak(output int words, output int gave_ups);
+task automatic run_leak();
   int            earlier  [4];
   int            after    [4];
   int            aligning;
   int            realigns;
+  int            words;
   longint        took;
   longint        back;
   logic   [31:0] value;
@@ -472,7 +472,6 @@ task automatic run_leak(output int words, output int gave_ups);
   $display(
       "RESULT %s: leak %0d: %0d words with a leak of %0d words between two batches left lane %0d ACTIVE, it gave up at word %0d after the leak stopped",
       test_name, SPARE_LEAK, 2 * (SPARE_THRESHOLD - 1), 4 * SPARE_LEAK, SPARE_LANE, words);
-  gave_ups = 1;
 endtask
 
 // Lane error kinds
@@ -494,8 +493,6 @@ task automatic test_lane_error_kinds();
   int counts_before[4];
   int counts_after[4];
   int gave_ups;
-  int gave_up;
-  int leak_words;
   logic [31:0] value;
   longint back;
   lane_count = 4;
@@ -522,13 +519,9 @@ task automatic test_lane_error_kinds();
   $display("[%0d] LANE_ERROR %08h", cycle, value);
   require(value == 32'(SPARE_THRESHOLD), "LANE_ERROR did not take the threshold");
   spare_watch = 1;
-  gave_ups = 0;
-  foreach (kinds[k]) begin
-    run_kind(kinds[k], gave_up);
-    gave_ups += gave_up;
-  end
-  run_leak(leak_words, gave_up);
-  gave_ups += gave_up;
+  foreach (kinds[k]) run_kind(kinds[k]);
+  run_leak();
+  gave_ups = $size(kinds) + 1;
 
   // The data lanes were not touched
   spare_watch = 0;
