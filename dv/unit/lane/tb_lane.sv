@@ -1201,7 +1201,7 @@ module tb_lane;
     $display("  recovered, active after %0d cycles", took);
     run_traffic(400);
 
-    // Each error kind alone reaches the threshold, with the leak stopped
+    // Each error kind reaches the threshold, with the leak stopped
     $display("tb_lane: leaky bucket per error kind, leak stopped");
 
     // Drain what the dense errors left at the default leak before the leak is stopped
